@@ -1,0 +1,957 @@
+Nuthatch-SLS interface specification
+====================================
+
+Nuthatch-SLS gathers rows of embedding tables from memory and pools each bag of
+rows into one vector. Software writes table descriptors through the register
+slave, places job descriptors in one of eight rings in memory and rings the
+queue's doorbell. The engine fetches the job, reads its offsets and indices
+over the control master, reads the rows over the two read ports (through a
+256 KiB row cache), reduces every bag in FP32 and writes one output row per bag
+to memory or to the output stream. Each job ends with one completion record in
+the queue's completion ring.
+
+This document is what the ports and registers show. It is complete enough to
+write a reference model and a testbench from, and where two requests can meet
+on one address or resource it gives the outcome or says that the order is
+free.
+
+Clock and reset
+---------------
+
+The engine and every port run on ``i_clk`` at 400 MHz. There is no other clock
+and no clock-domain crossing.
+
+``i_rst_n`` is a synchronous, active-low reset. While it is low no port accepts
+a transfer: every ready and valid output is low. In the first cycle after
+``i_rst_n`` rises every slave channel (``awready``, ``wready``, ``arready`` of
+the register slave) and every master response channel (``rready``, ``bready``)
+may accept a transfer, and does so at the latest within two cycles. Reset
+returns every register to its reset value, clears the descriptor valid bits,
+the error log and all counters, and ends every job without a completion record.
+
+``i_rst_n`` is the AXI reset (ARESETn) of every port. The interconnect and
+memory behind the four masters are reset together with the engine, so no
+response to a request issued before reset arrives after it, and no write burst
+is left half sent. A system that cannot reset its memory path with the engine
+must hold ``i_rst_n`` low until that path is idle.
+
+After reset the row cache clears its tags (256 cycles). ``STATUS.CACHE_READY``
+rises when it is done. Registers can be accessed and doorbells rung at once;
+jobs wait for the cache.
+
+A queue can also be reset alone by software (see `Pause, abort and queue
+reset`_). It touches no other queue.
+
+Ports
+-----
+
+Every AXI port follows AMBA AXI4 (and AXI4-Lite, AXI4-Stream) with the
+handshake rule that a valid signal never waits for ready and the payload holds
+while valid is high and ready low. Byte addresses are 48 bits. Every master
+drives ``*cache`` as ``4'b0011`` and ``*prot`` as ``3'b000``.
+
+.. list-table:: Top-level ports of ``nh_top``
+   :header-rows: 1
+   :widths: 28 8 10 54
+
+   * - Port group
+     - Dir
+     - Width
+     - Use
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1
+     - clock and synchronous active-low reset
+   * - ``i_s_axil_*``, ``o_s_axil_*``
+     - slave
+     - 32 data, 16 address
+     - AXI4-Lite register slave: ``awvalid awready awaddr awprot wvalid wready
+       wdata wstrb bvalid bready bresp arvalid arready araddr arprot rvalid
+       rready rdata rresp``
+   * - ``o_m_ctrl_*``, ``i_m_ctrl_*``
+     - master
+     - 256 data, 12 ID
+     - AXI4 control master, all five channels: ``aw{valid,ready,id,addr,len,
+       size,burst,cache,prot}``, ``w{valid,ready,data,strb,last}``,
+       ``b{valid,ready,id,resp}``, ``ar{valid,ready,id,addr,len,size,burst,
+       cache,prot}``, ``r{valid,ready,id,data,resp,last}``
+   * - ``o_m_rd0_*``, ``i_m_rd0_*``
+     - master
+     - 512 data, 16 ID
+     - AXI4 read port 0, AR and R channels as on the control master
+   * - ``o_m_rd1_*``, ``i_m_rd1_*``
+     - master
+     - 512 data, 16 ID
+     - AXI4 read port 1
+   * - ``o_m_out_*``, ``i_m_out_*``
+     - master
+     - 512 data, 12 ID
+     - AXI4 output write master, AW, W and B channels
+   * - ``o_m_axis_*``, ``i_m_axis_tready``
+     - master
+     - 512 data
+     - AXI4-Stream output: ``tvalid tready tdata tkeep tlast tuser`` (36-bit
+       ``tuser``)
+   * - ``o_irq``
+     - out
+     - 8
+     - level interrupt per queue
+
+Transfers on each master
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Master
+     - Transfers
+   * - control, reads
+     - Job descriptors (two beats), offsets, indices and weights. INCR bursts
+       of 32-byte beats (``arsize`` 5) of 1 to 16 beats that never cross a
+       4 KiB boundary. Addresses are aligned to 32 bytes. ID is
+       {8-bit generation, 4-bit transaction slot}.
+   * - control, writes
+     - Completion records, one 32-byte beat each with ``wstrb`` all ones.
+       ID as for reads.
+   * - read port 0 and 1
+     - One 64-byte sector per read: ``arlen`` 0, ``arsize`` 6, INCR, address
+       aligned to 64 bytes. ID is {8-bit generation, 8-bit MSHR index}. A read
+       may go to either port. Responses may return in any order across IDs.
+   * - output writes
+     - Output rows. INCR bursts of 64-byte beats (``awsize`` 6) of 1 to 16
+       beats that never cross a 4 KiB boundary, with ``wstrb`` set on exactly
+       the bytes of the row. ID is {8-bit generation, 4-bit transaction slot}.
+   * - output stream
+     - One packet per bag (see `Output`_).
+
+A master never has two transactions outstanding with the same ID.
+
+Registers
+---------
+
+The register slave is 32 bits wide with 16-bit byte addresses. Accesses must be
+whole aligned words (``wstrb`` all ones). A read or write of an address not in
+the map returns SLVERR, and the write has no effect. Reserved bits read as zero
+and ignore writes. The C header ``sw/nh_regs.h`` holds the same map.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x4E48534C
+     - constant
+   * - 0x0004
+     - VERSION
+     - RO
+     - 0x00010000
+     - constant
+   * - 0x0008
+     - STATUS
+     - RO
+     - 0
+     - [0] CACHE_READY: the cache reset walk is done
+   * - 0x0010
+     - WDOG_CTRL
+     - RW
+     - 4096
+     - [19:0] watchdog limit in cycles for control-master reads and writes
+   * - 0x0014
+     - WDOG_RD0
+     - RW
+     - 4096
+     - [19:0] limit for read port 0
+   * - 0x0018
+     - WDOG_RD1
+     - RW
+     - 4096
+     - [19:0] limit for read port 1
+   * - 0x001C
+     - WDOG_OUT
+     - RW
+     - 4096
+     - [19:0] limit for output writes
+   * - 0x0020
+     - ECC_INJECT
+     - RW
+     - 0
+     - [3:0] RAM, [8] DOUBLE, [26:16] BIT, [31] ARM (see `Error injection`_)
+   * - 0x0024
+     - IRQ_SUMMARY
+     - RO
+     - 0
+     - [7:0] ``o_irq``
+   * - 0x0040
+     - TD_BASE_LO
+     - RW
+     - 0
+     - [31:0] staged table base address, bits 31:0
+   * - 0x0044
+     - TD_BASE_HI
+     - RW
+     - 0
+     - [15:0] staged base address, bits 47:32
+   * - 0x0048
+     - TD_LAST_ROW
+     - RW
+     - 0
+     - [31:0] staged number of rows minus one
+   * - 0x004C
+     - TD_CFG
+     - RW
+     - 0
+     - [15:0] STRIDE in bytes, [25:16] DIM, [30:28] FORMAT
+   * - 0x0050
+     - TD_COMMIT
+     - RW
+     - 0
+     - write: [5:0] TABLE, [31] DISABLE. Read: [5:0] last table, [8] last
+       commit was valid
+   * - 0x0058
+     - TD_VALID_LO
+     - RO
+     - 0
+     - valid bits of tables 31 to 0
+   * - 0x005C
+     - TD_VALID_HI
+     - RO
+     - 0
+     - valid bits of tables 63 to 32
+   * - 0x0080
+     - ELOG_COUNT
+     - RO
+     - 0
+     - [5:0] records held (0 to 32)
+   * - 0x0084
+     - ELOG_OVERFLOW
+     - RW
+     - 0
+     - [31:0] records dropped because the log was full; a write clears it
+   * - 0x0088
+     - ELOG_POP
+     - WO
+     - -
+     - any write removes the oldest record
+   * - 0x0090
+     - ELOG_HEAD0
+     - RO
+     - 0
+     - oldest record: [4:0] REASON, [10:8] QUEUE, [31:16] JOB_TAG
+   * - 0x0094
+     - ELOG_HEAD1
+     - RO
+     - 0
+     - [15:0] BAG, [21:16] TABLE, [30] ECC (the record itself was
+       uncorrectable), [31] VALID (log not empty)
+   * - 0x0098
+     - ELOG_HEAD2
+     - RO
+     - 0
+     - INDEX bits 31:0
+   * - 0x009C
+     - ELOG_HEAD3
+     - RO
+     - 0
+     - INDEX bits 63:32
+   * - 0x0100 + 4r
+     - ERR_COUNT[r]
+     - RW
+     - 0
+     - events of reason r (r = 0 to 31); a write clears it
+   * - 0x0180 + 8m
+     - ECC_SINGLE[m]
+     - RW
+     - 0
+     - corrected words of RAM m (m = 0 to 8); a write clears it
+   * - 0x0184 + 8m
+     - ECC_DOUBLE[m]
+     - RW
+     - 0
+     - uncorrectable words of RAM m; a write clears it
+
+Counters are 32 bits and wrap.
+
+Table descriptors
+~~~~~~~~~~~~~~~~~
+
+Software writes TD_BASE_LO, TD_BASE_HI, TD_LAST_ROW and TD_CFG and then the
+table number to TD_COMMIT. The commit checks the staged descriptor and writes
+it whole into the descriptor RAM with its valid bit. A descriptor is valid
+when all of these hold:
+
+* FORMAT is 0 (FP32), 1 (FP16), 2 (BF16), 3 (INT8) or 4 (INT4);
+* DIM is 4 to 512 and a multiple of 4;
+* the base address and STRIDE are multiples of 4;
+* STRIDE is at least the row size (see `Row formats`_);
+* base + LAST_ROW x STRIDE + row size is at most 2^48.
+
+An invalid descriptor clears the table's valid bit. Writing TD_COMMIT with
+DISABLE set clears the valid bit without a check. A job dispatched to a table
+whose valid bit is clear is rejected with TABLE_INVALID. The staging registers
+keep their values after a commit. A commit takes effect for every job
+dispatched after the write response. A job that was dispatched before keeps
+the snapshot it took at dispatch.
+
+Queue registers
+~~~~~~~~~~~~~~~
+
+Queue q (0 to 7) has its registers at 0x1000 + 0x40 x q.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 8 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - RING_BASE_LO
+     - RW
+     - 0
+     - descriptor ring base, bits 31:0 (64-byte aligned; bits 5:0 ignored)
+   * - 0x04
+     - RING_BASE_HI
+     - RW
+     - 0
+     - [15:0] base bits 47:32
+   * - 0x08
+     - RING_SIZE
+     - RW
+     - 0
+     - [4:0] log2 of the number of ring entries, 1 to 15; 0 stops fetching
+   * - 0x0C
+     - RING_TAIL
+     - RW
+     - 0
+     - [15:0] doorbell: count of descriptors written by software
+   * - 0x10
+     - RING_HEAD
+     - RO
+     - 0
+     - [15:0] count of descriptors fetched by the engine
+   * - 0x14
+     - CPL_BASE_LO
+     - RW
+     - 0
+     - completion ring base, bits 31:0 (32-byte aligned)
+   * - 0x18
+     - CPL_BASE_HI
+     - RW
+     - 0
+     - [15:0] bits 47:32
+   * - 0x1C
+     - CPL_SIZE
+     - RW
+     - 0
+     - [4:0] log2 of the number of completion entries, 1 to 15
+   * - 0x20
+     - CPL_HEAD
+     - RW
+     - 0
+     - [15:0] count of records consumed by software
+   * - 0x24
+     - CPL_TAIL
+     - RO
+     - 0
+     - [15:0] count of records written by the engine
+   * - 0x28
+     - WEIGHT
+     - RW
+     - 1
+     - [7:0] jobs per round-robin turn (0 counts as 1)
+   * - 0x2C
+     - QCTRL
+     - RW
+     - 0
+     - [0] ENABLE, [1] PAUSE, [2] ABORT (write 1), [3] RESET (write 1);
+       ABORT and RESET read as zero
+   * - 0x30
+     - QSTATUS
+     - RO
+     - 0
+     - [0] ENABLED, [1] PAUSED, [2] RESETTING, [3] BUSY, [6:4] jobs in
+       flight
+   * - 0x34
+     - IRQ_EN
+     - RW
+     - 0
+     - [0] completion interrupt enable
+   * - 0x38
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] a completion record was written
+
+The counts in RING_HEAD, RING_TAIL, CPL_HEAD and CPL_TAIL run modulo 2^16. A
+ring of 2^n entries holds descriptor k at RING_BASE + 64 x (k mod 2^n). The
+engine fetches while RING_TAIL - RING_HEAD is not zero, the queue is enabled
+and not paused, and a completion entry is free (2^n_cpl - (CPL_TAIL -
+CPL_HEAD) entries, counting those already promised to jobs in flight).
+Software must not write more than 2^n descriptors ahead of RING_HEAD.
+``o_irq[q]`` is IRQ_STATUS[0] and IRQ_EN[0] of queue q.
+
+Memory formats
+--------------
+
+All multi-byte values are little-endian. Word w of a record is bytes 4w to
+4w+3.
+
+Job descriptor
+~~~~~~~~~~~~~~
+
+A ring entry is 64 bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [3:0]
+     - OPCODE: 1 job, 2 invalidate range, 3 invalidate all
+   * - 0
+     - [13:8]
+     - TABLE
+   * - 0
+     - [17:16]
+     - POOL: 0 sum, 1 weighted sum, 2 mean, 3 max
+   * - 0
+     - [19:18]
+     - OUT_FMT: 0 FP32, 1 BF16, 2 FP16
+   * - 0
+     - [20]
+     - DEST: 0 memory, 1 stream
+   * - 0
+     - [21]
+     - IDX64: offsets and indices are int64 (else int32)
+   * - 0
+     - [22]
+     - SKIP: out-of-range indices are skipped (else they poison the bag)
+   * - 0
+     - [23]
+     - HAS_WEIGHTS
+   * - 1
+     - [15:0]
+     - JOB_TAG, returned in the completion record and the stream
+   * - 1
+     - [31:16]
+     - BAGS: number of bags B, 0 to 65,535
+   * - 2, 3
+     - [47:0]
+     - OFFSETS: address of B + 1 offsets
+   * - 4, 5
+     - [47:0]
+     - INDICES: address of the index array
+   * - 6, 7
+     - [47:0]
+     - WEIGHTS: address of the FP32 weights, one per index
+   * - 8, 9
+     - [47:0]
+     - OUT_BASE: address of bag 0's output row
+   * - 10
+     - [31:0]
+     - OUT_STRIDE: bytes between output rows
+   * - 11 to 15
+     - 
+     - reserved
+
+For the invalidate-range command, words 2 and 3 hold the start byte address
+and words 4 and 5 the end byte address (exclusive). Every cached 64-byte
+sector that overlaps [start, end) is invalidated. The invalidate-all command
+uses only OPCODE and JOB_TAG. Bits not listed are ignored.
+
+A job descriptor is rejected with BAD_FIELD when any of these holds: OPCODE
+is not 1, 2 or 3; OUT_FMT is 3; OFFSETS or INDICES is not a multiple of the
+element size (4 or 8); POOL is weighted sum and WEIGHTS is not a multiple of
+4; DEST is memory and OUT_BASE or OUT_STRIDE is not a multiple of 4, or
+OUT_STRIDE is less than the output row size, or the last output row ends past
+2^48. POOL weighted sum without HAS_WEIGHTS is rejected with NO_WEIGHTS.
+These checks are made at dispatch in the order given, before the table check,
+and the first that fails gives the reason.
+
+Offsets and indices
+~~~~~~~~~~~~~~~~~~~
+
+The offsets are B + 1 signed integers o[0] to o[B]. Bag b holds the indices at
+positions o[b] to o[b+1] - 1 of the index array, in that order, and the weight
+of position k is at WEIGHTS + 4k. An index is a signed integer of the same
+width as the offsets.
+
+The offsets are checked whole before any row is read, in position order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - Check
+     - Reason
+     - Recorded position
+   * - o[k] < 0 or o[k] >= 2^32
+     - OFFSET_RANGE
+     - k
+   * - o[k] < o[k-1]
+     - OFFSET_ORDER
+     - k
+   * - o[k] - o[k-1] > 65,535
+     - BAG_TOO_LONG
+     - k
+
+The first failing position is recorded (for one position, in the order of the
+table). A job with B = 0 reads no offsets and completes OK with no output.
+
+An index i is out of range when i < 0 or i > LAST_ROW of the job's table.
+
+Row formats
+~~~~~~~~~~~
+
+Row r of a table starts at base + r x STRIDE. With dimension D:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Format
+     - Row size (bytes)
+     - Layout
+   * - FP32
+     - 4D
+     - D binary32 values
+   * - FP16
+     - 2D
+     - D binary16 values
+   * - BF16
+     - 2D
+     - D bfloat16 values
+   * - INT8
+     - ceil4(D) + 8
+     - D unsigned bytes, zero to 3 pad bytes, FP32 scale, FP32 bias
+   * - INT4
+     - ceil4(D/2) + 8
+     - D unsigned nibbles, element k in byte k/2 (low nibble first), pad,
+       FP32 scale, FP32 bias
+
+ceil4 rounds up to a multiple of 4. For example an INT8 row of dimension 128
+is 136 bytes and, at a 64-byte aligned start, touches three sectors. Pad bytes
+are never used. A row is read as every 64-byte sector it touches.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+A completion record is 32 bytes, written at CPL_BASE + 32 x (CPL_TAIL mod
+2^n). Records of one queue are written in ring order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [1:0]
+     - STATUS: 0 OK, 1 ERROR, 2 REJECTED, 3 ABORTED
+   * - 0
+     - [7:4]
+     - OPCODE of the descriptor (0 if it could not be read)
+   * - 0
+     - [12:8]
+     - REASON of the first error (0 if none)
+   * - 0
+     - [18:16]
+     - QUEUE
+   * - 1
+     - [15:0]
+     - JOB_TAG (0 if the descriptor could not be read)
+   * - 2
+     - [15:0]
+     - BAGS_OUT: bags output, poisoned ones included
+   * - 2
+     - [31:16]
+     - BAGS_POISONED
+   * - 3
+     - [31:0]
+     - SKIPPED: indices skipped as out of range
+   * - 4, 5
+     - [63:0]
+     - INDEX of the first error: the offending offset position, index value
+       or address, as in its error record
+   * - 6
+     - [15:0]
+     - BAG of the first error
+   * - 7
+     - 
+     - reserved, written as zero
+
+STATUS is REJECTED for a job ended by a job-level error (descriptor, table,
+offsets, a control read), ABORTED for a job ended by abort, ERROR for a job
+that ran to its end with at least one poisoned bag or a failed output write,
+and OK otherwise. Skipped indices alone leave the status OK. The first error
+is the rejection or abort reason for REJECTED and ABORTED. For ERROR it is the
+cause of the lowest-numbered poisoned bag (the first cause in that bag's index
+order), or the output write error when no bag was poisoned. An invalidate
+command completes OK with zero counts.
+
+Error record
+~~~~~~~~~~~~
+
+An error record holds REASON, QUEUE, JOB_TAG, BAG, TABLE and INDEX. INDEX is
+the index value for row and index errors, the offset position for offset
+errors, the sector address (byte address / 64) for cache errors, and zero where
+none applies. Fields that do not apply are zero.
+
+Job processing
+--------------
+
+Dispatch
+~~~~~~~~
+
+Each enabled, unpaused queue with a fetched descriptor competes for dispatch.
+Queues are served by weighted round-robin at job granularity: the queue that
+holds the turn dispatches up to WEIGHT jobs in a row while it has jobs ready,
+then the turn moves to the next ready queue in index order. Up to four jobs
+(of any queues) are in flight at once. A job is in flight from dispatch until
+its completion record has been written.
+
+At dispatch the job takes a snapshot of its table descriptor. Jobs of
+different tables, formats and modes follow each other with no drain.
+
+Bags and rows
+~~~~~~~~~~~~~
+
+For each bag in order the engine reads each index's row and pools the rows in
+index order. Out-of-range indices are handled by the job's SKIP bit:
+
+* SKIP clear: the bag is poisoned and an INDEX_OOR record is written with the
+  index.
+* SKIP set: the index is left out, counted in SKIPPED, and an INDEX_SKIPPED
+  record is written.
+
+An empty bag, and a bag whose indices were all skipped, outputs +0 in every
+element, whatever the pooling mode.
+
+Numerics
+~~~~~~~~
+
+FP32 is IEEE 754 binary32 with subnormal inputs and outputs, round to nearest
+even, and the canonical quiet NaN 0x7FC00000 for every NaN result. Exact zero
+results take their sign from IEEE 754 rules for round to nearest.
+
+Each row element is first turned into FP32:
+
+* FP32 as is, except that a NaN becomes 0x7FC00000;
+* FP16 and BF16 widen exactly, a NaN becomes 0x7FC00000;
+* INT8 and INT4: fma(scale, q, bias) with one rounding, where q is the
+  unsigned element (0 to 255 or 0 to 15).
+
+Then, per element, with acc starting at +0 for every bag:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - POOL
+     - Step per row, in the bag's index order
+   * - sum
+     - acc = acc + x
+   * - weighted sum
+     - acc = fma(w, x, acc), one rounding, w the index's FP32 weight as stored
+   * - mean
+     - acc = acc + x, then the mean step below
+   * - max
+     - the first row sets acc = x, then acc = maximumNumber(acc, x)
+
+maximumNumber is that of IEEE 754-2019: if one operand is a NaN the other is
+returned, two NaNs give 0x7FC00000, and +0 is larger than -0. Note that a bag
+of one row equal to -0 gives +0 under sum and mean but -0 under max.
+
+Mean. Let n be the number of rows added (skipped indices are not counted). For
+n = 0 the result is +0. Otherwise the sum s is scaled by a reciprocal of n
+that is defined to the bit:
+
+1. e is the position of the leading one of n (0 to 15), and M = n << (15 - e)
+   is a 16-bit value with M[15] = 1.
+2. i = M[14:7] and t = M[6:0].
+3. V[k] = floor(2^32 x 256 / (256 + k) + 1/2) for k = 0 to 256, so V[0] = 2^32
+   and V[256] = 2^31. The table holds V[i] and D[i] = V[i] - V[i+1] for
+   i = 0 to 255.
+4. y0 = V[i] - floor(D[i] x t / 128).
+5. p = M x y0, q = 2^48 - p, R = floor(y0 x q / 2^46).
+6. The result is s x R x 2^-(33 + e), computed exactly and rounded once to FP32
+   (round to nearest even, a subnormal result rounded once like any other).
+   A NaN sum gives 0x7FC00000, an infinite sum the same infinity and a zero sum
+   the same zero.
+
+R is 2^33 for n a power of two, so the result is then the correctly rounded
+quotient s / n. It is exact whenever s / n is representable in FP32. For
+example s = 2^-149 with n = 2 gives +0 (the tie rounds to even) and
+s = 3 x 2^-149 with n = 2 gives 2^-148. For every n from 1 to 65,535 the
+result is within 1 ulp of the float64 quotient s / n.
+
+The output element is then converted to OUT_FMT. BF16 and FP16 use round to
+nearest even with overflow to infinity and correctly rounded subnormals. A NaN
+becomes 0x7FC0 (BF16) or 0x7E00 (FP16).
+
+Poisoned bags
+~~~~~~~~~~~~~
+
+A poisoned bag still outputs one row. Every element is the quiet NaN of the
+output format (0x7FC00000, 0x7FC0 or 0x7E00) and the stream marks the packet.
+A bag is poisoned by an out-of-range index without SKIP, an error response or
+timeout on one of its rows, an uncorrectable error in the gather buffer or in
+the bag's accumulator, and by the early end of its job.
+
+Output
+~~~~~~
+
+The output row of bag b has D elements in OUT_FMT, packed little-endian with
+no gap, so it is 4D or 2D bytes.
+
+With DEST memory, the row is written at OUT_BASE + b x OUT_STRIDE. Rows are
+written in bag order, split into bursts at 4 KiB boundaries, with ``wstrb``
+set on the row's bytes only. Write responses may return in any order.
+
+With DEST stream, each bag is one packet of ceil(row size / 64) beats. Byte j
+of the row is byte j mod 64 of beat j / 64. ``tkeep`` is all ones except on the
+last beat, where it marks the remaining bytes from byte 0 up. ``tlast`` marks
+the last beat. ``tuser`` is constant over the packet:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``tuser`` bits
+     - Field
+   * - [2:0]
+     - queue
+   * - [18:3]
+     - job tag
+   * - [34:19]
+     - bag
+   * - [35]
+     - poison
+
+A job with zero bags outputs nothing.
+
+Ordering
+--------
+
+* Jobs of one queue complete in ring order, and their outputs leave in job
+  order and, within a job, in bag order. The order between queues is free.
+* Every bag yields exactly one output (possibly poisoned), except bags of a
+  job ended early that were not yet opened (see `Errors`_).
+* Output bits never depend on memory timing: rows are pooled in index order
+  whatever order the reads return in.
+* The completion record of a job is written after its last stream beat has
+  been accepted and every write response of its rows has arrived. A record is
+  never written ahead of an earlier job's record of the same queue.
+* An invalidate command waits until every earlier job of its queue has
+  completed, then invalidates, then writes its completion record. Only then
+  is the queue's next job dispatched. Jobs of other queues keep running, and
+  whether their reads see data from before or after the host's update is
+  free.
+* Several requests for one sector may be merged into one read. Every one of
+  them then receives the data of that read. The cache holds only data read
+  from memory, never data the engine wrote, so the host must invalidate the
+  cache after changing a table that has been read.
+* A table descriptor commit affects jobs dispatched after it.
+* Read responses may return in any order, on either port.
+
+Errors
+------
+
+Every error increments ERR_COUNT of its reason and writes one error record
+into the log, except LATE_RESPONSE, which is counted only. When the log is
+full the record is dropped and ELOG_OVERFLOW counts it. Corrected single-bit
+errors increment ECC_SINGLE of their RAM and write no record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 18 46
+
+   * - Event
+     - Reason
+     - Action
+   * - single-bit error in any RAM
+     - (none)
+     - corrected; ECC_SINGLE counts it
+   * - descriptor fetch SLVERR or DECERR
+     - RING_READ
+     - job REJECTED; the ring advances
+   * - descriptor fetch timeout
+     - RING_TIMEOUT
+     - job REJECTED
+   * - bad descriptor field
+     - BAD_FIELD, NO_WEIGHTS
+     - job REJECTED at dispatch
+   * - table valid bit clear
+     - TABLE_INVALID
+     - job REJECTED at dispatch
+   * - uncorrectable descriptor RAM word
+     - TABLE_ECC
+     - job REJECTED, table valid bit cleared until the next commit
+   * - malformed offsets
+     - OFFSET_RANGE, OFFSET_ORDER, BAG_TOO_LONG
+     - job REJECTED before any output; the next job runs
+   * - offset, index or weight read SLVERR or DECERR
+     - CSR_READ
+     - job REJECTED
+   * - control read timeout
+     - CSR_TIMEOUT
+     - job REJECTED
+   * - uncorrectable index or weight buffer word
+     - CSR_ECC
+     - job REJECTED
+   * - out-of-range index, SKIP clear
+     - INDEX_OOR
+     - bag poisoned
+   * - out-of-range index, SKIP set
+     - INDEX_SKIPPED
+     - index skipped and counted
+   * - row read SLVERR, DECERR or timeout
+     - ROW_SLVERR, ROW_DECERR, ROW_TIMEOUT
+     - every bag with a row in that sector is poisoned; one record per
+       failed row
+   * - uncorrectable gather buffer word
+     - ROB_ECC
+     - the row's bag poisoned, one record per row
+   * - uncorrectable accumulator word
+     - ACC_ECC
+     - that bag poisoned
+   * - uncorrectable cache tag or data word
+     - CACHE_TAG_ECC, CACHE_DATA_ECC
+     - line invalidated, sector read again; no output changes
+   * - uncorrectable LRU word
+     - LRU_ECC
+     - that set's ages reset; no output changes
+   * - output write SLVERR, DECERR
+     - OUT_WRITE
+     - job completes ERROR
+   * - output write timeout
+     - OUT_TIMEOUT
+     - job completes ERROR
+   * - completion write error or timeout
+     - CPL_WRITE
+     - the record counts as written
+   * - abort
+     - ABORTED
+     - see `Pause, abort and queue reset`_
+   * - response after its transaction was retired
+     - LATE_RESPONSE
+     - dropped and counted, no record
+
+A row read error poisons a bag once however many of its rows failed, and the
+record count is one per failed row (a row with several failed sectors gives
+one record, with the reason of its first failed sector). Merging never
+changes the number of records.
+
+Early end of a job
+~~~~~~~~~~~~~~~~~~
+
+A job rejected after its first row was requested (an index or weight read
+error or timeout, or an uncorrectable index buffer word) or aborted ends early.
+Bags whose rows had all been issued are output as usual. Bags that were open
+are output poisoned. No later bag is output. So the outputs of such a job are
+bags 0 to k-1 for some k, each either correct or poisoned, and BAGS_OUT is k.
+Which bags were open depends on timing.
+
+Watchdogs and late responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each transaction on a master port has an age that starts when the engine
+commits to it: a row read when its MSHR is allocated, a control read when it
+takes a transaction slot, a write when its slot is taken. A transaction whose
+age reaches its port's limit is retired as an error, whether or not it was
+already presented on its address channel. An address already presented stays
+presented, unchanged, until accepted. Expired transactions are retired one per
+port per cycle, oldest first, so a transaction is retired at an age of at
+least LIMIT and at most LIMIT + 8 + the number of transactions of that port
+that expired before it. A response that arrives while its transaction is
+younger than LIMIT is always used.
+
+Retirement advances the generation of the transaction's ID (8 bits). A
+response whose ID does not name a transaction waiting for it is dropped and
+counted as LATE_RESPONSE, and the port keeps working. MSHRs and transaction
+slots are allocated in rotation, so an ID is reused under the same generation
+only after 256 retirements of it, at least 256 x LIMIT cycles. A memory system
+must not return a response later than that.
+
+A limit written below 64 is stored as 64.
+
+Retired row reads take the error path of an error response (ROW_TIMEOUT).
+Retired control reads reject their job (CSR_TIMEOUT or RING_TIMEOUT). A retired
+output write completes its job with ERROR (OUT_TIMEOUT). A retired completion
+write counts as written (CPL_WRITE).
+
+Error injection
+~~~~~~~~~~~~~~~
+
+Writing ECC_INJECT with ARM set arms RAM number RAM (0 descriptor, 1 error
+log, 2 index and weight buffer, 3 cache tag, 4 cache LRU, 5 cache data, 6
+gather buffer, 7 accumulator, 8 row metadata). The next write into that RAM
+stores its encoded word with bit BIT flipped, and with DOUBLE also bit BIT + 1
+(BIT must then be even). ARM then clears. BIT counts from bit 0 of the stored
+word, data bits first and check bits last, and is taken modulo the word width.
+Arming again before the write replaces the earlier setting. The RAM numbers
+also index ECC_SINGLE and ECC_DOUBLE.
+
+Pause, abort and queue reset
+----------------------------
+
+PAUSE stops dispatch from the queue. Jobs already dispatched run on. QSTATUS
+PAUSED reads 1 once PAUSE is set and none of the queue's jobs is in flight.
+
+ABORT sets PAUSE and ends the queue's job that is still issuing rows, if any,
+with status ABORTED (an early end, see `Early end of a job`_). The queue's
+jobs that had issued all their rows complete with their own status. Each job
+gets its own record. Clearing PAUSE resumes the queue from the next
+descriptor.
+
+RESET aborts as above, waits until none of the queue's jobs is in flight
+(QSTATUS RESETTING reads 1 meanwhile), then drops any descriptor fetched but
+not dispatched and clears RING_HEAD, RING_TAIL, CPL_HEAD, CPL_TAIL, PAUSE and
+IRQ_STATUS. Base, size, weight, ENABLE and IRQ_EN keep their values. Records of
+jobs ended by the reset are written before the counts clear. Reads already
+issued are never cancelled: they end with data, an error or a timeout, and
+every resource they hold returns to free.
+
+None of these touches another queue.
+
+Performance
+-----------
+
+The targets are measured at the top level with the memory model of the
+testbench and are reported by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Target
+   * - INT8, D = 128, bags of 40, all hits, 200 bags, stream output
+     - lanes busy at least 85% of the cycles from the first doorbell to the
+       last completion (32 lanes per beat)
+   * - FP32, D = 64, bags of 40, all misses, memory latency 200 cycles,
+       FP32 output, 200 bags
+     - at least 55% of 128 bytes per cycle of read data on the two ports
+   * - a cache double error
+     - adds at most one memory round trip to its bag
+
+The output port carries 64 bytes per cycle, so with FP32 output and bags of L
+rows the read side cannot exceed 64 x L bytes per cycle. Bags of one row cap
+reads at 50%, which is why the bandwidth target uses bags of 40.
