@@ -130,9 +130,11 @@ A master never has two transactions outstanding with the same ID.
 Registers
 ---------
 
-The register slave is 32 bits wide with 16-bit byte addresses. Accesses must be
-whole aligned words (``wstrb`` all ones). A read or write of an address not in
-the map returns SLVERR, and the write has no effect. Reserved bits read as zero
+The register slave is 32 bits wide with 16-bit byte addresses. Address bits
+1:0 are ignored. A write must have ``wstrb`` all ones. A read or write of an
+address not in the map, and a write with any other ``wstrb``, returns SLVERR
+and has no effect. Writes to read-only registers are ignored and return OKAY.
+A write to TD_COMMIT gets its response once the descriptor is in its RAM. Reserved bits read as zero
 and ignore writes. The C header ``sw/nh_regs.h`` holds the same map.
 
 Global registers
@@ -905,7 +907,9 @@ log, 2 index and weight buffer, 3 cache tag, 4 cache LRU, 5 cache data, 6
 gather buffer, 7 accumulator, 8 row metadata). The next write into that RAM
 stores its encoded word with bit BIT flipped, and with DOUBLE also bit BIT + 1
 (BIT must then be even). ARM then clears. BIT counts from bit 0 of the stored
-word, data bits first and check bits last, and is taken modulo the word width.
+word, data bits first and check bits last. A BIT below 28 is a data bit in
+every RAM. Only the low bits of BIT that address the stored word are used, and
+a BIT that still lies past the word's width flips nothing.
 Arming again before the write replaces the earlier setting. The RAM numbers
 also index ECC_SINGLE and ECC_DOUBLE.
 

@@ -1,3 +1,11 @@
+// Output stage: strided rows on the AXI4 write master, or packets on the stream
+//
+// Beats arrive packed from byte 0 of each row. For memory rows we compute the
+// row address (OUT_BASE + bag x OUT_STRIDE) in a three-stage pipeline, then
+// shift each beat to the row's offset in its 64-byte line, carrying the tail
+// of the previous beat, and cut bursts at 1 KiB so none crosses 4 KiB. Every
+// burst takes one of 16 write IDs, each with its own generation and age, and a
+// job is done once its end-of-job beat has passed and all its bursts answered.
 module nh_out
   import nh_pkg::*;
 (
@@ -49,5 +57,574 @@ module nh_out
     input  logic       i_err_ready,
     output err_event_t o_err_event
 );
+
+  localparam int NUM_TXN = 1 << OUT_TXN_W;
+  localparam int PIPE = 3;
+  localparam int AW_FIFO_DEPTH = 4;
+  localparam int W_FIFO_DEPTH = 8;
+  localparam int LINE_BYTES = OUT_STRB_W;
+  localparam int OFFSET_W = 6;
+  localparam int ROW_BEATS_W = 6;
+
+  typedef struct packed {
+    out_beat_t beat;
+    dest_e dest;
+  } pipe_t;
+
+  typedef struct packed {
+    logic [OUT_ID_W-1:0] id;
+    logic [ADDR_W-1:0] addr;
+    logic [7:0] len;
+  } aw_t;
+
+  typedef struct packed {
+    logic [OUT_DATA_W-1:0] data;
+    logic [OUT_STRB_W-1:0] strb;
+    logic last;
+  } w_t;
+
+  typedef struct packed {
+    logic [OUT_DATA_W-1:0] data;
+    logic [OUT_STRB_W-1:0] keep;
+    logic last;
+    logic [TUSER_W-1:0] user;
+    logic [JOB_SLOT_W-1:0] job_slot;
+  } axis_t;
+
+  // Address pipeline
+  logic [PIPE-1:0] pipe_valid_r;
+  pipe_t [PIPE-1:0] pipe_r;
+  logic [31:0] product_lo_r;
+  logic [31:0] product_hi_r;
+  logic [ADDR_W-1:0] partial_r;
+  logic [ADDR_W-1:0] row_addr_r;
+  logic pipe_advance;
+  logic head_take;
+  job_ctx_t in_ctx;
+  job_ctx_t head_ctx;
+  pipe_t head;
+
+  // Alignment
+  logic [OUT_DATA_W-1:0] carry_data_r;
+  logic [OUT_STRB_W-1:0] carry_strb_r;
+  logic flush_pending_r;
+  logic [ADDR_W-1:0] flush_addr_r;
+  logic [ROW_BEATS_W-1:0] flush_beat_r;
+  logic [ROW_BEATS_W-1:0] flush_total_r;
+  logic [JOB_SLOT_W-1:0] flush_job_r;
+  logic [BAG_W-1:0] flush_bag_r;
+  logic [OFFSET_W-1:0] head_offset;
+  logic [11:0] head_row_bytes;
+  logic [ROW_BEATS_W-1:0] head_total;
+  logic head_needs_flush;
+  logic [OUT_DATA_W-1:0] shifted_data;
+  logic [OUT_STRB_W-1:0] shifted_strb;
+  logic [OUT_DATA_W-1:0] flush_data;
+  logic [OUT_STRB_W-1:0] flush_strb;
+
+  // Emitted memory beat
+  logic mem_emit;
+  logic [ADDR_W-1:0] emit_addr;
+  logic [ROW_BEATS_W-1:0] emit_beat;
+  logic [ROW_BEATS_W-1:0] emit_total;
+  logic [OUT_DATA_W-1:0] emit_data;
+  logic [OUT_STRB_W-1:0] emit_strb;
+  logic [JOB_SLOT_W-1:0] emit_job;
+  logic [BAG_W-1:0] emit_bag;
+  logic emit_burst_start;
+  logic emit_burst_last;
+  logic [ROW_BEATS_W:0] emit_to_line;
+  logic [ROW_BEATS_W:0] emit_remaining;
+  logic [7:0] emit_len;
+  logic [3:0] burst_left_r;
+  logic mem_room;
+
+  // Write IDs
+  logic [NUM_TXN-1:0] txn_busy_r;
+  logic [NUM_TXN-1:0][OUT_GEN_W-1:0] txn_gen_r;
+  logic [NUM_TXN-1:0][WDOG_W-1:0] txn_age_r;
+  logic [NUM_TXN-1:0][JOB_SLOT_W-1:0] txn_job_r;
+  logic [NUM_TXN-1:0][BAG_W-1:0] txn_bag_r;
+  logic [OUT_TXN_W-1:0] txn_next_r;
+  logic [NUM_TXN-1:0] txn_free_rotated;
+  logic txn_found;
+  logic [OUT_TXN_W-1:0] txn_found_idx;
+  logic [OUT_TXN_W-1:0] txn_alloc;
+  logic txn_take;
+  logic [NUM_TXN-1:0] txn_expired;
+  logic expire_found;
+  logic [OUT_TXN_W-1:0] expire_idx;
+  logic [NUM_TXN-1:0] expire_onehot;
+  logic [OUT_TXN_W-1:0] b_slot;
+  logic [OUT_GEN_W-1:0] b_gen;
+  logic b_fire;
+  logic b_match;
+
+  // Jobs
+  logic [NUM_JOB_SLOTS-1:0][OUT_TXN_W:0] job_pending_r;
+  logic [NUM_JOB_SLOTS-1:0] job_eoj_r;
+  logic [NUM_JOB_SLOTS-1:0] job_done_sent_r;
+  err_reason_e [NUM_JOB_SLOTS-1:0] job_reason_r;
+  logic [NUM_JOB_SLOTS-1:0] job_ready;
+  logic done_found;
+  logic [JOB_SLOT_W-1:0] done_idx;
+  logic [NUM_JOB_SLOTS-1:0] done_onehot;
+
+  // Channel FIFOs
+  logic aw_push;
+  logic aw_push_ready;
+  aw_t aw_in;
+  aw_t aw_out;
+  logic w_push;
+  logic w_push_ready;
+  w_t w_in;
+  w_t w_out;
+  logic axis_push;
+  logic axis_push_ready;
+  logic axis_pop;
+  axis_t axis_in;
+  axis_t axis_out;
+
+  // Errors
+  logic err_valid_r;
+  err_event_t err_event_r;
+  logic err_free;
+  logic expire_take;
+  logic b_error;
+  logic b_late;
+
+  //
+  // Address pipeline
+  //
+  assign in_ctx = i_job_ctx[i_out.job_slot];
+  assign pipe_advance = !pipe_valid_r[PIPE-1] || head_take;
+  assign o_out_ready = i_rst_n && pipe_advance;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pipe_valid_r <= '0;
+    end else if (pipe_advance) begin
+      pipe_valid_r <= {pipe_valid_r[PIPE-2:0], i_out_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pipe_advance) begin
+      pipe_r[0].beat <= i_out;
+      pipe_r[0].dest <= in_ctx.dest;
+      product_lo_r <= i_out.bag * in_ctx.out_stride[15:0];
+      product_hi_r <= i_out.bag * in_ctx.out_stride[31:16];
+      pipe_r[1] <= pipe_r[0];
+      partial_r <= i_job_ctx[pipe_r[0].beat.job_slot].out_base + ADDR_W'(product_lo_r);
+      pipe_r[2] <= pipe_r[1];
+      row_addr_r <= partial_r + (ADDR_W'(product_hi_r) << 16);
+    end
+  end
+
+  assign head = pipe_r[PIPE-1];
+  assign head_ctx = i_job_ctx[head.beat.job_slot];
+
+  //
+  // Line alignment
+  //
+  assign head_offset = row_addr_r[OFFSET_W-1:0];
+  assign head_row_bytes = 12'(head_ctx.tdesc.dim) * 12'(out_elem_bytes(head_ctx.out_fmt));
+  assign head_total = ROW_BEATS_W'((13'(head_offset) + 13'(head_row_bytes) + 13'(LINE_BYTES - 1)) >> 6);
+  assign head_needs_flush = (head_offset != '0) && head.beat.last
+      && ((head.beat.keep >> (LINE_BYTES - 32'(head_offset))) != '0);
+
+  always_comb begin
+    shifted_data = head.beat.data << (8 * head_offset);
+    shifted_strb = head.beat.keep << head_offset;
+    if (head_offset != '0 && head.beat.beat != '0) begin
+      shifted_data = shifted_data | (carry_data_r >> (8 * (LINE_BYTES - 32'(head_offset))));
+      shifted_strb = shifted_strb | (carry_strb_r >> (LINE_BYTES - 32'(head_offset)));
+    end
+    flush_data = carry_data_r >> (8 * (LINE_BYTES - 32'(flush_addr_r[OFFSET_W-1:0])));
+    flush_strb = carry_strb_r >> (LINE_BYTES - 32'(flush_addr_r[OFFSET_W-1:0]));
+  end
+
+  // One beat leaves per cycle: a flush beat first, else the head
+  always_comb begin
+    mem_emit   = 1'b0;
+    emit_addr  = '0;
+    emit_beat  = '0;
+    emit_total = '0;
+    emit_data  = '0;
+    emit_strb  = '0;
+    emit_job   = '0;
+    emit_bag   = '0;
+    if (flush_pending_r) begin
+      mem_emit   = 1'b1;
+      emit_addr  = {flush_addr_r[ADDR_W-1:OFFSET_W], 6'b0} + (ADDR_W'(flush_beat_r) << 6);
+      emit_beat  = flush_beat_r;
+      emit_total = flush_total_r;
+      emit_data  = flush_data;
+      emit_strb  = flush_strb;
+      emit_job   = flush_job_r;
+      emit_bag   = flush_bag_r;
+    end else if (pipe_valid_r[PIPE-1] && !head.beat.eoj && head.dest == DEST_MEM) begin
+      mem_emit   = 1'b1;
+      emit_addr  = {row_addr_r[ADDR_W-1:OFFSET_W], 6'b0} + (ADDR_W'(head.beat.beat) << 6);
+      emit_beat  = ROW_BEATS_W'(head.beat.beat);
+      emit_total = head_total;
+      emit_data  = shifted_data;
+      emit_strb  = shifted_strb;
+      emit_job   = head.beat.job_slot;
+      emit_bag   = head.beat.bag;
+    end
+  end
+
+  assign emit_remaining = {1'b0, emit_total} - {1'b0, emit_beat};
+  assign emit_to_line = 7'(16) - 7'(emit_addr[9:6]);
+  assign emit_burst_start = (emit_beat == '0) || (emit_addr[9:6] == 4'd0);
+  assign emit_len = 8'((emit_remaining < emit_to_line) ? emit_remaining : emit_to_line) - 8'd1;
+  assign emit_burst_last = emit_burst_start ? (emit_len == 8'd0) : (burst_left_r == 4'd1);
+
+  // A burst start needs a free write ID and room for its address
+  assign mem_room = w_push_ready && (!emit_burst_start || (aw_push_ready && txn_found));
+
+  always_comb begin
+    head_take = 1'b0;
+    if (flush_pending_r) begin
+      head_take = 1'b0;
+    end else if (pipe_valid_r[PIPE-1]) begin
+      if (head.beat.eoj) begin
+        head_take = 1'b1;
+      end else if (head.dest == DEST_STREAM) begin
+        head_take = axis_push_ready;
+      end else begin
+        head_take = mem_room;
+      end
+    end
+  end
+
+  assign w_push   = mem_emit && mem_room;
+  assign aw_push  = w_push && emit_burst_start;
+  assign txn_take = aw_push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_pending_r <= 1'b0;
+      burst_left_r <= '0;
+    end else begin
+      if (flush_pending_r && w_push) begin
+        flush_pending_r <= 1'b0;
+      end else if (head_take && !head.beat.eoj && head.dest == DEST_MEM && head_needs_flush) begin
+        flush_pending_r <= 1'b1;
+      end
+      if (w_push) begin
+        burst_left_r <= emit_burst_start ? emit_len[3:0] : burst_left_r - 4'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_take && !head.beat.eoj && head.dest == DEST_MEM) begin
+      carry_data_r  <= head.beat.data;
+      carry_strb_r  <= head.beat.keep;
+      flush_addr_r  <= row_addr_r;
+      flush_beat_r  <= ROW_BEATS_W'(head.beat.beat) + 1'b1;
+      flush_total_r <= head_total;
+      flush_job_r   <= head.beat.job_slot;
+      flush_bag_r   <= head.beat.bag;
+    end
+  end
+
+  //
+  // Channel FIFOs
+  //
+  assign aw_in.id   = {txn_gen_r[txn_alloc], txn_alloc};
+  assign aw_in.addr = emit_addr;
+  assign aw_in.len  = emit_len;
+  assign w_in.data  = emit_data;
+  assign w_in.strb  = emit_strb;
+  assign w_in.last  = emit_burst_last;
+
+  nh_fifo #(
+      .WIDTH($bits(aw_t)),
+      .DEPTH(AW_FIFO_DEPTH)
+  ) u_aw_fifo (
+      .i_clk,
+      .i_rst_n,
+      .i_push_valid(aw_push),
+      .o_push_ready(aw_push_ready),
+      .i_push_data(aw_in),
+      .o_pop_valid(o_m_out_awvalid),
+      .i_pop_ready(i_m_out_awready),
+      .o_pop_data(aw_out),
+      .o_count(),
+      .o_empty(),
+      .o_full()
+  );
+
+  nh_fifo #(
+      .WIDTH($bits(w_t)),
+      .DEPTH(W_FIFO_DEPTH)
+  ) u_w_fifo (
+      .i_clk,
+      .i_rst_n,
+      .i_push_valid(w_push),
+      .o_push_ready(w_push_ready),
+      .i_push_data(w_in),
+      .o_pop_valid(o_m_out_wvalid),
+      .i_pop_ready(i_m_out_wready),
+      .o_pop_data(w_out),
+      .o_count(),
+      .o_empty(),
+      .o_full()
+  );
+
+  assign o_m_out_awid = aw_out.id;
+  assign o_m_out_awaddr = aw_out.addr;
+  assign o_m_out_awlen = aw_out.len;
+  assign o_m_out_awsize = 3'd6;
+  assign o_m_out_awburst = 2'b01;
+  assign o_m_out_wdata = w_out.data;
+  assign o_m_out_wstrb = w_out.strb;
+  assign o_m_out_wlast = w_out.last;
+
+  // Stream
+  assign axis_push = head_take && !head.beat.eoj && head.dest == DEST_STREAM;
+  assign axis_in.data = head.beat.data;
+  assign axis_in.keep = head.beat.keep;
+  assign axis_in.last = head.beat.last;
+  assign axis_in.user = {head.beat.poison, head.beat.bag, head_ctx.tag, head_ctx.queue};
+  assign axis_in.job_slot = head.beat.job_slot;
+  assign axis_pop = o_m_axis_tvalid && i_m_axis_tready;
+
+  nh_skid #(
+      .WIDTH($bits(axis_t))
+  ) u_axis_skid (
+      .i_clk,
+      .i_rst_n,
+      .i_valid(axis_push),
+      .o_ready(axis_push_ready),
+      .i_data (axis_in),
+      .o_valid(o_m_axis_tvalid),
+      .i_ready(i_m_axis_tready),
+      .o_data (axis_out)
+  );
+
+  assign o_m_axis_tdata = axis_out.data;
+  assign o_m_axis_tkeep = axis_out.keep;
+  assign o_m_axis_tlast = axis_out.last;
+  assign o_m_axis_tuser = axis_out.user;
+
+  //
+  // Write IDs, allocated in rotation
+  //
+  always_comb begin
+    for (int index = 0; index < NUM_TXN; index++) begin
+      txn_free_rotated[index] = !txn_busy_r[OUT_TXN_W'(index)+txn_next_r];
+    end
+  end
+
+  nh_find_first #(
+      .N(NUM_TXN)
+  ) u_txn_find (
+      .i_vec(txn_free_rotated),
+      .o_found(txn_found),
+      .o_idx(txn_found_idx),
+      .o_onehot()
+  );
+
+  assign txn_alloc = txn_found_idx + txn_next_r;
+
+  always_comb begin
+    for (int index = 0; index < NUM_TXN; index++) begin
+      txn_expired[index] = txn_busy_r[index] && (txn_age_r[index] >= i_wdog_out);
+    end
+  end
+
+  nh_find_first #(
+      .N(NUM_TXN)
+  ) u_expire_find (
+      .i_vec(txn_expired),
+      .o_found(expire_found),
+      .o_idx(expire_idx),
+      .o_onehot(expire_onehot)
+  );
+
+  assign b_slot = i_m_out_bid[OUT_TXN_W-1:0];
+  assign b_gen = i_m_out_bid[OUT_ID_W-1:OUT_TXN_W];
+  assign o_m_out_bready = i_rst_n && err_free;
+  assign b_fire = i_m_out_bvalid && o_m_out_bready;
+  assign b_match = txn_busy_r[b_slot] && (txn_gen_r[b_slot] == b_gen);
+  assign b_error = b_fire && b_match && (i_m_out_bresp[1] == 1'b1);
+  assign b_late = b_fire && !b_match;
+  // A response takes the error port first; a timeout waits a cycle
+  assign expire_take = expire_found && err_free && !b_fire;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      txn_busy_r <= '0;
+      txn_gen_r  <= '0;
+      txn_age_r  <= '0;
+      txn_job_r  <= '0;
+      txn_bag_r  <= '0;
+      txn_next_r <= '0;
+    end else begin
+      for (int index = 0; index < NUM_TXN; index++) begin
+        if (txn_busy_r[index] && txn_age_r[index] != '1) begin
+          txn_age_r[index] <= txn_age_r[index] + 1'b1;
+        end
+      end
+      if (txn_take) begin
+        txn_busy_r[txn_alloc] <= 1'b1;
+        txn_age_r[txn_alloc] <= '0;
+        txn_job_r[txn_alloc] <= emit_job;
+        txn_bag_r[txn_alloc] <= emit_bag;
+        txn_next_r <= txn_alloc + 1'b1;
+      end
+      if (b_fire && b_match) begin
+        txn_busy_r[b_slot] <= 1'b0;
+      end
+      if (expire_take) begin
+        txn_busy_r[expire_idx] <= 1'b0;
+        txn_gen_r[expire_idx]  <= txn_gen_r[expire_idx] + 1'b1;
+      end
+    end
+  end
+
+  //
+  // Job completion
+  //
+  always_comb begin
+    for (int job = 0; job < NUM_JOB_SLOTS; job++) begin
+      job_ready[job] = job_eoj_r[job] && !job_done_sent_r[job] && (job_pending_r[job] == '0);
+    end
+  end
+
+  nh_find_first #(
+      .N(NUM_JOB_SLOTS)
+  ) u_done_find (
+      .i_vec(job_ready),
+      .o_found(done_found),
+      .o_idx(done_idx),
+      .o_onehot(done_onehot)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_pending_r <= '0;
+      job_eoj_r <= '0;
+      job_done_sent_r <= '0;
+      job_reason_r <= '{default: ERR_NONE};
+    end else begin
+      // Outstanding bursts and stream beats not yet accepted, per job
+      for (int job = 0; job < NUM_JOB_SLOTS; job++) begin
+        job_pending_r[job] <= job_pending_r[job]
+            + (OUT_TXN_W + 1)'(txn_take && emit_job == JOB_SLOT_W'(job))
+            + (OUT_TXN_W + 1)'(axis_push && head.beat.job_slot == JOB_SLOT_W'(job))
+            - (OUT_TXN_W + 1)'(b_fire && b_match && txn_job_r[b_slot] == JOB_SLOT_W'(job))
+            - (OUT_TXN_W + 1)'(expire_take && txn_job_r[expire_idx] == JOB_SLOT_W'(job))
+            - (OUT_TXN_W + 1)'(axis_pop && axis_out.job_slot == JOB_SLOT_W'(job));
+      end
+      if (b_error && job_reason_r[txn_job_r[b_slot]] == ERR_NONE) begin
+        job_reason_r[txn_job_r[b_slot]] <= ERR_OUT_WRITE;
+      end
+      if (expire_take && job_reason_r[txn_job_r[expire_idx]] == ERR_NONE) begin
+        job_reason_r[txn_job_r[expire_idx]] <= ERR_OUT_TIMEOUT;
+      end
+      if (done_found) begin
+        job_done_sent_r[done_idx] <= 1'b1;
+      end
+      // A new job in the slot starts when its first beat leaves the pipeline
+      if (pipe_valid_r[PIPE-1] && head_take && job_done_sent_r[head.beat.job_slot]) begin
+        job_done_sent_r[head.beat.job_slot] <= 1'b0;
+        job_eoj_r[head.beat.job_slot] <= 1'b0;
+        job_reason_r[head.beat.job_slot] <= ERR_NONE;
+      end
+      if (pipe_valid_r[PIPE-1] && head_take && head.beat.eoj) begin
+        job_eoj_r[head.beat.job_slot] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_job_done_valid = done_found;
+  assign o_job_done.slot = done_idx;
+  assign o_job_done.write_reason = job_reason_r[done_idx];
+
+  //
+  // Error events
+  //
+  assign err_free = !err_valid_r || i_err_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      err_event_r <= '0;
+    end else if (err_free) begin
+      err_valid_r <= 1'b0;
+      if (b_late) begin
+        err_valid_r <= 1'b1;
+        err_event_r <= '0;
+        err_event_r.reason <= ERR_LATE_RESPONSE;
+      end else if (b_error) begin
+        err_valid_r <= 1'b1;
+        err_event_r.reason <= ERR_OUT_WRITE;
+        err_event_r.queue <= i_job_ctx[txn_job_r[b_slot]].queue;
+        err_event_r.job_tag <= i_job_ctx[txn_job_r[b_slot]].tag;
+        err_event_r.bag <= txn_bag_r[b_slot];
+        err_event_r.table_id <= i_job_ctx[txn_job_r[b_slot]].table_id;
+        err_event_r.index <= '0;
+      end else if (expire_take) begin
+        err_valid_r <= 1'b1;
+        err_event_r.reason <= ERR_OUT_TIMEOUT;
+        err_event_r.queue <= i_job_ctx[txn_job_r[expire_idx]].queue;
+        err_event_r.job_tag <= i_job_ctx[txn_job_r[expire_idx]].tag;
+        err_event_r.bag <= txn_bag_r[expire_idx];
+        err_event_r.table_id <= i_job_ctx[txn_job_r[expire_idx]].table_id;
+        err_event_r.index <= '0;
+      end
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err_event = err_event_r;
+
+  logic unused_ok;
+  assign unused_ok = ^{expire_onehot, done_onehot, head_ctx, in_ctx, i_m_out_bresp[0]};
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_m_out_awvalid && !i_m_out_awready |=> o_m_out_awvalid && $stable(
+      o_m_out_awid
+  ) && $stable(
+      o_m_out_awaddr
+  ) && $stable(
+      o_m_out_awlen
+  ))
+  else $error("AW changed while waiting");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_m_out_wvalid && !i_m_out_wready |=> o_m_out_wvalid && $stable(
+      o_m_out_wdata
+  ))
+  else $error("W changed while waiting");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_m_axis_tvalid && !i_m_axis_tready |=> o_m_axis_tvalid
+                   && $stable(
+      o_m_axis_tdata
+  ) && $stable(
+      o_m_axis_tuser
+  ))
+  else $error("stream beat changed while waiting");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_m_out_awvalid |-> 13'(o_m_out_awaddr[11:0]) + (13'(o_m_out_awlen) + 13'd1) * 13'd64
+                   <= 13'h1000)
+  else $error("burst crosses 4 KiB");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) txn_take |-> !txn_busy_r[txn_alloc])
+  else $error("busy write ID taken");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_err_valid && !i_err_ready |=> o_err_valid && $stable(
+      o_err_event
+  ))
+  else $error("error event changed while waiting");
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_m_out_awvalid && !o_m_out_wvalid
+                   && !o_m_axis_tvalid && !o_job_done_valid)
+  else $error("output valid in reset");
+`endif
 
 endmodule

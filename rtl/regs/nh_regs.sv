@@ -1,3 +1,10 @@
+// Register block: AXI4-Lite slave, queue rings, table descriptors, error log
+//
+// Write address and data are taken independently and the write happens once
+// both are held and the response channel is free. A read is registered: the
+// address is decoded in the cycle it is accepted and the data leaves on the
+// next. A table commit holds the write response until the descriptor is in its
+// RAM, and a read of the error-log head waits until the head record is loaded.
 module nh_regs
   import nh_pkg::*;
 (
@@ -40,9 +47,9 @@ module nh_regs
     output tdesc_rsp_t               o_tdesc_rsp,
 
     // Watchdog limits
-    output logic [WDOG_W-1:0] o_wdog_ctrl,
+    output logic [        WDOG_W-1:0]             o_wdog_ctrl,
     output logic [NUM_READ_PORTS-1:0][WDOG_W-1:0] o_wdog_read,
-    output logic [WDOG_W-1:0] o_wdog_out,
+    output logic [        WDOG_W-1:0]             o_wdog_out,
 
     // Error events and ECC
     input  logic        [NUM_ERR_SRCS-1:0] i_err_valid,
@@ -57,5 +64,575 @@ module nh_regs
 
     output logic [NUM_QUEUES-1:0] o_irq
 );
+
+  // Register offsets
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_VERSION = 16'h0004;
+  localparam logic [15:0] REG_STATUS = 16'h0008;
+  localparam logic [15:0] REG_WDOG_CTRL = 16'h0010;
+  localparam logic [15:0] REG_WDOG_RD0 = 16'h0014;
+  localparam logic [15:0] REG_WDOG_RD1 = 16'h0018;
+  localparam logic [15:0] REG_WDOG_OUT = 16'h001C;
+  localparam logic [15:0] REG_ECC_INJECT = 16'h0020;
+  localparam logic [15:0] REG_IRQ_SUMMARY = 16'h0024;
+  localparam logic [15:0] REG_TD_BASE_LO = 16'h0040;
+  localparam logic [15:0] REG_TD_BASE_HI = 16'h0044;
+  localparam logic [15:0] REG_TD_LAST_ROW = 16'h0048;
+  localparam logic [15:0] REG_TD_CFG = 16'h004C;
+  localparam logic [15:0] REG_TD_COMMIT = 16'h0050;
+  localparam logic [15:0] REG_TD_VALID_LO = 16'h0058;
+  localparam logic [15:0] REG_TD_VALID_HI = 16'h005C;
+  localparam logic [15:0] REG_ELOG_COUNT = 16'h0080;
+  localparam logic [15:0] REG_ELOG_OVERFLOW = 16'h0084;
+  localparam logic [15:0] REG_ELOG_POP = 16'h0088;
+  localparam logic [15:0] REG_ELOG_HEAD0 = 16'h0090;
+  localparam logic [15:0] REG_ELOG_HEAD1 = 16'h0094;
+  localparam logic [15:0] REG_ELOG_HEAD2 = 16'h0098;
+  localparam logic [15:0] REG_ELOG_HEAD3 = 16'h009C;
+  localparam logic [15:0] REG_ERR_COUNT = 16'h0100;
+  localparam logic [15:0] REG_ECC_COUNT = 16'h0180;
+  localparam logic [15:0] REG_QUEUE = 16'h1000;
+
+  // Queue register offsets within a queue's 64 bytes
+  localparam logic [5:0] Q_RING_BASE_LO = 6'h00;
+  localparam logic [5:0] Q_RING_BASE_HI = 6'h04;
+  localparam logic [5:0] Q_RING_SIZE = 6'h08;
+  localparam logic [5:0] Q_RING_TAIL = 6'h0C;
+  localparam logic [5:0] Q_RING_HEAD = 6'h10;
+  localparam logic [5:0] Q_CPL_BASE_LO = 6'h14;
+  localparam logic [5:0] Q_CPL_BASE_HI = 6'h18;
+  localparam logic [5:0] Q_CPL_SIZE = 6'h1C;
+  localparam logic [5:0] Q_CPL_HEAD = 6'h20;
+  localparam logic [5:0] Q_CPL_TAIL = 6'h24;
+  localparam logic [5:0] Q_WEIGHT = 6'h28;
+  localparam logic [5:0] Q_QCTRL = 6'h2C;
+  localparam logic [5:0] Q_QSTATUS = 6'h30;
+  localparam logic [5:0] Q_IRQ_EN = 6'h34;
+  localparam logic [5:0] Q_IRQ_STATUS = 6'h38;
+
+  localparam logic [31:0] ID_VALUE = 32'h4E48_534C;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // Write channel holding
+  logic aw_held_r;
+  logic [AXIL_ADDR_W-1:0] aw_addr_r;
+  logic w_held_r;
+  logic [AXIL_DATA_W-1:0] w_data_r;
+  logic [3:0] w_strb_r;
+  logic bvalid_r;
+  logic [1:0] bresp_r;
+  logic commit_wait_r;
+  logic write_fire;
+
+  // Read channel
+  logic rvalid_r;
+  logic [AXIL_DATA_W-1:0] rdata_r;
+  logic [1:0] rresp_r;
+  logic read_fire;
+  logic read_hit;
+  logic [AXIL_DATA_W-1:0] read_value;
+
+  // Global registers
+  logic [WDOG_W-1:0] wdog_ctrl_r;
+  logic [WDOG_W-1:0] wdog_rd0_r;
+  logic [WDOG_W-1:0] wdog_rd1_r;
+  logic [WDOG_W-1:0] wdog_out_r;
+  logic [3:0] inject_ram_r;
+  logic inject_double_r;
+  logic [10:0] inject_bit_r;
+  logic inject_arm_r;
+  table_desc_t staged_r;
+  logic [TABLE_W-1:0] commit_table_r;
+  logic commit_ok_r;
+
+  // Queue registers
+  logic [NUM_QUEUES-1:0][ADDR_W-1:0] ring_base_r;
+  logic [NUM_QUEUES-1:0][RING_SIZE_W-1:0] ring_size_r;
+  logic [NUM_QUEUES-1:0][RING_PTR_W-1:0] ring_tail_r;
+  logic [NUM_QUEUES-1:0][ADDR_W-1:0] cpl_base_r;
+  logic [NUM_QUEUES-1:0][RING_SIZE_W-1:0] cpl_size_r;
+  logic [NUM_QUEUES-1:0][RING_PTR_W-1:0] cpl_head_r;
+  logic [NUM_QUEUES-1:0][WRR_WEIGHT_W-1:0] weight_r;
+  logic [NUM_QUEUES-1:0] enable_r;
+  logic [NUM_QUEUES-1:0] pause_r;
+  logic [NUM_QUEUES-1:0] irq_en_r;
+  logic [NUM_QUEUES-1:0] irq_status_r;
+  logic [NUM_QUEUES-1:0] abort_r;
+  logic [NUM_QUEUES-1:0] reset_r;
+  logic [NUM_QUEUES-1:0] resetting_prev_r;
+
+  // Sub-blocks
+  logic commit_start;
+  logic commit_done;
+  logic commit_ok;
+  logic [NUM_TABLES-1:0] table_valid;
+  logic elog_pop;
+  logic elog_clear_overflow;
+  logic [NUM_REASONS-1:0] clear_err_count;
+  logic [NUM_RAMS-1:0] clear_ecc_single;
+  logic [NUM_RAMS-1:0] clear_ecc_double;
+  logic [5:0] elog_count;
+  logic [31:0] elog_overflow;
+  logic elog_head_valid;
+  logic elog_head_pending;
+  err_event_t elog_head;
+  logic elog_head_ecc;
+  logic [NUM_REASONS-1:0][31:0] err_count;
+  logic [NUM_RAMS-1:0][31:0] ecc_single;
+  logic [NUM_RAMS-1:0][31:0] ecc_double;
+  ecc_count_t [NUM_RAMS-1:0] ecc_count_all;
+  logic [NUM_RAMS-1:0] inject_done_all;
+  logic [NUM_RAMS-1:0] inject_arm;
+  logic inject_used;
+  ecc_count_t desc_ecc_count;
+  ecc_count_t elog_ecc_count;
+  logic desc_inject_done;
+  logic elog_inject_done;
+
+  // Decoded write
+  logic [15:0] waddr;
+  logic [31:0] wdata;
+  logic wq_hit;
+  logic [QUEUE_W-1:0] wq;
+  logic [5:0] wq_offset;
+  logic write_ok;
+
+  function automatic logic [WDOG_W-1:0] wdog_clamp(input logic [WDOG_W-1:0] limit);
+    wdog_clamp = (limit < WDOG_W'(WDOG_MIN)) ? WDOG_W'(WDOG_MIN) : limit;
+  endfunction
+
+  // AXI4-Lite write address and data
+  assign o_s_axil_awready = i_rst_n && !aw_held_r;
+  assign o_s_axil_wready = i_rst_n && !w_held_r;
+  assign write_fire = aw_held_r && w_held_r && !bvalid_r && !commit_wait_r;
+  assign waddr = {aw_addr_r[15:2], 2'b00};
+  assign wdata = w_data_r;
+  assign wq_hit = (waddr[15:9] == REG_QUEUE[15:9]);
+  assign wq = waddr[8:6];
+  assign wq_offset = waddr[5:0];
+
+  // Which writes land on a register
+  always_comb begin
+    write_ok = 1'b1;
+    if (w_strb_r != 4'hF) begin
+      write_ok = 1'b0;
+    end else if (wq_hit) begin
+      write_ok = (wq_offset <= Q_IRQ_STATUS);
+    end else begin
+      unique case (waddr) inside
+        REG_ID, REG_VERSION, REG_STATUS, REG_WDOG_CTRL, REG_WDOG_RD0, REG_WDOG_RD1, REG_WDOG_OUT,
+        REG_ECC_INJECT, REG_IRQ_SUMMARY, REG_TD_BASE_LO, REG_TD_BASE_HI, REG_TD_LAST_ROW,
+        REG_TD_CFG, REG_TD_COMMIT, REG_TD_VALID_LO, REG_TD_VALID_HI, REG_ELOG_COUNT,
+        REG_ELOG_OVERFLOW, REG_ELOG_POP, REG_ELOG_HEAD0, REG_ELOG_HEAD1, REG_ELOG_HEAD2,
+        REG_ELOG_HEAD3:
+        write_ok = 1'b1;
+        [REG_ERR_COUNT : REG_ERR_COUNT + 16'h007C]: write_ok = 1'b1;
+        [REG_ECC_COUNT : REG_ECC_COUNT + 16'(8 * NUM_RAMS - 4)]: write_ok = 1'b1;
+        default: write_ok = 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r <= 1'b0;
+      aw_addr_r <= '0;
+      w_held_r <= 1'b0;
+      w_data_r <= '0;
+      w_strb_r <= '0;
+      bvalid_r <= 1'b0;
+      bresp_r <= AXI_RESP_OKAY;
+      commit_wait_r <= 1'b0;
+    end else begin
+      if (i_s_axil_awvalid && o_s_axil_awready) begin
+        aw_held_r <= 1'b1;
+        aw_addr_r <= i_s_axil_awaddr;
+      end
+      if (i_s_axil_wvalid && o_s_axil_wready) begin
+        w_held_r <= 1'b1;
+        w_data_r <= i_s_axil_wdata;
+        w_strb_r <= i_s_axil_wstrb;
+      end
+      if (write_fire) begin
+        bresp_r <= write_ok ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+        if (commit_start) begin
+          commit_wait_r <= 1'b1;
+        end else begin
+          aw_held_r <= 1'b0;
+          w_held_r  <= 1'b0;
+          bvalid_r  <= 1'b1;
+        end
+      end
+      if (commit_wait_r && commit_done) begin
+        commit_wait_r <= 1'b0;
+        aw_held_r <= 1'b0;
+        w_held_r <= 1'b0;
+        bvalid_r <= 1'b1;
+      end
+      if (o_s_axil_bvalid && i_s_axil_bready) begin
+        bvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_s_axil_bvalid = bvalid_r;
+  assign o_s_axil_bresp = bresp_r;
+  assign commit_start = write_fire && write_ok && !wq_hit && (waddr == REG_TD_COMMIT);
+
+  // Register writes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wdog_ctrl_r <= WDOG_W'(WDOG_DEFAULT);
+      wdog_rd0_r <= WDOG_W'(WDOG_DEFAULT);
+      wdog_rd1_r <= WDOG_W'(WDOG_DEFAULT);
+      wdog_out_r <= WDOG_W'(WDOG_DEFAULT);
+      inject_ram_r <= '0;
+      inject_double_r <= 1'b0;
+      inject_bit_r <= '0;
+      inject_arm_r <= 1'b0;
+      staged_r <= '0;
+      commit_table_r <= '0;
+      commit_ok_r <= 1'b0;
+    end else begin
+      if (inject_used) begin
+        inject_arm_r <= 1'b0;
+      end
+      if (write_fire && write_ok && !wq_hit) begin
+        unique case (waddr)
+          REG_WDOG_CTRL: wdog_ctrl_r <= wdog_clamp(wdata[WDOG_W-1:0]);
+          REG_WDOG_RD0: wdog_rd0_r <= wdog_clamp(wdata[WDOG_W-1:0]);
+          REG_WDOG_RD1: wdog_rd1_r <= wdog_clamp(wdata[WDOG_W-1:0]);
+          REG_WDOG_OUT: wdog_out_r <= wdog_clamp(wdata[WDOG_W-1:0]);
+          REG_ECC_INJECT: begin
+            inject_ram_r <= wdata[3:0];
+            inject_double_r <= wdata[8];
+            inject_bit_r <= wdata[26:16];
+            inject_arm_r <= wdata[31];
+          end
+          REG_TD_BASE_LO: staged_r.base[31:0] <= wdata;
+          REG_TD_BASE_HI: staged_r.base[47:32] <= wdata[15:0];
+          REG_TD_LAST_ROW: staged_r.last_row <= wdata;
+          REG_TD_CFG: begin
+            staged_r.stride <= wdata[15:0];
+            staged_r.dim <= wdata[25:16];
+            staged_r.fmt <= row_fmt_e'(wdata[30:28]);
+          end
+          REG_TD_COMMIT: commit_table_r <= wdata[TABLE_W-1:0];
+          default: ;
+        endcase
+      end
+      if (commit_done) begin
+        commit_ok_r <= commit_ok;
+      end
+    end
+  end
+
+  assign inject_used = |(inject_done_all & inject_arm);
+
+  // Queue registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_base_r <= '0;
+      ring_size_r <= '0;
+      ring_tail_r <= '0;
+      cpl_base_r <= '0;
+      cpl_size_r <= '0;
+      cpl_head_r <= '0;
+      weight_r <= {NUM_QUEUES{WRR_WEIGHT_W'(1)}};
+      enable_r <= '0;
+      pause_r <= '0;
+      irq_en_r <= '0;
+      irq_status_r <= '0;
+      abort_r <= '0;
+      reset_r <= '0;
+      resetting_prev_r <= '0;
+    end else begin
+      abort_r <= '0;
+      reset_r <= '0;
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        resetting_prev_r[queue] <= i_queue_status[queue].resetting;
+        if (i_cpl_event[queue]) begin
+          irq_status_r[queue] <= 1'b1;
+        end
+        // The engine clears its own counts when a queue reset ends; these are ours
+        if (resetting_prev_r[queue] && !i_queue_status[queue].resetting) begin
+          ring_tail_r[queue] <= '0;
+          cpl_head_r[queue] <= '0;
+          pause_r[queue] <= 1'b0;
+          irq_status_r[queue] <= 1'b0;
+        end
+      end
+      if (write_fire && write_ok && wq_hit) begin
+        unique case (wq_offset)
+          Q_RING_BASE_LO: ring_base_r[wq][31:6] <= wdata[31:6];
+          Q_RING_BASE_HI: ring_base_r[wq][47:32] <= wdata[15:0];
+          Q_RING_SIZE: ring_size_r[wq] <= wdata[RING_SIZE_W-1:0];
+          Q_RING_TAIL: ring_tail_r[wq] <= wdata[RING_PTR_W-1:0];
+          Q_CPL_BASE_LO: cpl_base_r[wq][31:5] <= wdata[31:5];
+          Q_CPL_BASE_HI: cpl_base_r[wq][47:32] <= wdata[15:0];
+          Q_CPL_SIZE: cpl_size_r[wq] <= wdata[RING_SIZE_W-1:0];
+          Q_CPL_HEAD: cpl_head_r[wq] <= wdata[RING_PTR_W-1:0];
+          Q_WEIGHT: weight_r[wq] <= wdata[WRR_WEIGHT_W-1:0];
+          Q_QCTRL: begin
+            enable_r[wq] <= wdata[0];
+            pause_r[wq]  <= wdata[1] || wdata[2] || wdata[3];
+            abort_r[wq]  <= wdata[2] || wdata[3];
+            reset_r[wq]  <= wdata[3];
+          end
+          Q_IRQ_EN: irq_en_r[wq] <= wdata[0];
+          Q_IRQ_STATUS: begin
+            if (wdata[0] && !i_cpl_event[wq]) begin
+              irq_status_r[wq] <= 1'b0;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      o_queue_cfg[queue].ring_base = ring_base_r[queue];
+      o_queue_cfg[queue].ring_size_log2 = ring_size_r[queue];
+      o_queue_cfg[queue].ring_tail = ring_tail_r[queue];
+      o_queue_cfg[queue].cpl_base = cpl_base_r[queue];
+      o_queue_cfg[queue].cpl_size_log2 = cpl_size_r[queue];
+      o_queue_cfg[queue].cpl_head = cpl_head_r[queue];
+      o_queue_cfg[queue].weight = weight_r[queue];
+      o_queue_cfg[queue].enable = enable_r[queue];
+      o_queue_cfg[queue].pause = pause_r[queue];
+    end
+  end
+
+  assign o_queue_abort = abort_r;
+  assign o_queue_reset = reset_r;
+  assign o_irq = irq_status_r & irq_en_r;
+
+  assign o_wdog_ctrl = wdog_ctrl_r;
+  assign o_wdog_read[0] = wdog_rd0_r;
+  assign o_wdog_read[1] = wdog_rd1_r;
+  assign o_wdog_out = wdog_out_r;
+
+  // Error injection
+  always_comb begin
+    inject_arm = '0;
+    if (inject_arm_r && (inject_ram_r < 4'(NUM_RAMS))) begin
+      inject_arm[inject_ram_r] = 1'b1;
+    end
+  end
+
+  assign o_ecc_inject.arm = inject_arm;
+  assign o_ecc_inject.double = inject_double_r;
+  assign o_ecc_inject.bit_pos = inject_bit_r;
+
+  // Table descriptors
+  nh_regs_tdesc u_tdesc (
+      .i_clk,
+      .i_rst_n,
+      .i_commit_valid(commit_start),
+      .i_commit_disable(wdata[31]),
+      .i_commit_table(wdata[TABLE_W-1:0]),
+      .i_commit_desc(staged_r),
+      .o_commit_done(commit_done),
+      .o_commit_ok(commit_ok),
+      .i_req_valid(i_tdesc_req_valid),
+      .o_req_ready(o_tdesc_req_ready),
+      .i_req_table(i_tdesc_req_table),
+      .o_rsp_valid(o_tdesc_rsp_valid),
+      .o_rsp(o_tdesc_rsp),
+      .o_valid_bits(table_valid),
+      .o_ecc_count(desc_ecc_count),
+      .i_inject_arm(inject_arm[RAM_DESC]),
+      .i_inject_double(inject_double_r),
+      .i_inject_bit(inject_bit_r),
+      .o_inject_done(desc_inject_done)
+  );
+
+  // Error log and counters
+  // The descriptor and log RAMs are ours, so their inputs from the top are unused
+  always_comb begin
+    ecc_count_all = i_ecc_count;
+    inject_done_all = i_ecc_inject_done;
+    ecc_count_all[RAM_DESC] = desc_ecc_count;
+    ecc_count_all[RAM_ERRLOG] = elog_ecc_count;
+    inject_done_all[RAM_DESC] = desc_inject_done;
+    inject_done_all[RAM_ERRLOG] = elog_inject_done;
+  end
+
+  assign elog_pop = write_fire && write_ok && !wq_hit && (waddr == REG_ELOG_POP);
+  assign elog_clear_overflow = write_fire && write_ok && !wq_hit && (waddr == REG_ELOG_OVERFLOW);
+
+  always_comb begin
+    clear_err_count  = '0;
+    clear_ecc_single = '0;
+    clear_ecc_double = '0;
+    if (write_fire && write_ok && !wq_hit) begin
+      if (waddr[15:7] == REG_ERR_COUNT[15:7]) begin
+        clear_err_count[waddr[6:2]] = 1'b1;
+      end
+      if (waddr[15:7] == REG_ECC_COUNT[15:7] && waddr[6:3] < 4'(NUM_RAMS)) begin
+        if (waddr[2]) begin
+          clear_ecc_double[waddr[6:3]] = 1'b1;
+        end else begin
+          clear_ecc_single[waddr[6:3]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  nh_regs_elog u_elog (
+      .i_clk,
+      .i_rst_n,
+      .i_err_valid,
+      .o_err_ready,
+      .i_err_event,
+      .i_ecc_count(ecc_count_all),
+      .i_pop(elog_pop),
+      .i_clear_overflow(elog_clear_overflow),
+      .i_clear_err_count(clear_err_count),
+      .i_clear_ecc_single(clear_ecc_single),
+      .i_clear_ecc_double(clear_ecc_double),
+      .o_count(elog_count),
+      .o_overflow(elog_overflow),
+      .o_head_valid(elog_head_valid),
+      .o_head_pending(elog_head_pending),
+      .o_head(elog_head),
+      .o_head_ecc(elog_head_ecc),
+      .o_err_count(err_count),
+      .o_ecc_single(ecc_single),
+      .o_ecc_double(ecc_double),
+      .o_ecc_count(elog_ecc_count),
+      .i_inject_arm(inject_arm[RAM_ERRLOG]),
+      .i_inject_double(inject_double_r),
+      .i_inject_bit(inject_bit_r),
+      .o_inject_done(elog_inject_done)
+  );
+
+  // Read decode
+  logic [15:0] raddr;
+  logic rq_hit;
+  logic [QUEUE_W-1:0] rq;
+  logic [5:0] rq_offset;
+  logic read_head;
+
+  assign raddr = {i_s_axil_araddr[15:2], 2'b00};
+  assign rq_hit = (raddr[15:9] == REG_QUEUE[15:9]);
+  assign rq = raddr[8:6];
+  assign rq_offset = raddr[5:0];
+  assign read_head = !rq_hit && (raddr >= REG_ELOG_HEAD0) && (raddr <= REG_ELOG_HEAD3);
+  assign o_s_axil_arready = i_rst_n && !rvalid_r && !(read_head && elog_head_pending);
+  assign read_fire = i_s_axil_arvalid && o_s_axil_arready;
+
+  always_comb begin
+    read_hit   = 1'b1;
+    read_value = '0;
+    if (rq_hit) begin
+      unique case (rq_offset)
+        Q_RING_BASE_LO: read_value = ring_base_r[rq][31:0];
+        Q_RING_BASE_HI: read_value = 32'(ring_base_r[rq][47:32]);
+        Q_RING_SIZE: read_value = 32'(ring_size_r[rq]);
+        Q_RING_TAIL: read_value = 32'(ring_tail_r[rq]);
+        Q_RING_HEAD: read_value = 32'(i_queue_status[rq].ring_head);
+        Q_CPL_BASE_LO: read_value = cpl_base_r[rq][31:0];
+        Q_CPL_BASE_HI: read_value = 32'(cpl_base_r[rq][47:32]);
+        Q_CPL_SIZE: read_value = 32'(cpl_size_r[rq]);
+        Q_CPL_HEAD: read_value = 32'(cpl_head_r[rq]);
+        Q_CPL_TAIL: read_value = 32'(i_queue_status[rq].cpl_tail);
+        Q_WEIGHT: read_value = 32'(weight_r[rq]);
+        Q_QCTRL: read_value = {30'b0, pause_r[rq], enable_r[rq]};
+        Q_QSTATUS:
+        read_value = {
+          25'b0,
+          i_queue_status[rq].jobs_in_flight,
+          i_queue_status[rq].busy,
+          i_queue_status[rq].resetting,
+          i_queue_status[rq].paused,
+          enable_r[rq]
+        };
+        Q_IRQ_EN: read_value = {31'b0, irq_en_r[rq]};
+        Q_IRQ_STATUS: read_value = {31'b0, irq_status_r[rq]};
+        default: read_hit = 1'b0;
+      endcase
+    end else begin
+      unique case (raddr) inside
+        REG_ID: read_value = ID_VALUE;
+        REG_VERSION: read_value = VERSION_VALUE;
+        REG_STATUS: read_value = {31'b0, i_cache_ready};
+        REG_WDOG_CTRL: read_value = 32'(wdog_ctrl_r);
+        REG_WDOG_RD0: read_value = 32'(wdog_rd0_r);
+        REG_WDOG_RD1: read_value = 32'(wdog_rd1_r);
+        REG_WDOG_OUT: read_value = 32'(wdog_out_r);
+        REG_ECC_INJECT:
+        read_value = {inject_arm_r, 4'b0, inject_bit_r, 7'b0, inject_double_r, 4'b0, inject_ram_r};
+        REG_IRQ_SUMMARY: read_value = 32'(o_irq);
+        REG_TD_BASE_LO: read_value = staged_r.base[31:0];
+        REG_TD_BASE_HI: read_value = 32'(staged_r.base[47:32]);
+        REG_TD_LAST_ROW: read_value = staged_r.last_row;
+        REG_TD_CFG: read_value = {1'b0, staged_r.fmt, 2'b0, staged_r.dim, staged_r.stride};
+        REG_TD_COMMIT: read_value = {23'b0, commit_ok_r, 2'b0, commit_table_r};
+        REG_TD_VALID_LO: read_value = table_valid[31:0];
+        REG_TD_VALID_HI: read_value = table_valid[63:32];
+        REG_ELOG_COUNT: read_value = 32'(elog_count);
+        REG_ELOG_OVERFLOW: read_value = elog_overflow;
+        REG_ELOG_POP: read_value = '0;
+        REG_ELOG_HEAD0:
+        read_value = elog_head_valid ?
+            {elog_head.job_tag, 5'b0, elog_head.queue, 3'b0, elog_head.reason} : '0;
+        REG_ELOG_HEAD1:
+        read_value = elog_head_valid ?
+            {1'b1, elog_head_ecc, 8'b0, elog_head.table_id, elog_head.bag} : '0;
+        REG_ELOG_HEAD2: read_value = elog_head_valid ? elog_head.index[31:0] : '0;
+        REG_ELOG_HEAD3: read_value = elog_head_valid ? elog_head.index[63:32] : '0;
+        [REG_ERR_COUNT : REG_ERR_COUNT + 16'h007C]: read_value = err_count[raddr[6:2]];
+        [REG_ECC_COUNT : REG_ECC_COUNT + 16'(8 * NUM_RAMS - 4)]:
+        read_value = raddr[2] ? ecc_double[raddr[6:3]] : ecc_single[raddr[6:3]];
+        default: read_hit = 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rvalid_r <= 1'b0;
+      rdata_r  <= '0;
+      rresp_r  <= AXI_RESP_OKAY;
+    end else begin
+      if (read_fire) begin
+        rvalid_r <= 1'b1;
+        rdata_r  <= read_value;
+        rresp_r  <= read_hit ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+      end else if (o_s_axil_rvalid && i_s_axil_rready) begin
+        rvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_s_axil_rvalid = rvalid_r;
+  assign o_s_axil_rdata  = rdata_r;
+  assign o_s_axil_rresp  = rresp_r;
+
+  // Protection bits carry no meaning here
+  logic unused_ok;
+  assign unused_ok = ^{i_s_axil_awprot, i_s_axil_arprot, i_s_axil_araddr[1:0], aw_addr_r[1:0]};
+
+`ifndef SYNTHESIS
+  // Assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid && $stable(
+      o_s_axil_bresp
+  ))
+  else $error("write response dropped or changed");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(
+      o_s_axil_rdata
+  ))
+  else $error("read data dropped or changed");
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_s_axil_awready && !o_s_axil_wready
+                   && !o_s_axil_arready)
+  else $error("register slave ready in reset");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_done |-> commit_wait_r)
+  else $error("commit finished without a waiting write");
+`endif
 
 endmodule

@@ -255,6 +255,12 @@ module nh_top
   assign o_m_out_awcache = 4'b0011;
   assign o_m_out_awprot = 3'b000;
 
+  // nh_regs counts its own two RAMs
+  assign ecc_count[RAM_DESC] = '0;
+  assign ecc_count[RAM_ERRLOG] = '0;
+  assign ecc_inject_done[RAM_DESC] = 1'b0;
+  assign ecc_inject_done[RAM_ERRLOG] = 1'b0;
+
   // Read port names
   assign o_m_rd0_arvalid = rd_arvalid[0];
   assign o_m_rd0_arid = rd_arid[0];

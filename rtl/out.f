@@ -1,0 +1,1 @@
+rtl/out/nh_out.sv

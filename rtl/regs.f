@@ -1,0 +1,3 @@
+rtl/regs/nh_regs_tdesc.sv
+rtl/regs/nh_regs_elog.sv
+rtl/regs/nh_regs.sv
