@@ -5,9 +5,9 @@
 module nh_secded_dec
   import nh_secded_pkg::*;
 #(
-    parameter int DATA_W = 64,
+    parameter  int DATA_W  = 64,
     localparam int CHECK_W = nh_secded_check_w(DATA_W),
-    localparam int CODE_W = DATA_W + CHECK_W
+    localparam int CODE_W  = DATA_W + CHECK_W
 ) (
     input  logic [CODE_W-1:0] i_code,
     output logic [DATA_W-1:0] o_data,
@@ -19,10 +19,8 @@ module nh_secded_dec
 
   function automatic columns_t data_columns();
     columns_t columns;
-    column_t  column;
     for (int bit_index = 0; bit_index < DATA_W; bit_index++) begin
-      column = nh_secded_column(DATA_W, bit_index);
-      columns[bit_index] = column[CHECK_W-1:0];
+      columns[bit_index] = CHECK_W'(nh_secded_column(DATA_W, bit_index));
     end
     return columns;
   endfunction
@@ -31,7 +29,8 @@ module nh_secded_dec
 
   logic [ DATA_W-1:0] data;
   logic [CHECK_W-1:0] stored_check;
-  logic [ CODE_W-1:0] expected_code;
+  logic [CHECK_W-1:0] expected_check;
+  logic [ DATA_W-1:0] unused_data_echo;
   logic [CHECK_W-1:0] syndrome;
   logic [ DATA_W-1:0] data_flip;
   logic [CHECK_W-1:0] check_flip;
@@ -45,10 +44,10 @@ module nh_secded_dec
       .DATA_W(DATA_W)
   ) u_check (
       .i_data(data),
-      .o_code(expected_code)
+      .o_code({expected_check, unused_data_echo})
   );
 
-  assign syndrome = stored_check ^ expected_code[CODE_W-1:DATA_W];
+  assign syndrome = stored_check ^ expected_check;
   assign syndrome_zero = (syndrome == '0);
 
   // Locate
@@ -57,7 +56,7 @@ module nh_secded_dec
       data_flip[bit_index] = (syndrome == COLUMNS[bit_index]);
     end
     for (int row = 0; row < CHECK_W; row++) begin
-      check_flip[row] = (syndrome == CHECK_W'(1 << row));
+      check_flip[row] = (syndrome == (CHECK_W'(1'b1) << row));
     end
   end
 
@@ -67,14 +66,14 @@ module nh_secded_dec
   assign o_double = !syndrome_zero && !o_single;
 
 `ifndef SYNTHESIS
-  always_comb begin
-    if (!$isunknown(i_code)) begin
-      a_flip_onehot : assert ($onehot0({data_flip, check_flip}))
-      else $error("nh_secded_dec: more than one bit located");
-      a_exclusive : assert (!(o_single && o_double))
-      else $error("nh_secded_dec: single and double together");
-    end
-  end
+  // No clock here, so these are deferred immediate assertions
+  a_flip_onehot :
+  assert final ($isunknown(i_code) || $onehot0({data_flip, check_flip}))
+  else $error("nh_secded_dec: more than one bit located");
+
+  a_exclusive :
+  assert final ($isunknown(i_code) || !(o_single && o_double))
+  else $error("nh_secded_dec: single and double together");
 `endif
 
 endmodule

@@ -2,9 +2,9 @@
 module nh_secded_enc
   import nh_secded_pkg::*;
 #(
-    parameter int DATA_W = 64,
+    parameter  int DATA_W  = 64,
     localparam int CHECK_W = nh_secded_check_w(DATA_W),
-    localparam int CODE_W = DATA_W + CHECK_W
+    localparam int CODE_W  = DATA_W + CHECK_W
 ) (
     input  logic [DATA_W-1:0] i_data,
     output logic [CODE_W-1:0] o_code
@@ -37,11 +37,8 @@ module nh_secded_enc
 
   assign o_code = {check, i_data};
 
-`ifndef SYNTHESIS
-  initial begin
-    a_width : assert (DATA_W >= 1 && CHECK_W <= CHECK_MAX_W)
-    else $fatal(1, "nh_secded_enc: DATA_W %0d out of range", DATA_W);
+  if (DATA_W < 1 || CHECK_W > CHECK_MAX_W) begin : g_bad_width
+    $fatal(1, "nh_secded_enc: DATA_W %0d out of range", DATA_W);
   end
-`endif
 
 endmodule

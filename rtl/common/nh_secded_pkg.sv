@@ -36,7 +36,7 @@ package nh_secded_pkg;
     return '0;
   endfunction
 
-  // Wide words: data in granules of granule_w bits, the last one may be short
+  // Wide words are cut into granules of granule_w bits, the last one may be short
   function automatic int nh_secded_granules(int data_w, int granule_w);
     return (data_w + granule_w - 1) / granule_w;
   endfunction
@@ -48,8 +48,11 @@ package nh_secded_pkg;
   function automatic int nh_secded_wide_check_w(int data_w, int granule_w);
     int granules;
     granules = nh_secded_granules(data_w, granule_w);
-    return (granules - 1) * nh_secded_check_w(granule_w)
-        + nh_secded_check_w(nh_secded_last_granule_w(data_w, granule_w));
+    return (granules - 1) * nh_secded_check_w(
+        granule_w
+    ) + nh_secded_check_w(
+        nh_secded_last_granule_w(data_w, granule_w)
+    );
   endfunction
 
 endpackage
