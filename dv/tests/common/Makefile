@@ -32,9 +32,16 @@ endif
 
 .PHONY: test lint clean
 
+COCOTB_RESULTS_FILE ?= $(BUILD)/results.xml
+
 test: $(OBJ)/tb_common
 	cd $(BUILD) && timeout $(RUN_TIMEOUT) $(OBJ)/tb_common $(SIM_FLAGS) | tee $(BUILD)/sim.log
 	grep -q '^tb_common: [0-9]* passed, 0 failed$$' $(BUILD)/sim.log
+
+# The test runner reads JUnit XML: one test case per PASS or FAIL line of the log
+$(COCOTB_RESULTS_FILE): $(OBJ)/tb_common
+	cd $(BUILD) && (timeout $(RUN_TIMEOUT) $(OBJ)/tb_common $(SIM_FLAGS) || true) | tee $(BUILD)/sim.log
+	python3 $(ROOT)/dv/tests/common/log_to_junit.py $(BUILD)/sim.log $@
 
 $(OBJ)/tb_common: $(addprefix $(ROOT)/,$(LIB_FILES) $(MACRO_FILES) $(TB_FILES))
 	mkdir -p $(BUILD)

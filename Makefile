@@ -1,0 +1,96 @@
+# Nuthatch-SLS checks (the rules that name particular tools are in tools/tools.mk)
+
+SHELL := bash
+PYTHON ?= python3
+BUILD := build
+SEED ?= 1
+
+# Registered builds and benches
+#
+# Each build is a file list with its top after a colon. A list without a top
+# is checked once for every module in it that nothing instantiates. Anything
+# registered here that is missing fails the target.
+CHECK_BUILDS ?= rtl/nh.f:nh_top
+MACRO_LIST ?= rtl/macros.f
+BENCHES ?= common fp model top
+SIM_BENCHES ?= fp top
+BENCH_DIR ?= dv/tests
+KNOWN_ISSUES ?= dv/known_issues.txt
+RUN_TESTS = $(PYTHON) dv/run_tests.py --benches $(BENCH_DIR) --known $(KNOWN_ISSUES)
+
+# Lint settings
+#
+# slang waiver: a unique case may keep a default arm. unique still checks that
+# no two items overlap, and the default gives unlisted encodings a set value.
+VERILATOR_LINT := verilator --lint-only --quiet-stats -Wall --assert
+SLANG_LINT := slang -q -Wextra -Werror -Wno-case-redundant-default
+
+# Verilator waiver for a list linted without its top: the package constants
+# serve the whole design, so one library module alone leaves most of them unused.
+LIBRARY_WAIVERS := -Wno-UNUSEDPARAM
+
+# Test settings
+#
+# Every register and memory starts from a seeded random value, so that state
+# which is not reset shows up as a failure.
+TEST_ARGS := \
+  --append 'COMPILE_ARGS=--assert --x-assign unique --x-initial unique' \
+  --append 'COCOTB_PLUSARGS=+verilator+rand+reset+2 +verilator+seed+$(SEED)' \
+  --set SIM=verilator \
+  --set COCOTB_RANDOM_SEED=$(SEED)
+
+# Shell helpers for lint and elab
+no_builds = $(if $(strip $(CHECK_BUILDS)),,echo "$@: CHECK_BUILDS is empty" >&2; exit 1;)
+build_list = list=$${build%%:*}; top=$${build\#*:}; [ "$$top" != "$$build" ] || top=; \
+  test -f $$list || { echo "$@: $$list is registered but missing" >&2; exit 1; }
+build_tops = tops=$$(echo $${top:-$$(slang --ignore-unknown-modules -f $$list | sed -n '/^Top level design units:/,/^$$/s/^ \+//p')}); \
+  test -n "$$tops" || { echo "$@: no top found in $$list" >&2; exit 1; }
+macro_args = $(if $(wildcard $(MACRO_LIST)),-f $(MACRO_LIST))
+
+.DEFAULT_GOAL := help
+.PHONY: help check-tools lint test model coverage formal mutants clean
+
+# Commands that CI needs on PATH (tools/tools.mk adds its own)
+REQUIRED_TOOLS := make g++ $(PYTHON) cocotb-config verilator slang
+
+help:
+	@echo "make lint          Verilator -Wall and slang on every build in CHECK_BUILDS"
+	@echo "make test          every bench in BENCHES on Verilator, assertions on"
+	@echo "make test-sim      every bench in SIM_BENCHES on the event-driven simulator"
+	@echo "make elab          synthesis elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "make model         the Murphi models, outside CI"
+	@echo "make check-tools   the version of every tool that CI needs"
+	@echo "make coverage, formal, mutants, synth, pnr: not built yet, so they fail"
+	@echo "CI runs: make lint test elab"
+
+check-tools:
+	@missing=; for t in $(REQUIRED_TOOLS); do command -v $$t >/dev/null || missing="$$missing $$t"; done; \
+	test -z "$$missing" || { echo "$@: not on PATH:$$missing" >&2; exit 1; }; \
+	for t in $(REQUIRED_TOOLS); do echo "$$t: $$($$t --version 2>&1 | head -n 1)"; done
+
+lint:
+	@$(no_builds) status=0; for build in $(CHECK_BUILDS); do \
+	  $(build_list); $(build_tops); \
+	  echo "slang: $$list ($$tops)"; \
+	  $(SLANG_LINT) $$(printf -- '--top %s ' $$tops) $(macro_args) -f $$list || status=1; \
+	  for t in $$tops; do \
+	    echo "verilator: $$list ($$t)"; \
+	    $(VERILATOR_LINT) $$(test -n "$$top" || echo $(LIBRARY_WAIVERS)) --top-module $$t $(macro_args) -f $$list || status=1; \
+	  done; \
+	done; \
+	test $$status = 0 && echo "lint: clean" || { echo "lint: FAILED" >&2; exit 1; }
+
+test:
+	$(RUN_TESTS) --out $(BUILD)/test $(TEST_ARGS) $(BENCHES)
+
+model:
+	@test -x model/run.sh || { echo "$@: model/run.sh is missing or not executable" >&2; exit 1; }
+	model/run.sh
+
+coverage formal mutants:
+	@echo "make $@: not built yet, so this check fails" >&2; exit 1
+
+clean:
+	rm -rf $(BUILD)/test $(BUILD)/test-sim
+
+include tools/tools.mk
