@@ -1,5 +1,12 @@
+// Address generation. Each token is bounds-checked against its job's table,
+// its row address (base + index x stride) is formed over three stages, and
+// the row is split into 64-byte sectors that take consecutive ROB slots and
+// leave two a cycle, one per cache bank. Every token, with or without a row,
+// leaves one metadata entry for nh_deq in token order, except a skipped index
+// that does not close its bag.
 module nh_agen
   import nh_pkg::*;
+  import nh_agen_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -40,5 +47,448 @@ module nh_agen
     input  ecc_inject_t i_ecc_inject,
     output logic        o_ecc_inject_done
 );
+
+  localparam int HALF_STRIDE_W = 16;
+  localparam int PRODUCT_W = ROW_NUM_W + STRIDE_W;
+  localparam int PARTIAL_W = HALF_STRIDE_W + STRIDE_W;
+  localparam int ROW_BYTES_W = 12;
+  localparam int BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
+  localparam int ERR_DEPTH = 2;
+
+  // Input
+  logic                                                    skid_ready;
+  logic                                                    in_valid;
+  logic                                                    in_ready;
+  token_t                                                  in_token;
+  job_ctx_t                                                in_ctx;
+  logic                                                    in_take;
+  logic                                                    in_row;
+  logic                                                    in_out_of_range;
+  logic                                                    in_skip;
+  logic                                                    in_drop;
+  token_t                                                  in_kept;
+
+  // Address stages
+  logic                                                    s1_valid_r;
+  token_t                                                  s1_token_r;
+  logic        [          PARTIAL_W-1:0]                   s1_low_r;
+  logic        [          PARTIAL_W-1:0]                   s1_high_r;
+  logic                                                    s2_valid_r;
+  token_t                                                  s2_token_r;
+  logic        [          PRODUCT_W-1:0]                   s2_product_r;
+  logic                                                    s3_valid_r;
+  token_t                                                  s3_token_r;
+  logic        [             ADDR_W-1:0]                   s3_addr_r;
+  logic                                                    s1_move;
+  logic                                                    s2_move;
+  logic                                                    s3_move;
+  job_ctx_t                                                s2_ctx;
+  job_ctx_t                                                s3_ctx;
+  logic        [        ROW_BYTES_W-1:0]                   s3_row_bytes;
+  logic        [          ROW_BYTES_W:0]                   s3_span;
+
+  // Issue stage
+  logic                                                    iss_valid_r;
+  token_t                                                  iss_token_r;
+  logic        [      SECTOR_ADDR_W-1:0]                   iss_sector_r;
+  logic        [      ROW_SECTORS_W-1:0]                   iss_left_r;
+  logic        [      ROW_SECTORS_W-1:0]                   iss_sectors_r;
+  logic        [    SECTOR_OFFSET_W-1:0]                   iss_start_r;
+  logic                                                    iss_started_r;
+  logic                                                    iss_row;
+  logic                                                    iss_done;
+  logic                                                    issue_a;
+  logic                                                    issue_b;
+  logic                                                    bank_a;
+  logic        [        CACHE_BANKS-1:0]                   bank_ready;
+  logic        [        CACHE_BANKS-1:0]                   req_valid;
+  logic        [        CACHE_BANKS-1:0]                   bank_push;
+  sector_req_t [        CACHE_BANKS-1:0]                   bank_req;
+  logic        [        CACHE_BANKS-1:0][BANK_COUNT_W-1:0] unused_bank_count;
+  logic        [        CACHE_BANKS-1:0]                   unused_bank_empty;
+  logic        [        CACHE_BANKS-1:0]                   unused_bank_full;
+
+  // Metadata
+  logic                                                    meta_push;
+  logic                                                    meta_valid;
+  logic                                                    meta_ready;
+  row_meta_t                                               meta_in;
+
+  // Errors and counts
+  logic                                                    err_push;
+  logic                                                    err_ready;
+  err_event_t                                              err_in;
+  logic        [$clog2(ERR_DEPTH+1)-1:0]                   unused_err_count;
+  logic                                                    unused_err_empty;
+  logic                                                    unused_err_full;
+  logic                                                    oor_err_valid;
+  logic                                                    oor_err_take;
+  err_event_t                                              oor_err;
+  logic                                                    meta_err_valid;
+  logic                                                    meta_err_take;
+  err_event_t                                              meta_err;
+  logic                                                    err_load;
+  logic                                                    err_valid_r;
+  err_event_t                                              err_r;
+  logic        [      NUM_JOB_SLOTS-1:0][     COUNT_W-1:0] skipped_r;
+
+  // Tokens in through a skid buffer, so ready leaves from a flop
+  nh_skid #(
+      .WIDTH($bits(token_t))
+  ) u_in (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_token_valid),
+      .o_ready(skid_ready),
+      .i_data (i_token),
+      .o_valid(in_valid),
+      .i_ready(in_ready),
+      .o_data (in_token)
+  );
+
+  // Handshake outputs stay low for the whole reset, its first cycle included
+  assign o_token_ready = i_rst_n && skid_ready;
+
+  // Bounds check, as signed 64-bit against the table's last row
+  assign in_ctx = i_job_ctx[in_token.job_slot];
+  assign in_row = !in_token.no_row && !in_token.eoj && !in_token.poison;
+  assign in_out_of_range = in_row && (in_token.index[INDEX_W-1:ROW_NUM_W] != '0
+                                      || in_token.index[ROW_NUM_W-1:0] > in_ctx.tdesc.last_row);
+  assign in_skip = in_out_of_range && in_ctx.oor == OOR_SKIP;
+  assign in_drop = in_skip && !in_token.last;
+
+  // A skipped index leaves nothing, unless it closes its bag
+  always_comb begin
+    in_kept = in_token;
+    if (in_out_of_range) begin
+      in_kept.no_row = 1'b1;
+      in_kept.weight = '0;
+      if (!in_skip) begin
+        in_kept.poison = 1'b1;
+        in_kept.reason = ERR_INDEX_OOR;
+      end
+    end
+  end
+
+  assign in_ready = (!s1_valid_r || s1_move) && (!in_out_of_range || err_ready);
+  assign in_take  = in_valid && in_ready;
+
+  // Two 16 x 16 partial products
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else if (in_take) begin
+      s1_valid_r <= !in_drop;
+    end else if (s1_move) begin
+      s1_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_take) begin
+      s1_token_r <= in_kept;
+      s1_low_r <= PARTIAL_W'(in_token.index[HALF_STRIDE_W-1:0]) * PARTIAL_W'(in_ctx.tdesc.stride);
+      s1_high_r <= PARTIAL_W'(in_token.index[ROW_NUM_W-1:HALF_STRIDE_W])
+          * PARTIAL_W'(in_ctx.tdesc.stride);
+    end
+  end
+
+  // Product, then address
+  assign s1_move = s1_valid_r && (!s2_valid_r || s2_move);
+  assign s2_move = s2_valid_r && (!s3_valid_r || s3_move);
+  assign s3_move = s3_valid_r && (!iss_valid_r || iss_done);
+  assign s2_ctx  = i_job_ctx[s2_token_r.job_slot];
+  assign s3_ctx  = i_job_ctx[s3_token_r.job_slot];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+    end else begin
+      if (s1_move) begin
+        s2_valid_r <= 1'b1;
+      end else if (s2_move) begin
+        s2_valid_r <= 1'b0;
+      end
+      if (s2_move) begin
+        s3_valid_r <= 1'b1;
+      end else if (s3_move) begin
+        s3_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_move) begin
+      s2_token_r   <= s1_token_r;
+      s2_product_r <= PRODUCT_W'(s1_low_r) + (PRODUCT_W'(s1_high_r) << HALF_STRIDE_W);
+    end
+    if (s2_move) begin
+      s3_token_r <= s2_token_r;
+      s3_addr_r  <= s2_ctx.tdesc.base + s2_product_r;
+    end
+  end
+
+  // Sectors from the row's first byte to its last
+  assign s3_row_bytes = row_bytes(s3_ctx.tdesc.fmt, s3_ctx.tdesc.dim);
+  assign s3_span = (ROW_BYTES_W + 1)'(s3_addr_r[SECTOR_OFFSET_W-1:0])
+      + (ROW_BYTES_W + 1)'(s3_row_bytes) - 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iss_valid_r <= 1'b0;
+      iss_started_r <= 1'b0;
+      iss_left_r <= '0;
+      iss_sector_r <= '0;
+    end else begin
+      if (s3_move) begin
+        iss_valid_r <= 1'b1;
+        iss_started_r <= 1'b0;
+        iss_left_r <= ROW_SECTORS_W'(s3_span >> SECTOR_OFFSET_W) + 1'b1;
+        iss_sector_r <= s3_addr_r[ADDR_W-1:SECTOR_OFFSET_W];
+      end else begin
+        if (iss_done) begin
+          iss_valid_r <= 1'b0;
+        end
+        if (issue_a) begin
+          iss_started_r <= 1'b1;
+          iss_left_r <= iss_left_r - ROW_SECTORS_W'(issue_a) - ROW_SECTORS_W'(issue_b);
+          iss_sector_r <= iss_sector_r + SECTOR_ADDR_W'(issue_a) + SECTOR_ADDR_W'(issue_b);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_move) begin
+      iss_token_r   <= s3_token_r;
+      iss_sectors_r <= ROW_SECTORS_W'(s3_span >> SECTOR_OFFSET_W) + 1'b1;
+      iss_start_r   <= s3_addr_r[SECTOR_OFFSET_W-1:0];
+    end
+  end
+
+  // Two sectors a cycle at most, consecutive, so on different banks. The
+  // row's metadata leaves with its first sector.
+  assign iss_row = !iss_token_r.no_row && !iss_token_r.eoj;
+  assign bank_a = iss_sector_r[0];
+  assign issue_a = i_rst_n && iss_valid_r && iss_row && bank_ready[bank_a] && i_rob_free_count != '0
+      && (iss_started_r || meta_ready);
+  assign issue_b = issue_a && iss_left_r >= ROW_SECTORS_W'(2) && bank_ready[!bank_a]
+      && i_rob_free_count >= (ROB_SLOT_W + 1)'(2);
+  assign iss_done = iss_valid_r && (iss_row ? (issue_a && iss_left_r
+                                               == ROW_SECTORS_W'(issue_a) + ROW_SECTORS_W'(issue_b))
+                                            : meta_ready);
+
+  assign o_rob_alloc_count = 2'(issue_a) + 2'(issue_b);
+
+  always_comb begin
+    bank_push = '0;
+    bank_req  = '0;
+    if (issue_a) begin
+      bank_push[bank_a] = 1'b1;
+      bank_req[bank_a].sector = iss_sector_r;
+      bank_req[bank_a].rob_slot = i_rob_alloc_slot;
+    end
+    if (issue_b) begin
+      bank_push[!bank_a] = 1'b1;
+      bank_req[!bank_a].sector = iss_sector_r + 1'b1;
+      bank_req[!bank_a].rob_slot = i_rob_alloc_slot + 1'b1;
+    end
+  end
+
+  for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_bank
+    nh_fifo #(
+        .WIDTH($bits(sector_req_t)),
+        .DEPTH(BANK_DEPTH)
+    ) u_queue (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(bank_push[bank]),
+        .o_push_ready(bank_ready[bank]),
+        .i_push_data (bank_req[bank]),
+        .o_pop_valid (req_valid[bank]),
+        .i_pop_ready (i_req_ready[bank] && i_rst_n),
+        .o_pop_data  (o_req[bank]),
+        .o_count     (unused_bank_count[bank]),
+        .o_empty     (unused_bank_empty[bank]),
+        .o_full      (unused_bank_full[bank])
+    );
+  end
+
+  assign o_req_valid = i_rst_n ? req_valid : '0;
+
+  // Metadata in token order
+  assign meta_push   = iss_valid_r && (iss_row ? (issue_a && !iss_started_r) : 1'b1) && meta_ready;
+
+  always_comb begin
+    meta_in = '0;
+    meta_in.job_slot = iss_token_r.job_slot;
+    meta_in.win_slot = iss_token_r.win_slot;
+    meta_in.bag = iss_token_r.bag;
+    meta_in.index = iss_token_r.index;
+    meta_in.first = iss_token_r.first;
+    meta_in.last = iss_token_r.last;
+    meta_in.no_row = !iss_row;
+    meta_in.poison = iss_token_r.poison;
+    meta_in.reason = iss_token_r.reason;
+    meta_in.eoj = iss_token_r.eoj;
+    if (iss_row) begin
+      meta_in.weight = iss_token_r.weight;
+      meta_in.rob_slot = i_rob_alloc_slot;
+      meta_in.sectors = iss_sectors_r;
+      meta_in.start = iss_start_r;
+    end
+  end
+
+  nh_agen_meta u_meta (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_job_ctx        (i_job_ctx),
+      .i_push_valid     (meta_push),
+      .o_push_ready     (meta_ready),
+      .i_push           (meta_in),
+      .o_pop_valid      (meta_valid),
+      .i_pop_ready      (i_meta_ready && i_rst_n),
+      .o_pop            (o_meta),
+      .o_err_valid      (meta_err_valid),
+      .i_err_ready      (meta_err_take),
+      .o_err_event      (meta_err),
+      .o_ecc_count      (o_ecc_count),
+      .i_ecc_inject     (i_ecc_inject),
+      .o_ecc_inject_done(o_ecc_inject_done)
+  );
+
+  assign o_meta_valid = i_rst_n && meta_valid;
+
+  // Out-of-range records and the skipped count
+  assign err_push = in_take && in_out_of_range;
+
+  always_comb begin
+    err_in = '0;
+    err_in.reason = in_skip ? ERR_INDEX_SKIPPED : ERR_INDEX_OOR;
+    err_in.queue = in_ctx.queue;
+    err_in.job_tag = in_ctx.tag;
+    err_in.bag = in_token.bag;
+    err_in.table_id = in_ctx.table_id;
+    err_in.index = in_token.index;
+  end
+
+  nh_fifo #(
+      .WIDTH($bits(err_event_t)),
+      .DEPTH(ERR_DEPTH)
+  ) u_err (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(err_push),
+      .o_push_ready(err_ready),
+      .i_push_data (err_in),
+      .o_pop_valid (oor_err_valid),
+      .i_pop_ready (oor_err_take),
+      .o_pop_data  (oor_err),
+      .o_count     (unused_err_count),
+      .o_empty     (unused_err_empty),
+      .o_full      (unused_err_full)
+  );
+
+  // One record register for both sources, metadata errors first
+  assign err_load = !err_valid_r || i_err_ready;
+  assign meta_err_take = err_load && meta_err_valid;
+  assign oor_err_take = err_load && oor_err_valid && !meta_err_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      err_r <= '0;
+    end else if (err_load) begin
+      err_valid_r <= meta_err_valid || oor_err_valid;
+      err_r <= meta_err_valid ? meta_err : oor_err;
+    end
+  end
+
+  assign o_err_valid = i_rst_n && err_valid_r;
+  assign o_err_event = err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skipped_r <= '0;
+    end else begin
+      for (int job = 0; job < NUM_JOB_SLOTS; job++) begin
+        if (i_job_start_valid && i_job_start_slot == JOB_SLOT_W'(job)) begin
+          skipped_r[job] <= '0;
+        end else if (in_take && in_skip && in_token.job_slot == JOB_SLOT_W'(job)) begin
+          skipped_r[job] <= skipped_r[job] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_job_skipped = skipped_r;
+
+  logic unused_bits;
+  assign unused_bits = ^{in_ctx, s2_ctx, s3_ctx};
+
+`ifndef SYNTHESIS
+  a_token_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_token_valid && !o_token_ready |=> i_token_valid && $stable(
+      i_token
+  ))
+  else $error("nh_agen: token changed before it was taken");
+
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid[0] && !i_req_ready[0] |=> o_req_valid[0] && $stable(
+      o_req[0]
+  ))
+  else $error("nh_agen: bank 0 request changed before it was taken");
+
+  a_req_stable_1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid[1] && !i_req_ready[1] |=> o_req_valid[1] && $stable(
+      o_req[1]
+  ))
+  else $error("nh_agen: bank 1 request changed before it was taken");
+
+  a_req_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!o_req_valid[0] || !o_req[0].sector[0]) && (!o_req_valid[1] || o_req[1].sector[0]))
+  else $error("nh_agen: sector request on the wrong bank");
+
+  a_meta_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_meta_valid && !i_meta_ready |=> o_meta_valid && $stable(
+      o_meta
+  ))
+  else $error("nh_agen: metadata changed before it was taken");
+
+  a_err_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err_valid && !i_err_ready |=> o_err_valid && $stable(
+      o_err_event
+  ))
+  else $error("nh_agen: error event changed before it was taken");
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ROB_SLOT_W + 1)'(o_rob_alloc_count) <= i_rob_free_count)
+  else $error("nh_agen: more ROB slots taken than free");
+
+  a_alloc_advances :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rob_alloc_count != '0 |=> i_rob_alloc_slot == $past(
+      i_rob_alloc_slot + ROB_SLOT_W'(o_rob_alloc_count)
+  ))
+  else $error("nh_agen: ROB allocation pointer did not follow the allocation");
+
+  a_row_sectors :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      iss_valid_r && iss_row |-> iss_sectors_r != '0 && int'(iss_sectors_r) <= 33)
+  else $error("nh_agen: row of no sectors or more than 33");
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_token_ready && o_rob_alloc_count == '0
+      && o_req_valid == '0 && !o_meta_valid && !o_err_valid)
+  else $error("nh_agen: ready or allocation during reset");
+`endif
 
 endmodule

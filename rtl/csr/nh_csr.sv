@@ -1,5 +1,13 @@
+// Offsets, indices and weights of each job, turned into row tokens. A job's
+// offsets are read twice: the first pass (nh_csr_check) validates all of them
+// while earlier jobs still issue, and the second (nh_csr_open) opens the bags
+// into the 8-bag window (nh_csr_window), which prefetches indices and weights
+// per slot and interleaves the tokens. Here we keep each job's outcome, share
+// the control reads among the three readers by tag, and land every returned
+// beat in its SECDED buffer.
 module nh_csr
   import nh_pkg::*;
+  import nh_csr_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -35,5 +43,696 @@ module nh_csr
     input  ecc_inject_t i_ecc_inject,
     output logic        o_ecc_inject_done
 );
+
+  localparam int READERS = 3;
+  localparam int READER_CHECK = 0;
+  localparam int READER_OPEN = 1;
+  localparam int READER_WINDOW = 2;
+  localparam int END_SOURCES = 5;
+  localparam int OFF_ADDR_W = $clog2(OFF_DEPTH);
+  localparam int INJECT_BIT_W = $clog2(CODE_W);
+
+  // Per job
+  logic         [          NUM_JOB_SLOTS-1:0]                    active_r;
+  logic         [          NUM_JOB_SLOTS-1:0]                    ending_r;
+  err_reason_e  [          NUM_JOB_SLOTS-1:0]                    end_reason_r;
+  logic         [          NUM_JOB_SLOTS-1:0][        POS_W-1:0] end_pos_r;
+  logic         [          NUM_JOB_SLOTS-1:0][        BAG_W-1:0] end_bag_r;
+  logic         [          NUM_JOB_SLOTS-1:0]                    record_r;
+  logic         [          NUM_JOB_SLOTS-1:0][OUTSTANDING_W-1:0] outstanding_r;
+  logic         [          NUM_JOB_SLOTS-1:0][          BAG_W:0] closed_r;
+  job_end_t     [          NUM_JOB_SLOTS-1:0]                    job_end_r;
+  logic         [          NUM_JOB_SLOTS-1:0]                    job_quiet;
+  end_req_t     [            END_SOURCES-1:0]                    end_req;
+  logic         [          NUM_JOB_SLOTS-1:0]                    end_set;
+  logic         [                    BAG_W:0]                    abort_closed;
+  logic                                                          abort_live;
+  end_req_t     [          NUM_JOB_SLOTS-1:0]                    end_sel;
+
+  // Dispatch and the checked-job queue
+  logic                                                          dispatch_take;
+  job_ctx_t                                                      dispatch_ctx;
+  logic                                                          dispatch_trivial;
+  logic                                                          check_idle;
+  logic                                                          checked_push;
+  logic                                                          checked_push_ready;
+  logic         [             JOB_SLOT_W-1:0]                    checked_push_job;
+  logic                                                          checked_valid;
+  logic         [             JOB_SLOT_W-1:0]                    checked_job;
+  logic                                                          checked_pop;
+  logic         [$clog2(NUM_JOB_SLOTS+1)-1:0]                    unused_checked_count;
+  logic                                                          unused_checked_empty;
+  logic                                                          unused_checked_full;
+  logic                                                          check_done_valid;
+  logic         [             JOB_SLOT_W-1:0]                    check_done_job;
+
+  // Offset streams
+  logic                                                          check_stream_busy;
+  logic                                                          check_req_valid;
+  read_req_t                                                     check_req;
+  logic                                                          check_rd_valid;
+  logic         [            OFF_ENTRY_W-1:0]                    check_rd_entry;
+  logic                                                          check_beat_valid;
+  logic                                                          check_beat_ready;
+  off_beat_t                                                     check_beat;
+  logic                                                          open_stream_start;
+  logic         [             JOB_SLOT_W-1:0]                    open_stream_job;
+  job_ctx_t                                                      open_ctx;
+  logic                                                          open_stream_busy;
+  logic                                                          open_req_valid;
+  read_req_t                                                     open_req;
+  logic                                                          open_rd_valid;
+  logic         [            OFF_ENTRY_W-1:0]                    open_rd_entry;
+  logic                                                          open_beat_valid;
+  logic                                                          open_beat_ready;
+  off_beat_t                                                     open_beat;
+  logic                                                          open_job_ready;
+  logic                                                          item_valid;
+  logic                                                          item_ready;
+  open_item_t                                                    item;
+
+  // Window
+  logic                                                          token_valid;
+  logic                                                          window_req_valid;
+  read_req_t                                                     window_req;
+  logic                                                          bag_closed;
+  logic         [             JOB_SLOT_W-1:0]                    bag_closed_job;
+  logic                                                          eoj;
+  logic         [             JOB_SLOT_W-1:0]                    eoj_job;
+  logic         [                        1:0]                    window_single;
+  logic         [                        1:0]                    window_double;
+
+  // Requests and tags
+  logic         [                READERS-1:0]                    reader_want;
+  read_req_t    [                READERS-1:0]                    reader_req;
+  logic         [                READERS-1:0]                    reader_grant;
+  logic         [        $clog2(READERS)-1:0]                    unused_reader_idx;
+  logic                                                          reader_any;
+  read_req_t                                                     chosen;
+  logic         [               NUM_TAGS-1:0]                    tag_free_r;
+  tag_entry_t   [               NUM_TAGS-1:0]                    tag_r;
+  logic                                                          tag_found;
+  logic         [             CTRL_TAG_W-1:0]                    tag_idx;
+  logic         [               NUM_TAGS-1:0]                    unused_tag_onehot;
+  logic                                                          commit;
+  logic                                                          req_valid_r;
+  ctrl_rd_req_t                                                  req_r;
+
+  // Responses
+  logic                                                          rsp_valid_r;
+  ctrl_rd_rsp_t                                                  rsp_r;
+  tag_entry_t                                                    rsp_tag;
+  logic         [                 CODE_W-1:0]                    rsp_code;
+  logic         [                 CODE_W-1:0]                    inject_flip;
+  logic         [           INJECT_BIT_W-1:0]                    inject_bit;
+  logic                                                          land_valid_r;
+  land_t                                                         land_r;
+  logic                                                          land_off;
+  logic                                                          land_window;
+
+  // Offset buffer reads
+  logic                                                          off_read;
+  logic                                                          off_read_open;
+  logic         [             OFF_ADDR_W-1:0]                    off_read_addr;
+  logic         [                 CODE_W-1:0]                    off_rdata;
+  logic                                                          off_read_r;
+  logic                                                          off_decode_r;
+  logic         [                 CODE_W-1:0]                    off_code_r;
+  logic         [                 WORD_W-1:0]                    off_word;
+  logic                                                          off_single;
+  logic                                                          off_double;
+  logic         [                        2:0]                    unused_off_single_count;
+
+  // Errors
+  logic         [          NUM_JOB_SLOTS-1:0]                    unused_record_pick;
+  logic         [             JOB_SLOT_W-1:0]                    record_job;
+  logic                                                          record_any;
+  logic                                                          err_valid_r;
+  logic         [             JOB_SLOT_W-1:0]                    err_job_r;
+  err_event_t                                                    err_event_r;
+  logic                                                          err_load;
+  ecc_count_t                                                    ecc_count_r;
+
+  // A rejected job and a job without bags skip the offsets check
+  assign dispatch_ctx = i_job_ctx[i_dispatch.slot];
+  assign dispatch_trivial = i_dispatch.reject || dispatch_ctx.num_bags == '0;
+  assign o_dispatch_ready = i_rst_n && check_idle && !check_stream_busy && checked_push_ready;
+  assign dispatch_take = i_dispatch_valid && o_dispatch_ready;
+
+  assign checked_push = (dispatch_take && dispatch_trivial) || check_done_valid;
+  assign checked_push_job = check_done_valid ? check_done_job : i_dispatch.slot;
+
+  nh_fifo #(
+      .WIDTH(JOB_SLOT_W),
+      .DEPTH(NUM_JOB_SLOTS)
+  ) u_checked (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(checked_push),
+      .o_push_ready(checked_push_ready),
+      .i_push_data (checked_push_job),
+      .o_pop_valid (checked_valid),
+      .i_pop_ready (checked_pop),
+      .o_pop_data  (checked_job),
+      .o_count     (unused_checked_count),
+      .o_empty     (unused_checked_empty),
+      .o_full      (unused_checked_full)
+  );
+
+  // First pass
+  nh_csr_stream #(
+      .KIND(KIND_CHECK)
+  ) u_check_stream (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (dispatch_take && !dispatch_trivial),
+      .i_job       (i_dispatch.slot),
+      .i_addr      (dispatch_ctx.offsets_addr),
+      .i_count     (OFF_COUNT_W'(dispatch_ctx.num_bags) + 1'b1),
+      .i_idx64     (dispatch_ctx.idx64),
+      .i_ending    (ending_r),
+      .o_busy      (check_stream_busy),
+      .o_req_valid (check_req_valid),
+      .i_req_take  (commit && reader_grant[READER_CHECK]),
+      .o_req       (check_req),
+      .i_land_valid(land_off && land_r.kind == KIND_CHECK),
+      .i_land_entry(land_r.entry),
+      .i_land_last (land_r.last),
+      .o_rd_valid  (check_rd_valid),
+      .o_rd_entry  (check_rd_entry),
+      .i_rd_grant  (off_read && !off_read_open),
+      .i_rd_data   (off_word),
+      .i_rd_double (off_double),
+      .o_beat_valid(check_beat_valid),
+      .i_beat_ready(check_beat_ready),
+      .o_beat      (check_beat)
+  );
+
+  nh_csr_check u_check (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (dispatch_take && !dispatch_trivial),
+      .i_job        (i_dispatch.slot),
+      .i_idx64      (dispatch_ctx.idx64),
+      .i_ending     (ending_r),
+      .o_idle       (check_idle),
+      .i_stream_busy(check_stream_busy),
+      .i_beat_valid (check_beat_valid),
+      .o_beat_ready (check_beat_ready),
+      .i_beat       (check_beat),
+      .o_end        (end_req[2]),
+      .o_done_valid (check_done_valid),
+      .i_done_ready (checked_push_ready),
+      .o_done_job   (check_done_job)
+  );
+
+  // Second pass
+  assign open_ctx = i_job_ctx[open_stream_job];
+
+  nh_csr_stream #(
+      .KIND(KIND_OPEN)
+  ) u_open_stream (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (open_stream_start),
+      .i_job       (open_stream_job),
+      .i_addr      (open_ctx.offsets_addr),
+      .i_count     (OFF_COUNT_W'(open_ctx.num_bags) + 1'b1),
+      .i_idx64     (open_ctx.idx64),
+      .i_ending    (ending_r),
+      .o_busy      (open_stream_busy),
+      .o_req_valid (open_req_valid),
+      .i_req_take  (commit && reader_grant[READER_OPEN]),
+      .o_req       (open_req),
+      .i_land_valid(land_off && land_r.kind == KIND_OPEN),
+      .i_land_entry(land_r.entry),
+      .i_land_last (land_r.last),
+      .o_rd_valid  (open_rd_valid),
+      .o_rd_entry  (open_rd_entry),
+      .i_rd_grant  (off_read && off_read_open),
+      .i_rd_data   (off_word),
+      .i_rd_double (off_double),
+      .o_beat_valid(open_beat_valid),
+      .i_beat_ready(open_beat_ready),
+      .o_beat      (open_beat)
+  );
+
+  assign checked_pop = checked_valid && open_job_ready;
+
+  nh_csr_open u_open (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_job_ctx     (i_job_ctx),
+      .i_ending      (ending_r),
+      .i_job_valid   (checked_valid),
+      .o_job_ready   (open_job_ready),
+      .i_job         (checked_job),
+      .o_stream_start(open_stream_start),
+      .o_stream_job  (open_stream_job),
+      .i_stream_busy (open_stream_busy),
+      .i_beat_valid  (open_beat_valid),
+      .o_beat_ready  (open_beat_ready),
+      .i_beat        (open_beat),
+      .o_end         (end_req[3]),
+      .o_item_valid  (item_valid),
+      .i_item_ready  (item_ready),
+      .o_item        (item)
+  );
+
+  // Window and tokens
+  nh_csr_window u_window (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ending        (ending_r),
+      .i_end_reason    (end_reason_r),
+      .i_job_quiet     (job_quiet),
+      .i_item_valid    (item_valid),
+      .o_item_ready    (item_ready),
+      .i_item          (item),
+      .o_req_valid     (window_req_valid),
+      .i_req_take      (commit && reader_grant[READER_WINDOW]),
+      .o_req           (window_req),
+      .i_land_valid    (land_window),
+      .i_land          (land_r),
+      .o_token_valid   (token_valid),
+      .i_token_ready   (i_token_ready && i_rst_n),
+      .o_token         (o_token),
+      .o_bag_closed    (bag_closed),
+      .o_bag_closed_job(bag_closed_job),
+      .o_eoj           (eoj),
+      .o_eoj_job       (eoj_job),
+      .o_end           (end_req[4]),
+      .o_ecc_single    (window_single),
+      .o_ecc_double    (window_double)
+  );
+
+  // One control read a cycle from the three readers, each on a free tag
+  assign reader_want = {window_req_valid, open_req_valid, check_req_valid};
+  assign reader_req  = {window_req, open_req, check_req};
+
+  nh_rr_arb #(
+      .N(READERS)
+  ) u_reader_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (reader_want),
+      .i_take     (commit),
+      .o_grant    (reader_grant),
+      .o_grant_idx(unused_reader_idx),
+      .o_any      (reader_any)
+  );
+
+  nh_find_first #(
+      .N(NUM_TAGS)
+  ) u_tag_find (
+      .i_vec   (tag_free_r),
+      .o_found (tag_found),
+      .o_idx   (tag_idx),
+      .o_onehot(unused_tag_onehot)
+  );
+
+  always_comb begin
+    chosen = '0;
+    for (int reader = 0; reader < READERS; reader++) begin
+      chosen |= reader_grant[reader] ? reader_req[reader] : '0;
+    end
+  end
+  assign commit = reader_any && tag_found && (!req_valid_r || i_ctrl_rd_req_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+      req_r <= '0;
+    end else begin
+      if (commit) begin
+        req_valid_r <= 1'b1;
+        req_r.addr  <= {chosen.addr, BEAT_BYTES_W'(0)};
+        req_r.len   <= 8'(chosen.beats - 1'b1);
+        req_r.tag   <= tag_idx;
+      end else if (i_ctrl_rd_req_ready) begin
+        req_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Handshake outputs stay low for the whole reset, its first cycle included
+  assign o_ctrl_rd_req_valid = i_rst_n && req_valid_r;
+  assign o_token_valid = i_rst_n && token_valid;
+  assign o_ctrl_rd_req = req_r;
+
+  // Response lookup and encode, buffer write a cycle later
+  assign rsp_tag = tag_r[rsp_r.tag];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_free_r <= '1;
+      tag_r <= '0;
+    end else begin
+      if (rsp_valid_r) begin
+        tag_r[rsp_r.tag].entry <= rsp_tag.entry + 1'b1;
+        if (rsp_r.last) begin
+          tag_free_r[rsp_r.tag] <= 1'b1;
+        end
+      end
+      if (commit) begin
+        tag_free_r[tag_idx]  <= 1'b0;
+        tag_r[tag_idx].kind  <= chosen.kind;
+        tag_r[tag_idx].job   <= chosen.job;
+        tag_r[tag_idx].win   <= chosen.win;
+        tag_r[tag_idx].entry <= chosen.entry;
+        tag_r[tag_idx].pos   <= chosen.pos;
+        tag_r[tag_idx].bag   <= chosen.bag;
+      end
+    end
+  end
+
+  nh_secded_enc_wide #(
+      .DATA_W   (WORD_W),
+      .GRANULE_W(GRANULE_W)
+  ) u_enc (
+      .i_data(rsp_r.data),
+      .o_code(rsp_code)
+  );
+
+  // The bit number wraps at the code width
+  always_comb begin
+    logic [10:0] bit_pos;
+    bit_pos = i_ecc_inject.bit_pos;
+    for (int step = 2; step >= 0; step--) begin
+      if (bit_pos >= 11'(CODE_W << step)) begin
+        bit_pos = bit_pos - 11'(CODE_W << step);
+      end
+    end
+    inject_bit = INJECT_BIT_W'(bit_pos);
+  end
+
+  nh_ecc_inject #(
+      .WIDTH(CODE_W)
+  ) u_inject (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_arm   (i_ecc_inject.arm[RAM_CSRBUF]),
+      .i_double(i_ecc_inject.double),
+      .i_bit   (inject_bit),
+      .i_we    (rsp_valid_r),
+      .o_flip  (inject_flip),
+      .o_done  (o_ecc_inject_done)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r  <= 1'b0;
+      land_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r  <= i_ctrl_rd_rsp_valid;
+      land_valid_r <= rsp_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ctrl_rd_rsp_valid) begin
+      rsp_r <= i_ctrl_rd_rsp;
+    end
+    if (rsp_valid_r) begin
+      land_r.kind  <= rsp_tag.kind;
+      land_r.job   <= rsp_tag.job;
+      land_r.win   <= rsp_tag.win;
+      land_r.entry <= rsp_tag.entry;
+      land_r.last  <= rsp_r.last;
+      land_r.code  <= rsp_code ^ inject_flip;
+    end
+  end
+
+  assign land_off = land_valid_r && (land_r.kind == KIND_CHECK || land_r.kind == KIND_OPEN);
+  assign land_window = land_valid_r && (land_r.kind == KIND_INDEX || land_r.kind == KIND_WEIGHT);
+
+  // A failed or timed-out beat ends the job that asked for it
+  always_comb begin
+    end_req[1] = '0;
+    end_req[1].valid = rsp_valid_r && rsp_r.err != RD_OK;
+    end_req[1].job = rsp_tag.job;
+    end_req[1].reason = (rsp_r.err == RD_TIMEOUT) ? ERR_CSR_TIMEOUT : ERR_CSR_READ;
+    end_req[1].pos = rsp_tag.pos;
+    end_req[1].bag = rsp_tag.bag;
+  end
+
+  // Offset buffer, shared by both passes. The second pass reads first because
+  // it feeds the window.
+  assign off_read_open = open_rd_valid;
+  assign off_read = open_rd_valid || check_rd_valid;
+  assign off_read_addr = off_read_open ? {1'b1, open_rd_entry} : {1'b0, check_rd_entry};
+
+  nh_ram_1r1w #(
+      .DEPTH     (OFF_DEPTH),
+      .WIDTH     (CODE_W),
+      .HOLD_RDATA(1'b0)
+  ) u_off_ram (
+      .i_clk  (i_clk),
+      .i_re   (off_read),
+      .i_raddr(off_read_addr),
+      .o_rdata(off_rdata),
+      .i_we   (land_off),
+      .i_waddr({land_r.kind == KIND_OPEN, land_r.entry}),
+      .i_wdata(land_r.code)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      off_read_r   <= 1'b0;
+      off_decode_r <= 1'b0;
+    end else begin
+      off_read_r   <= off_read;
+      off_decode_r <= off_read_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (off_read_r) begin
+      off_code_r <= off_rdata;
+    end
+  end
+
+  nh_secded_dec_wide #(
+      .DATA_W   (WORD_W),
+      .GRANULE_W(GRANULE_W)
+  ) u_off_dec (
+      .i_code        (off_code_r),
+      .o_data        (off_word),
+      .o_single      (off_single),
+      .o_double      (off_double),
+      .o_single_count(unused_off_single_count)
+  );
+
+  // An abort counts only while the job has bags left to close. A job whose
+  // last bag has closed keeps its own status, even before its end-of-job
+  // token has left.
+  assign abort_closed = closed_r[i_abort_slot]
+      + (BAG_W + 1)'(bag_closed && bag_closed_job == i_abort_slot);
+  assign abort_live = abort_closed < (BAG_W + 1)'(i_job_ctx[i_abort_slot].num_bags);
+
+  // Early ends. The first request for a job wins, and later ones are dropped.
+  always_comb begin
+    end_req[0] = '0;
+    end_req[0].valid = i_abort_valid && abort_live;
+    end_req[0].job = i_abort_slot;
+    end_req[0].reason = ERR_ABORTED;
+  end
+
+  always_comb begin
+    for (int job = 0; job < NUM_JOB_SLOTS; job++) begin
+      end_set[job] = 1'b0;
+      end_sel[job] = '0;
+      for (int source = END_SOURCES - 1; source >= 0; source--) begin
+        if (end_req[source].valid && end_req[source].job == JOB_SLOT_W'(job)) begin
+          end_set[job] = active_r[job] && !ending_r[job];
+          end_sel[job] = end_req[source];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= '0;
+      ending_r <= '0;
+      end_reason_r <= {NUM_JOB_SLOTS{ERR_NONE}};
+      end_pos_r <= '0;
+      end_bag_r <= '0;
+      record_r <= '0;
+      outstanding_r <= '0;
+      closed_r <= '0;
+      job_end_r <= '0;
+    end else begin
+      for (int job = 0; job < NUM_JOB_SLOTS; job++) begin
+        if (end_set[job]) begin
+          ending_r[job] <= 1'b1;
+          end_reason_r[job] <= end_sel[job].reason;
+          end_pos_r[job] <= end_sel[job].pos;
+          end_bag_r[job] <= end_sel[job].bag;
+          record_r[job] <= 1'b1;
+        end
+
+        outstanding_r[job] <= outstanding_r[job]
+            + OUTSTANDING_W'(commit && chosen.job == JOB_SLOT_W'(job))
+            - OUTSTANDING_W'(land_valid_r && land_r.last && land_r.job == JOB_SLOT_W'(job));
+
+        if (bag_closed && bag_closed_job == JOB_SLOT_W'(job)) begin
+          closed_r[job] <= closed_r[job] + 1'b1;
+        end
+
+        if (err_load && record_job == JOB_SLOT_W'(job)) begin
+          record_r[job] <= 1'b0;
+        end
+
+        // The job's outcome holds from its end-of-job token to its next dispatch
+        if (eoj && eoj_job == JOB_SLOT_W'(job)) begin
+          active_r[job] <= 1'b0;
+          job_end_r[job].bags <= closed_r[job];
+          job_end_r[job].position <= INDEX_W'(end_pos_r[job]);
+          if (ending_r[job]) begin
+            job_end_r[job].status <= (end_reason_r[job] == ERR_ABORTED) ? STATUS_ABORTED
+                                                                        : STATUS_REJECTED;
+            job_end_r[job].reason <= end_reason_r[job];
+          end else begin
+            job_end_r[job].status <= STATUS_OK;
+            job_end_r[job].reason <= ERR_NONE;
+          end
+        end
+
+        // A job rejected at dispatch has its record written by the queue manager
+        if (dispatch_take && i_dispatch.slot == JOB_SLOT_W'(job)) begin
+          active_r[job] <= 1'b1;
+          ending_r[job] <= i_dispatch.reject;
+          end_reason_r[job] <= i_dispatch.reject ? i_dispatch.reason : ERR_NONE;
+          end_pos_r[job] <= '0;
+          end_bag_r[job] <= '0;
+          record_r[job] <= 1'b0;
+          closed_r[job] <= '0;
+        end
+      end
+    end
+  end
+
+  assign o_job_end = job_end_r;
+
+  // Job fields read elsewhere
+  logic unused_bits;
+  assign unused_bits = ^{dispatch_ctx, open_ctx};
+
+  // Error records, one per job that ends early
+  nh_find_first #(
+      .N(NUM_JOB_SLOTS)
+  ) u_record_find (
+      .i_vec   (record_r),
+      .o_found (record_any),
+      .o_idx   (record_job),
+      .o_onehot(unused_record_pick)
+  );
+
+  assign err_load = record_any && (!err_valid_r || i_err_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      err_job_r   <= '0;
+      err_event_r <= '0;
+    end else begin
+      if (err_load) begin
+        err_valid_r <= 1'b1;
+        err_job_r <= record_job;
+        err_event_r.reason <= end_reason_r[record_job];
+        err_event_r.queue <= i_job_ctx[record_job].queue;
+        err_event_r.job_tag <= i_job_ctx[record_job].tag;
+        err_event_r.bag <= end_bag_r[record_job];
+        err_event_r.table_id <= i_job_ctx[record_job].table_id;
+        err_event_r.index <= INDEX_W'(end_pos_r[record_job]);
+      end else if (i_err_ready) begin
+        err_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_err_valid = i_rst_n && err_valid_r;
+  assign o_err_event = err_event_r;
+
+  always_comb begin
+    for (int job = 0; job < NUM_JOB_SLOTS; job++) begin
+      job_quiet[job] = outstanding_r[job] == '0 && !record_r[job]
+          && !(err_valid_r && err_job_r == JOB_SLOT_W'(job));
+    end
+  end
+
+  // ECC counts, at most three reads a cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_count_r <= '0;
+    end else begin
+      ecc_count_r.single <= window_single + 2'(off_decode_r && off_single);
+      ecc_count_r.double <= window_double + 2'(off_decode_r && off_double);
+    end
+  end
+
+  assign o_ecc_count = ecc_count_r;
+
+`ifndef SYNTHESIS
+  a_dispatch_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dispatch_valid && !o_dispatch_ready |=> i_dispatch_valid && $stable(
+      i_dispatch
+  ))
+  else $error("nh_csr: dispatch changed before it was taken");
+
+  a_dispatch_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dispatch_take |-> !active_r[i_dispatch.slot])
+  else $error("nh_csr: dispatch into a slot still in use");
+
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ctrl_rd_req_valid && !i_ctrl_rd_req_ready |=> o_ctrl_rd_req_valid && $stable(
+      o_ctrl_rd_req
+  ))
+  else $error("nh_csr: control read changed before it was taken");
+
+  a_req_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ctrl_rd_req_valid |-> o_ctrl_rd_req.addr[BEAT_BYTES_W-1:0] == '0
+      && o_ctrl_rd_req.len < 8'(BURST_MAX)
+      && (int'(o_ctrl_rd_req.addr[11:BEAT_BYTES_W]) + int'(o_ctrl_rd_req.len)) < PAGE_BEATS)
+  else $error("nh_csr: control read unaligned, too long or across 4 KiB");
+
+  a_rsp_tag_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctrl_rd_rsp_valid |-> !tag_free_r[i_ctrl_rd_rsp.tag])
+  else $error("nh_csr: response on a tag with no read outstanding");
+
+  a_err_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err_valid && !i_err_ready |=> o_err_valid && $stable(
+      o_err_event
+  ))
+  else $error("nh_csr: error event changed before it was taken");
+
+  a_token_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_token_valid && !i_token_ready |=> o_token_valid && $stable(
+      o_token
+  ))
+  else $error("nh_csr: token changed before it was taken");
+
+  a_eoj_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eoj |-> active_r[eoj_job] && outstanding_r[eoj_job] == '0)
+  else $error("nh_csr: job ended with reads outstanding");
+
+  a_no_read_after_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> active_r[chosen.job])
+  else $error("nh_csr: read for a job that is not running");
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_dispatch_ready && !o_ctrl_rd_req_valid
+      && !o_token_valid && !o_err_valid)
+  else $error("nh_csr: ready or valid during reset");
+`endif
 
 endmodule

@@ -1,0 +1,3 @@
+rtl/agen/nh_agen_pkg.sv
+rtl/agen/nh_agen_meta.sv
+rtl/agen/nh_agen.sv

@@ -1,0 +1,7 @@
+rtl/csr/nh_csr_pkg.sv
+rtl/csr/nh_csr_stream.sv
+rtl/csr/nh_csr_check.sv
+rtl/csr/nh_csr_open.sv
+rtl/csr/nh_csr_token.sv
+rtl/csr/nh_csr_window.sv
+rtl/csr/nh_csr.sv

@@ -1,0 +1,147 @@
+// Types shared by the parts of nh_csr
+package nh_csr_pkg;
+  import nh_pkg::*;
+
+  // Control beats are 32 bytes
+  localparam int BEAT_BYTES_W = 5;
+  localparam int BEAT_ADDR_W = ADDR_W - BEAT_BYTES_W;
+  localparam int LANE_W = 3;
+  localparam int LANES_32 = 8;
+  localparam int LANES_64 = 4;
+  localparam int BURST_MAX = 16;
+  localparam int BURST_W = 5;
+  localparam int BEATS_W = 15;
+  localparam int PAGE_BEATS = 128;
+  localparam int PAGE_BEAT_W = 7;
+
+  // Positions: in the index array (32 bits) and in the offsets (0 to 65,535)
+  localparam int POS_W = 32;
+  localparam int OFF_POS_W = BAG_W + 1;
+  localparam int OFF_COUNT_W = BAG_W + 1;
+
+  // Control read tags
+  localparam int NUM_TAGS = 1 << CTRL_TAG_W;
+  localparam int OUTSTANDING_W = CTRL_TAG_W + 1;
+
+  // Index and weight buffers, one ring of beats per window slot
+  localparam int SLOT_BEATS = 16;
+  localparam int SLOT_ENTRY_W = 4;
+  localparam int SLOT_USED_W = SLOT_ENTRY_W + 1;
+  localparam int BUF_DEPTH = WINDOW_SLOTS * SLOT_BEATS;
+  localparam int BUF_ADDR_W = $clog2(BUF_DEPTH);
+
+  // Offset buffer, one ring per pass
+  localparam int OFF_BEATS = 32;
+  localparam int OFF_ENTRY_W = 5;
+  localparam int OFF_USED_W = OFF_ENTRY_W + 1;
+  localparam int OFF_DEPTH = 2 * OFF_BEATS;
+
+  // Buffer words carry one control beat with SECDED per 64 bits
+  localparam int WORD_W = CTRL_DATA_W;
+  localparam int GRANULE_W = 64;
+  localparam int CODE_W = WORD_W + nh_secded_pkg::nh_secded_wide_check_w(WORD_W, GRANULE_W);
+
+  // Largest gap between two offsets
+  localparam logic [31:0] BAG_LEN_MAX = 32'd65535;
+
+  typedef enum logic [1:0] {
+    KIND_CHECK  = 2'd0,
+    KIND_OPEN   = 2'd1,
+    KIND_INDEX  = 2'd2,
+    KIND_WEIGHT = 2'd3
+  } read_kind_e;
+
+  // One burst wanted by a reader
+  typedef struct packed {
+    logic [BEAT_ADDR_W-1:0] addr;
+    logic [BURST_W-1:0] beats;
+    read_kind_e kind;
+    logic [JOB_SLOT_W-1:0] job;
+    logic [WINDOW_W-1:0] win;
+    logic [OFF_ENTRY_W-1:0] entry;
+    logic [POS_W-1:0] pos;
+    logic [BAG_W-1:0] bag;
+  } read_req_t;
+
+  // One outstanding burst and the entry its next beat lands in
+  typedef struct packed {
+    read_kind_e kind;
+    logic [JOB_SLOT_W-1:0] job;
+    logic [WINDOW_W-1:0] win;
+    logic [OFF_ENTRY_W-1:0] entry;
+    logic [POS_W-1:0] pos;
+    logic [BAG_W-1:0] bag;
+  } tag_entry_t;
+
+  // One beat landing in a buffer
+  typedef struct packed {
+    read_kind_e kind;
+    logic [JOB_SLOT_W-1:0] job;
+    logic [WINDOW_W-1:0] win;
+    logic [OFF_ENTRY_W-1:0] entry;
+    logic last;
+    logic [CODE_W-1:0] code;
+  } land_t;
+
+  // One beat of offsets, in order, with its valid lanes
+  typedef struct packed {
+    logic [WORD_W-1:0] data;
+    logic [LANE_W-1:0] lane_lo;
+    logic [LANE_W-1:0] lane_hi;
+    logic [OFF_POS_W-1:0] pos;
+    logic last;
+    logic uncorrectable;
+  } off_beat_t;
+
+  // A bag as opened, with where its indices and weights sit
+  typedef struct packed {
+    logic [JOB_SLOT_W-1:0] job;
+    logic [BAG_W-1:0] bag;
+    logic [BAG_LEN_W-1:0] len;
+    logic [POS_W-1:0] pos;
+    logic idx64;
+    logic wsum;
+    logic [BEAT_ADDR_W-1:0] idx_addr;
+    logic [BEATS_W-1:0] idx_beats;
+    logic [LANE_W-1:0] idx_lane;
+    logic [BEAT_ADDR_W-1:0] wgt_addr;
+    logic [BEATS_W-1:0] wgt_beats;
+    logic [LANE_W-1:0] wgt_lane;
+  } bag_t;
+
+  // From the opener to the window: a bag, or the end of a job
+  typedef struct packed {
+    logic eoj;
+    bag_t bag;
+  } open_item_t;
+
+  // Order in which bags close, and where each job's end falls
+  typedef struct packed {
+    logic eoj;
+    logic [JOB_SLOT_W-1:0] job;
+    logic [WINDOW_W-1:0] win;
+  } close_t;
+
+  // A token on its way through the buffer read
+  typedef struct packed {
+    token_t token;
+    logic [LANE_W-1:0] idx_lane;
+    logic [LANE_W-1:0] wgt_lane;
+    logic idx64;
+    logic read_idx;
+    logic read_wgt;
+    logic idx_first_use;
+    logic wgt_first_use;
+    logic [POS_W-1:0] pos;
+  } pick_t;
+
+  // A request to end a job early
+  typedef struct packed {
+    logic valid;
+    logic [JOB_SLOT_W-1:0] job;
+    err_reason_e reason;
+    logic [POS_W-1:0] pos;
+    logic [BAG_W-1:0] bag;
+  } end_req_t;
+
+endpackage

@@ -1,0 +1,229 @@
+// Buffer read and decode for picked tokens. The index and weight words are
+// read in the pick cycle, registered, and decoded in the next stage, where
+// the lane is selected and an uncorrectable word turns the token into a
+// poisoned marker. Tokens then wait in a four-entry queue, and the pick is
+// held back while that queue and the two stages could not take one more.
+module nh_csr_token
+  import nh_pkg::*;
+  import nh_csr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Picked tokens
+    input  logic                      i_pick_valid,
+    input  pick_t                     i_pick,
+    input  logic  [   BUF_ADDR_W-1:0] i_idx_addr,
+    input  logic  [   BUF_ADDR_W-1:0] i_wgt_addr,
+    output logic                      o_credit,
+    output logic  [NUM_JOB_SLOTS-1:0] o_reading,
+
+    // Landed beats
+    input logic                  i_land_idx,
+    input logic                  i_land_wgt,
+    input logic [BUF_ADDR_W-1:0] i_land_addr,
+    input logic [    CODE_W-1:0] i_land_code,
+
+    // Tokens
+    output logic   o_token_valid,
+    input  logic   i_token_ready,
+    output token_t o_token,
+
+    // Uncorrectable word, and corrected and uncorrectable reads
+    output end_req_t       o_end,
+    output logic     [1:0] o_ecc_single,
+    output logic     [1:0] o_ecc_double
+);
+
+  localparam int TOKEN_DEPTH = 4;
+  localparam int TOKEN_COUNT_W = $clog2(TOKEN_DEPTH + 1);
+
+  logic                       read_idx;
+  logic                       read_wgt;
+  logic   [       CODE_W-1:0] idx_code;
+  logic   [       CODE_W-1:0] wgt_code;
+  logic                       t1_valid_r;
+  pick_t                      t1_r;
+  logic                       t2_valid_r;
+  pick_t                      t2_r;
+  logic   [       CODE_W-1:0] t2_idx_code_r;
+  logic   [       CODE_W-1:0] t2_wgt_code_r;
+  logic   [       WORD_W-1:0] idx_word;
+  logic   [       WORD_W-1:0] wgt_word;
+  logic                       idx_single;
+  logic                       idx_double;
+  logic                       wgt_single;
+  logic                       wgt_double;
+  logic   [              2:0] unused_idx_single_count;
+  logic   [              2:0] unused_wgt_single_count;
+  logic                       token_bad;
+  token_t                     token_out;
+  logic                       token_push_ready;
+  logic   [TOKEN_COUNT_W-1:0] token_count;
+  logic                       unused_token_empty;
+  logic                       unused_token_full;
+
+  assign read_idx = i_pick_valid && i_pick.read_idx;
+  assign read_wgt = i_pick_valid && i_pick.read_wgt;
+
+  // Buffers
+  nh_ram_1r1w #(
+      .DEPTH     (BUF_DEPTH),
+      .WIDTH     (CODE_W),
+      .HOLD_RDATA(1'b0)
+  ) u_idx_ram (
+      .i_clk  (i_clk),
+      .i_re   (read_idx),
+      .i_raddr(i_idx_addr),
+      .o_rdata(idx_code),
+      .i_we   (i_land_idx),
+      .i_waddr(i_land_addr),
+      .i_wdata(i_land_code)
+  );
+
+  nh_ram_1r1w #(
+      .DEPTH     (BUF_DEPTH),
+      .WIDTH     (CODE_W),
+      .HOLD_RDATA(1'b0)
+  ) u_wgt_ram (
+      .i_clk  (i_clk),
+      .i_re   (read_wgt),
+      .i_raddr(i_wgt_addr),
+      .o_rdata(wgt_code),
+      .i_we   (i_land_wgt),
+      .i_waddr(i_land_addr),
+      .i_wdata(i_land_code)
+  );
+
+  // Read, then decode in the next stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t1_valid_r <= 1'b0;
+      t1_r <= '0;
+      t2_valid_r <= 1'b0;
+      t2_r <= '0;
+    end else begin
+      t1_valid_r <= i_pick_valid;
+      t1_r <= i_pick;
+      t2_valid_r <= t1_valid_r;
+      t2_r <= t1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (t1_valid_r && t1_r.read_idx) begin
+      t2_idx_code_r <= idx_code;
+    end
+    if (t1_valid_r && t1_r.read_wgt) begin
+      t2_wgt_code_r <= wgt_code;
+    end
+  end
+
+  nh_secded_dec_wide #(
+      .DATA_W   (WORD_W),
+      .GRANULE_W(GRANULE_W)
+  ) u_idx_dec (
+      .i_code        (t2_idx_code_r),
+      .o_data        (idx_word),
+      .o_single      (idx_single),
+      .o_double      (idx_double),
+      .o_single_count(unused_idx_single_count)
+  );
+
+  nh_secded_dec_wide #(
+      .DATA_W   (WORD_W),
+      .GRANULE_W(GRANULE_W)
+  ) u_wgt_dec (
+      .i_code        (t2_wgt_code_r),
+      .o_data        (wgt_word),
+      .o_single      (wgt_single),
+      .o_double      (wgt_double),
+      .o_single_count(unused_wgt_single_count)
+  );
+
+  // A token read from an uncorrectable word carries no row and poisons its bag
+  assign token_bad = t2_valid_r && ((t2_r.read_idx && idx_double) || (t2_r.read_wgt && wgt_double));
+
+  always_comb begin
+    token_out = t2_r.token;
+    if (t2_r.read_idx) begin
+      token_out.index = t2_r.idx64 ? idx_word[t2_r.idx_lane[1:0]*64+:64]
+          : {{32{idx_word[t2_r.idx_lane*32+31]}}, idx_word[t2_r.idx_lane*32+:32]};
+    end
+    if (t2_r.read_wgt) begin
+      token_out.weight = wgt_word[t2_r.wgt_lane*32+:32];
+    end
+    if (token_bad) begin
+      token_out.index  = '0;
+      token_out.weight = '0;
+      token_out.no_row = 1'b1;
+      token_out.poison = 1'b1;
+      token_out.reason = ERR_CSR_ECC;
+    end
+  end
+
+  always_comb begin
+    o_end = '0;
+    o_end.valid = token_bad;
+    o_end.job = t2_r.token.job_slot;
+    o_end.reason = ERR_CSR_ECC;
+    o_end.pos = t2_r.pos;
+    o_end.bag = t2_r.token.bag;
+  end
+
+  // Each buffer word is counted once, at its first read
+  assign o_ecc_single = 2'(t2_valid_r && t2_r.read_idx && t2_r.idx_first_use && idx_single)
+      + 2'(t2_valid_r && t2_r.read_wgt && t2_r.wgt_first_use && wgt_single);
+  assign o_ecc_double = 2'(t2_valid_r && t2_r.read_idx && t2_r.idx_first_use && idx_double)
+      + 2'(t2_valid_r && t2_r.read_wgt && t2_r.wgt_first_use && wgt_double);
+
+  nh_fifo #(
+      .WIDTH($bits(token_t)),
+      .DEPTH(TOKEN_DEPTH)
+  ) u_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(t2_valid_r),
+      .o_push_ready(token_push_ready),
+      .i_push_data (token_out),
+      .o_pop_valid (o_token_valid),
+      .i_pop_ready (i_token_ready),
+      .o_pop_data  (o_token),
+      .o_count     (token_count),
+      .o_empty     (unused_token_empty),
+      .o_full      (unused_token_full)
+  );
+
+  assign o_credit = (token_count + TOKEN_COUNT_W'(t1_valid_r) + TOKEN_COUNT_W'(t2_valid_r))
+      < TOKEN_COUNT_W'(TOKEN_DEPTH);
+
+  // Jobs with a token still being read, so that their end waits for a late
+  // uncorrectable word
+  always_comb begin
+    o_reading = '0;
+    if (t1_valid_r && (t1_r.read_idx || t1_r.read_wgt)) begin
+      o_reading[t1_r.token.job_slot] = 1'b1;
+    end
+    if (t2_valid_r && (t2_r.read_idx || t2_r.read_wgt)) begin
+      o_reading[t2_r.token.job_slot] = 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_pick_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick_valid |-> o_credit)
+  else $error("nh_csr_token: token picked without room");
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) t2_valid_r |-> token_push_ready)
+  else $error("nh_csr_token: token queue overflow");
+
+  a_token_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_token_valid && !i_token_ready |=> o_token_valid && $stable(
+      o_token
+  ))
+  else $error("nh_csr_token: token changed before it was taken");
+`endif
+
+endmodule
