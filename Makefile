@@ -20,10 +20,16 @@ RUN_TESTS = $(PYTHON) dv/run_tests.py --benches $(BENCH_DIR) --known $(KNOWN_ISS
 
 # Lint settings
 #
-# slang waiver: a unique case may keep a default arm. unique still checks that
-# no two items overlap, and the default gives unlisted encodings a set value.
-VERILATOR_LINT := verilator --lint-only --quiet-stats -Wall --assert
-SLANG_LINT := slang -q -Wextra -Werror -Wno-case-redundant-default
+# slang waivers: a unique case may keep a default arm. unique still checks that
+# no two items overlap, and the default gives unlisted encodings a set value. A
+# size cast to a width derived from parameters is a no-op only for some
+# parameter values (nh_find_first with N a power of two), so it is kept.
+#
+# Verilator waivers: nh_pkg names two struct fields queue and double, legal in
+# SystemVerilog, which Verilator only renames for its C++ output. A library
+# output that a unit does not need is left open by an empty named connection.
+VERILATOR_LINT := verilator --lint-only --quiet-stats -Wall --assert -Wno-SYMRSVDWORD -Wno-PINCONNECTEMPTY
+SLANG_LINT := slang -q -Wextra -Werror -Wno-case-redundant-default -Wno-useless-cast
 
 # Verilator waiver for a list linted without its top: the package constants
 # serve the whole design, so one library module alone leaves most of them unused.
