@@ -1,0 +1,338 @@
+// Read side of the control master. Descriptor fetches and nh_csr's reads share
+// the AR channel and sixteen transaction slots taken in rotation, and R beats
+// are routed back by slot and generation. A read that outlives the watchdog is
+// retired and ends with a timeout, as a RD_TIMEOUT beat to nh_csr or a failed
+// fetch. Retirement waits for a cycle without an R beat in hand, so a slot is
+// never ended twice.
+module nh_qmgr_rd
+  import nh_pkg::*;
+  import nh_qmgr_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // AR and R channels
+    output logic                   o_m_ctrl_arvalid,
+    input  logic                   i_m_ctrl_arready,
+    output logic [  CTRL_ID_W-1:0] o_m_ctrl_arid,
+    output logic [     ADDR_W-1:0] o_m_ctrl_araddr,
+    output logic [            7:0] o_m_ctrl_arlen,
+    output logic [            2:0] o_m_ctrl_arsize,
+    output logic [            1:0] o_m_ctrl_arburst,
+    input  logic                   i_m_ctrl_rvalid,
+    output logic                   o_m_ctrl_rready,
+    input  logic [  CTRL_ID_W-1:0] i_m_ctrl_rid,
+    input  logic [CTRL_DATA_W-1:0] i_m_ctrl_rdata,
+    input  logic [            1:0] i_m_ctrl_rresp,
+    input  logic                   i_m_ctrl_rlast,
+
+    input logic [WDOG_W-1:0] i_wdog_ctrl,
+
+    // Reads of nh_csr
+    input  logic         i_ctrl_rd_req_valid,
+    output logic         o_ctrl_rd_req_ready,
+    input  ctrl_rd_req_t i_ctrl_rd_req,
+    output logic         o_ctrl_rd_rsp_valid,
+    output ctrl_rd_rsp_t o_ctrl_rd_rsp,
+
+    // Descriptor fetches
+    input  logic               i_fetch_valid,
+    output logic               o_fetch_ready,
+    input  logic [QUEUE_W-1:0] i_fetch_queue,
+    input  logic [ ADDR_W-1:0] i_fetch_addr,
+
+    // Fetched beats; the last one, or a retirement, ends the fetch
+    output logic                          o_fetch_beat_valid,
+    output logic                          o_fetch_beat_second,
+    output logic        [CTRL_DATA_W-1:0] o_fetch_beat_data,
+    output logic                          o_fetch_end,
+    output err_reason_e                   o_fetch_reason,
+    output logic        [    QUEUE_W-1:0] o_fetch_queue,
+
+    // Dropped responses
+    output logic o_late,
+    input  logic i_late_hold
+);
+
+  localparam int SLOT_W = $clog2(RD_SLOTS);
+
+  // Slot owners
+  logic         [   RD_SLOTS-1:0]                 owner_fetch_r;
+  logic         [   RD_SLOTS-1:0][CTRL_TAG_W-1:0] owner_tag_r;
+  logic         [   RD_SLOTS-1:0]                 second_beat_r;
+  logic         [   RD_SLOTS-1:0]                 fetch_error_r;
+  logic         [   RD_SLOTS-1:0]                 slot_busy;
+  logic         [   RD_SLOTS-1:0][CTRL_GEN_W-1:0] slot_gen;
+  logic                                           expired;
+  logic                                           retire_valid;
+  logic         [     SLOT_W-1:0]                 retire_slot;
+
+  // Address channel
+  ar_beat_t                                       ar_in;
+  ar_beat_t                                       ar_out;
+  logic                                           ar_room;
+  logic                                           active_r;
+  logic                                           ar_load;
+  logic                                           pick_fetch;
+  logic                                           fetch_first_r;
+  logic         [     SLOT_W-1:0]                 alloc_ptr_r;
+  logic         [   RD_SLOTS-1:0]                 free_rotated;
+  logic                                           free_found;
+  logic         [     SLOT_W-1:0]                 free_offset;
+  logic         [   RD_SLOTS-1:0]                 free_offset_onehot;
+  logic         [     SLOT_W-1:0]                 alloc_slot;
+
+  // Response stage
+  logic                                           rready_r;
+  logic                                           r_valid_r;
+  logic         [  CTRL_ID_W-1:0]                 r_id_r;
+  logic         [CTRL_DATA_W-1:0]                 r_data_r;
+  logic         [            1:0]                 r_resp_r;
+  logic                                           r_last_r;
+  logic         [     SLOT_W-1:0]                 r_slot;
+  logic         [ CTRL_GEN_W-1:0]                 r_gen;
+  logic                                           r_match;
+  logic                                           r_done;
+  logic                                           rsp_valid_r;
+  ctrl_rd_rsp_t                                   rsp_r;
+
+  // Free slot search from the rotation pointer
+  assign free_rotated = ~slot_busy >> alloc_ptr_r | ~slot_busy << (RD_SLOTS - int'(alloc_ptr_r));
+
+  nh_find_first #(
+      .N(RD_SLOTS)
+  ) u_free (
+      .i_vec   (free_rotated),
+      .o_found (free_found),
+      .o_idx   (free_offset),
+      .o_onehot(free_offset_onehot)
+  );
+
+  assign alloc_slot = alloc_ptr_r + free_offset;
+
+  // AR arbitration alternates between fetches and nh_csr when both wait. The
+  // skid buffer keeps arready away from the request handshakes.
+  assign pick_fetch = i_fetch_valid && (!i_ctrl_rd_req_valid || fetch_first_r);
+  assign ar_load = active_r && ar_room && free_found && (i_fetch_valid || i_ctrl_rd_req_valid);
+  assign o_fetch_ready = ar_load && pick_fetch;
+  assign o_ctrl_rd_req_ready = ar_load && !pick_fetch;
+
+  always_comb begin
+    ar_in.id = {slot_gen[alloc_slot], alloc_slot};
+    if (pick_fetch) begin
+      ar_in.addr = i_fetch_addr;
+      ar_in.len  = 8'd1;
+    end else begin
+      ar_in.addr = i_ctrl_rd_req.addr;
+      ar_in.len  = i_ctrl_rd_req.len;
+    end
+  end
+
+  // Requests are refused in reset, when the skid buffer would show room
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_first_r <= 1'b0;
+      alloc_ptr_r   <= '0;
+    end else if (ar_load) begin
+      alloc_ptr_r <= alloc_slot + 1'b1;
+      if (i_fetch_valid && i_ctrl_rd_req_valid) begin
+        fetch_first_r <= !pick_fetch;
+      end
+    end
+  end
+
+  nh_skid #(
+      .WIDTH($bits(ar_beat_t))
+  ) u_ar (
+      .i_clk,
+      .i_rst_n,
+      .i_valid(ar_load),
+      .o_ready(ar_room),
+      .i_data (ar_in),
+      .o_valid(o_m_ctrl_arvalid),
+      .i_ready(i_m_ctrl_arready),
+      .o_data (ar_out)
+  );
+
+  // Owner of each slot, and the progress of a fetch
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owner_fetch_r <= '0;
+      owner_tag_r   <= '0;
+      second_beat_r <= '0;
+      fetch_error_r <= '0;
+    end else begin
+      if (ar_load) begin
+        owner_fetch_r[alloc_slot] <= pick_fetch;
+        owner_tag_r[alloc_slot]   <= pick_fetch ? CTRL_TAG_W'(i_fetch_queue) : i_ctrl_rd_req.tag;
+        second_beat_r[alloc_slot] <= 1'b0;
+        fetch_error_r[alloc_slot] <= 1'b0;
+      end
+      if (r_valid_r && r_match && !r_last_r) begin
+        second_beat_r[r_slot] <= 1'b1;
+        fetch_error_r[r_slot] <= fetch_error_r[r_slot] || r_resp_r[1];
+      end
+    end
+  end
+
+  assign o_m_ctrl_arid = ar_out.id;
+  assign o_m_ctrl_araddr = ar_out.addr;
+  assign o_m_ctrl_arlen = ar_out.len;
+  assign o_m_ctrl_arsize = CTRL_SIZE;
+  assign o_m_ctrl_arburst = BURST_INCR;
+
+  // Slots, generations and ages
+  nh_qmgr_wdog #(
+      .N(RD_SLOTS)
+  ) u_wdog (
+      .i_clk,
+      .i_rst_n,
+      .i_limit        (i_wdog_ctrl),
+      .i_alloc_valid  (ar_load),
+      .i_alloc_idx    (alloc_slot),
+      .i_done_valid   (r_done),
+      .i_done_idx     (r_slot),
+      .i_retire_enable(!r_valid_r),
+      .o_expired      (expired),
+      .o_retire_valid (retire_valid),
+      .o_retire_idx   (retire_slot),
+      .o_busy         (slot_busy),
+      .o_gen          (slot_gen)
+  );
+
+  // R beats are taken into a register and routed the next cycle. Ready drops
+  // while a slot waits to retire, which leaves a cycle free for it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rready_r  <= 1'b0;
+      r_valid_r <= 1'b0;
+    end else begin
+      rready_r  <= !expired && !i_late_hold;
+      r_valid_r <= i_m_ctrl_rvalid && rready_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_m_ctrl_rvalid && rready_r) begin
+      r_id_r   <= i_m_ctrl_rid;
+      r_data_r <= i_m_ctrl_rdata;
+      r_resp_r <= i_m_ctrl_rresp;
+      r_last_r <= i_m_ctrl_rlast;
+    end
+  end
+
+  assign o_m_ctrl_rready = rready_r;
+
+  assign r_slot = r_id_r[SLOT_W-1:0];
+  assign r_gen = r_id_r[CTRL_TXN_W+:CTRL_GEN_W];
+  assign r_match = slot_busy[r_slot] && (slot_gen[r_slot] == r_gen);
+  assign r_done = r_valid_r && r_match && r_last_r;
+
+  // Dropped bursts count once, on their last beat
+  assign o_late = r_valid_r && !r_match && r_last_r;
+
+  // Beats for nh_csr, or its timeout beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r <= (r_valid_r && r_match && !owner_fetch_r[r_slot])
+          || (retire_valid && !owner_fetch_r[retire_slot]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (retire_valid) begin
+      rsp_r.data <= '0;
+      rsp_r.tag  <= owner_tag_r[retire_slot];
+      rsp_r.last <= 1'b1;
+      rsp_r.err  <= RD_TIMEOUT;
+    end else begin
+      rsp_r.data <= r_data_r;
+      rsp_r.tag  <= owner_tag_r[r_slot];
+      rsp_r.last <= r_last_r;
+      rsp_r.err  <= rd_err_from_resp(r_resp_r);
+    end
+  end
+
+  assign o_ctrl_rd_rsp_valid = rsp_valid_r;
+  assign o_ctrl_rd_rsp = rsp_r;
+
+  // Fetch beats and ends
+  always_comb begin
+    o_fetch_beat_valid = r_valid_r && r_match && owner_fetch_r[r_slot];
+    o_fetch_beat_second = second_beat_r[r_slot];
+    o_fetch_beat_data = r_data_r;
+    o_fetch_end = o_fetch_beat_valid && r_last_r;
+    o_fetch_queue = QUEUE_W'(owner_tag_r[r_slot]);
+
+    // An error on either beat, or a burst cut short, fails the fetch
+    o_fetch_reason = (fetch_error_r[r_slot] || r_resp_r[1] || !second_beat_r[r_slot])
+        ? ERR_RING_READ : ERR_NONE;
+
+    if (retire_valid && owner_fetch_r[retire_slot]) begin
+      o_fetch_end = 1'b1;
+      o_fetch_reason = ERR_RING_TIMEOUT;
+      o_fetch_queue = QUEUE_W'(owner_tag_r[retire_slot]);
+    end
+  end
+
+  logic unused_rd;
+  assign unused_rd = ^free_offset_onehot;
+
+`ifndef SYNTHESIS
+  // A simulator may see a clock edge before reset is applied, so the checks
+  // start with the first reset edge
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge i_clk) reset_seen <= reset_seen || !i_rst_n;
+
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      o_m_ctrl_arvalid && !i_m_ctrl_arready |=> o_m_ctrl_arvalid && $stable(
+      {o_m_ctrl_arid, o_m_ctrl_araddr, o_m_ctrl_arlen}
+  ))
+  else $error("nh_qmgr_rd: AR changed before it was accepted");
+
+  a_csr_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      i_ctrl_rd_req_valid && !o_ctrl_rd_req_ready |=> i_ctrl_rd_req_valid && $stable(
+      i_ctrl_rd_req
+  ))
+  else $error("nh_qmgr_rd: nh_csr request changed before it was accepted");
+
+  a_fetch_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      i_fetch_valid && !o_fetch_ready |=> i_fetch_valid && $stable(
+      {i_fetch_queue, i_fetch_addr}
+  ))
+  else $error("nh_qmgr_rd: fetch request changed before it was accepted");
+
+  a_csr_req_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      i_ctrl_rd_req_valid |-> i_ctrl_rd_req.len < 8'd16 && i_ctrl_rd_req.addr[4:0] == '0)
+  else $error("nh_qmgr_rd: nh_csr burst longer than 16 beats or unaligned");
+
+  a_retire_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) retire_valid |-> !r_valid_r)
+  else $error("nh_qmgr_rd: retirement beside an R beat");
+
+  a_one_rsp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) !(retire_valid && r_valid_r && r_match))
+  else $error("nh_qmgr_rd: two beats for nh_csr in one cycle");
+
+  a_no_valid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n && reset_seen |=> !o_m_ctrl_arvalid && !o_m_ctrl_rready
+      && !o_ctrl_rd_rsp_valid)
+  else $error("nh_qmgr_rd: valid or ready high in reset");
+`endif
+
+endmodule
