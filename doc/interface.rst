@@ -474,17 +474,22 @@ A ring entry is 64 bytes.
 
 For the invalidate-range command, words 2 and 3 hold the start byte address
 and words 4 and 5 the end byte address (exclusive). Every cached 64-byte
-sector that overlaps [start, end) is invalidated. The invalidate-all command
+sector that overlaps [start, end) is invalidated, except that an end address
+inside the last sector of the 48-bit space leaves that sector cached. The invalidate-all command
 uses only OPCODE and JOB_TAG. Bits not listed are ignored.
 
-A job descriptor is rejected with BAD_FIELD when any of these holds: OPCODE
-is not 1, 2 or 3; OUT_FMT is 3; OFFSETS or INDICES is not a multiple of the
-element size (4 or 8); POOL is weighted sum and WEIGHTS is not a multiple of
-4; DEST is memory and OUT_BASE or OUT_STRIDE is not a multiple of 4, or
-OUT_STRIDE is less than the output row size, or the last output row ends past
-2^48. POOL weighted sum without HAS_WEIGHTS is rejected with NO_WEIGHTS.
-These checks are made at dispatch in the order given, before the table check,
-and the first that fails gives the reason.
+A job is checked at dispatch in this order, and the first check that fails
+gives the reason:
+
+1. BAD_FIELD when OPCODE is not 1, 2 or 3, OUT_FMT is 3, OFFSETS or INDICES
+   is not a multiple of the element size (4 or 8), POOL is weighted sum and
+   WEIGHTS is not a multiple of 4, or DEST is memory and OUT_BASE or
+   OUT_STRIDE is not a multiple of 4.
+2. NO_WEIGHTS when POOL is weighted sum without HAS_WEIGHTS.
+3. TABLE_INVALID or TABLE_ECC when the table cannot be used.
+4. BAD_FIELD when DEST is memory and OUT_STRIDE is less than the output row
+   size, or the last output row ends past 2^48. These need the table's DIM,
+   so they come after the table check.
 
 Offsets and indices
 ~~~~~~~~~~~~~~~~~~~
@@ -594,7 +599,7 @@ A completion record is 32 bytes, written at CPL_BASE + 32 x (CPL_TAIL mod
        or address, as in its error record
    * - 6
      - [15:0]
-     - BAG of the first error
+     - BAG of the first error (zero for REJECTED and ABORTED)
    * - 7
      - 
      - reserved, written as zero
