@@ -1,0 +1,44 @@
+# Synthesis and timing of one top, run by the synth rule of tools.mk, which sets
+# the SYNTH_ variables below. The cell libraries come ahead of the macros'.
+
+foreach name {SYNTH_TOP SYNTH_SOURCES SYNTH_LIBS SYNTH_SDC SYNTH_OUT SYNTH_THREADS} {
+  if {![info exists env($name)] || [string trim $env($name)] eq ""} {
+    puts stderr "synth.tcl: $name is not set"
+    exit 3
+  }
+}
+set top $env(SYNTH_TOP)
+set out $env(SYNTH_OUT)
+
+# Libraries
+foreach lib $env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+if {[info exists env(SYNTH_DONT_USE)] && [string trim $env(SYNTH_DONT_USE)] ne ""} {
+  set_dont_use $env(SYNTH_DONT_USE)
+}
+
+# Design
+#
+# The RAM wrappers instantiate the macros by their cell names, and the macro
+# models are not among the sources, so each macro is taken from its Liberty file.
+set_thread_count $env(SYNTH_THREADS)
+# Registers keep the polarity of the RTL, which the equivalence check needs
+set_design_rules -no_loops -same_polarity
+read_rtl -top $top $env(SYNTH_SOURCES)
+read_sdc $env(SYNTH_SDC)
+
+# Build
+synthesize
+
+# Reports
+report_results > $out/results.txt
+report_cell_usage -flat > $out/cells.txt
+report_checks -path_count 3 > $out/paths.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_check_types > $out/design_rules.txt
+report_memories > $out/memories.txt
+report_self_check > $out/self_check.txt
+
+# Netlist (kept in the build folder only)
+write_netlist $out/$top.v
