@@ -61,7 +61,7 @@ module nh_out
   localparam int NUM_TXN = 1 << OUT_TXN_W;
   localparam int PIPE = 3;
   localparam int AW_FIFO_DEPTH = 4;
-  localparam int W_FIFO_DEPTH = 8;
+  localparam int W_FIFO_DEPTH = 6;
   localparam int LINE_BYTES = OUT_STRB_W;
   localparam int OFFSET_W = 6;
   localparam int ROW_BEATS_W = 6;
