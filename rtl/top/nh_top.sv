@@ -195,6 +195,7 @@ module nh_top
   logic [ROB_SLOTS-1:0] rob_slot_filled;
   logic rob_rd_req_valid;
   logic [ROB_SLOT_W-1:0] rob_rd_req_slot;
+  logic rob_rd_req_pair;
   logic rob_rd_valid;
   logic [1:0][SECTOR_W-1:0] rob_rd_data;
   rd_err_e [1:0] rob_rd_err;
@@ -506,6 +507,7 @@ module nh_top
       .o_slot_filled(rob_slot_filled),
       .i_rd_valid(rob_rd_req_valid),
       .i_rd_slot(rob_rd_req_slot),
+      .i_rd_pair(rob_rd_req_pair),
       .o_rd_valid(rob_rd_valid),
       .o_rd_data(rob_rd_data),
       .o_rd_err(rob_rd_err),
@@ -526,6 +528,7 @@ module nh_top
       .i_slot_filled(rob_slot_filled),
       .o_rd_valid(rob_rd_req_valid),
       .o_rd_slot(rob_rd_req_slot),
+      .o_rd_pair(rob_rd_req_pair),
       .i_rd_valid(rob_rd_valid),
       .i_rd_data(rob_rd_data),
       .i_rd_err(rob_rd_err),

@@ -1,0 +1,1 @@
+rtl/rob/nh_rob.sv
