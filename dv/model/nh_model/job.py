@@ -1,0 +1,290 @@
+"""Transaction-level model of one job, from its descriptor to its outputs and records."""
+
+from dataclasses import dataclass, field
+
+from . import fp
+from .formats import (ADDR_LIMIT, MAX_BAG_LEN, Fmt, Opcode, OutFmt, Pool, Reason, Status, decode_row,
+                      encode_output, out_elem_bytes, poison_row, row_bytes, sectors)
+from .records import CompletionRecord, ErrorRecord, JobDesc, tuser_pack
+
+STREAM_BEAT_BYTES = 64
+
+
+@dataclass
+class BagResult:
+    bag: int
+    data: bytes
+    poisoned: bool = False
+    rows: int = 0
+    skipped: int = 0
+    # (reason, index) of every cause in index order; the first one poisons the bag
+    causes: list = field(default_factory=list)
+    errors: list = field(default_factory=list)
+
+
+@dataclass
+class StreamPacket:
+    tuser: int
+    beats: list  # (data bytes of 64, tkeep, tlast)
+
+
+@dataclass
+class JobResult:
+    desc: JobDesc
+    queue: int
+    completion: CompletionRecord
+    bags: list = field(default_factory=list)
+    # Job-level record first when there is one, then the bag records in bag and index order
+    errors: list = field(default_factory=list)
+    out_row_bytes: int = 0
+    table: object = None
+
+    @property
+    def rejected(self):
+        return self.completion.status == Status.REJECTED
+
+    def stream_packets(self, bags=None):
+        packets = []
+        for bag in self.bags if bags is None else bags:
+            packets.append(stream_packet(self.queue, self.desc.tag, bag.bag, bag.poisoned, bag.data))
+        return packets
+
+    def memory_rows(self, bags=None):
+        """(address, bytes) of every output row written to memory."""
+        return [(self.desc.out_base + bag.bag * self.desc.out_stride, bag.data)
+                for bag in (self.bags if bags is None else bags)]
+
+    def output_region(self):
+        """[start, end) of the bytes the job's rows lie in, gaps included."""
+        if self.desc.bags == 0:
+            return self.desc.out_base, self.desc.out_base
+        return (self.desc.out_base,
+                self.desc.out_base + (self.desc.bags - 1) * self.desc.out_stride + self.out_row_bytes)
+
+
+def stream_packet(queue, tag, bag, poisoned, data):
+    beats = []
+    count = (len(data) + STREAM_BEAT_BYTES - 1) // STREAM_BEAT_BYTES
+    for beat in range(count):
+        chunk = data[beat * STREAM_BEAT_BYTES:(beat + 1) * STREAM_BEAT_BYTES]
+        keep = (1 << len(chunk)) - 1
+        beats.append((chunk + bytes(STREAM_BEAT_BYTES - len(chunk)), keep, beat == count - 1))
+    return StreamPacket(tuser_pack(queue, tag, bag, poisoned), beats)
+
+
+def _signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+class JobModel:
+    """Runs jobs against a byte memory (anything with read(address, length))."""
+
+    def __init__(self, memory, row_faults=None):
+        self.memory = memory
+        # sector number -> ROW_SLVERR, ROW_DECERR or ROW_TIMEOUT for every read of it
+        self.row_faults = row_faults if row_faults is not None else {}
+        # (bag, index) -> reason, for rows whose failure only the run itself can tell
+        self.failed_rows = {}
+        self._rows = {}
+
+    # Dispatch checks
+
+    def field_check(self, desc, table):
+        """Reason of a descriptor rejected at dispatch, or NONE."""
+        if desc.opcode not in (Opcode.JOB, Opcode.INV_RANGE, Opcode.INV_ALL):
+            return Reason.BAD_FIELD
+        if desc.opcode != Opcode.JOB:
+            return Reason.NONE
+        if desc.out_fmt == 3:
+            return Reason.BAD_FIELD
+        if desc.offsets % desc.elem_bytes or desc.indices % desc.elem_bytes:
+            return Reason.BAD_FIELD
+        if desc.pool == Pool.WSUM and desc.weights % 4:
+            return Reason.BAD_FIELD
+        if desc.dest == 0:
+            if desc.out_base % 4 or desc.out_stride % 4:
+                return Reason.BAD_FIELD
+            # The output row size needs the table's DIM. With no valid table we
+            # skip these two and let the table check reject the job.
+            if table is not None:
+                size = table.dim * out_elem_bytes(desc.out_fmt)
+                if desc.out_stride < size:
+                    return Reason.BAD_FIELD
+                if desc.bags and desc.out_base + (desc.bags - 1) * desc.out_stride + size > ADDR_LIMIT:
+                    return Reason.BAD_FIELD
+        if desc.pool == Pool.WSUM and not desc.has_weights:
+            return Reason.NO_WEIGHTS
+        return Reason.NONE
+
+    def read_offsets(self, desc):
+        data = self.memory.read(desc.offsets, (desc.bags + 1) * desc.elem_bytes)
+        width = 8 * desc.elem_bytes
+        return [_signed(int.from_bytes(data[k * desc.elem_bytes:(k + 1) * desc.elem_bytes], "little"), width)
+                for k in range(desc.bags + 1)]
+
+    @staticmethod
+    def offsets_check(offsets):
+        """(reason, position) of the first malformed offset, or (NONE, 0)."""
+        for k, value in enumerate(offsets):
+            if value < 0 or value >= 1 << 32:
+                return Reason.OFFSET_RANGE, k
+            if k and value < offsets[k - 1]:
+                return Reason.OFFSET_ORDER, k
+            if k and value - offsets[k - 1] > MAX_BAG_LEN:
+                return Reason.BAG_TOO_LONG, k
+        return Reason.NONE, 0
+
+    # Rows
+
+    def row(self, table, index):
+        key = (table.base, table.stride, table.dim, table.fmt, index)
+        if key not in self._rows:
+            data = self.memory.read(table.row_address(index), row_bytes(table.fmt, table.dim))
+            self._rows[key] = decode_row(table.fmt, table.dim, data)
+        return self._rows[key]
+
+    def forget_rows(self):
+        self._rows.clear()
+
+    def row_fault(self, table, index):
+        for sector in sectors(table.row_address(index), row_bytes(table.fmt, table.dim)):
+            if sector in self.row_faults:
+                return self.row_faults[sector]
+        return None
+
+    # Jobs
+
+    def run(self, desc, queue, table, table_reason=Reason.TABLE_INVALID):
+        """Model one dispatched job. table is the snapshot taken at dispatch, or None when invalid."""
+        completion = CompletionRecord(opcode=desc.opcode, queue=queue, tag=desc.tag)
+        result = JobResult(desc=desc, queue=queue, completion=completion, table=table)
+
+        def reject(reason, index=0, record_table=desc.table):
+            completion.status = Status.REJECTED
+            completion.reason = reason
+            completion.index = index
+            result.errors.append(ErrorRecord(reason, queue, desc.tag, 0, record_table, index))
+            return result
+
+        reason = self.field_check(desc, table)
+        if reason != Reason.NONE:
+            return reject(reason)
+        if desc.opcode != Opcode.JOB:
+            return result
+        if table is None:
+            return reject(table_reason)
+        result.out_row_bytes = table.dim * out_elem_bytes(desc.out_fmt)
+        if desc.bags == 0:
+            return result
+
+        offsets = self.read_offsets(desc)
+        reason, position = self.offsets_check(offsets)
+        if reason != Reason.NONE:
+            return reject(reason, position)
+
+        for bag in range(desc.bags):
+            result.bags.append(self.run_bag(desc, queue, table, bag, offsets[bag], offsets[bag + 1]))
+
+        poisoned = [bag for bag in result.bags if bag.poisoned]
+        completion.bags_out = desc.bags
+        completion.bags_poisoned = len(poisoned)
+        completion.skipped = sum(bag.skipped for bag in result.bags)
+        if poisoned:
+            completion.status = Status.ERROR
+            completion.reason, completion.index = poisoned[0].causes[0]
+            completion.bag = poisoned[0].bag
+        for bag in result.bags:
+            result.errors.extend(bag.errors)
+        return result
+
+    def run_bag(self, desc, queue, table, bag, start, end):
+        result = BagResult(bag=bag, data=b"")
+        pool = Pool(desc.pool)
+        indices = b""
+        if end > start:
+            indices = self.memory.read(desc.indices + start * desc.elem_bytes, (end - start) * desc.elem_bytes)
+        weights = b""
+        if pool == Pool.WSUM and end > start:
+            weights = self.memory.read(desc.weights + 4 * start, 4 * (end - start))
+
+        acc = None
+        for k in range(end - start):
+            index = _signed(int.from_bytes(indices[k * desc.elem_bytes:(k + 1) * desc.elem_bytes], "little"),
+                            8 * desc.elem_bytes)
+            record_index = index & ((1 << 64) - 1)
+
+            if index < 0 or index > table.last_row:
+                if desc.skip:
+                    result.skipped += 1
+                    result.errors.append(ErrorRecord(Reason.INDEX_SKIPPED, queue, desc.tag, bag, desc.table,
+                                                     record_index))
+                else:
+                    result.causes.append((Reason.INDEX_OOR, record_index))
+                    result.errors.append(ErrorRecord(Reason.INDEX_OOR, queue, desc.tag, bag, desc.table,
+                                                     record_index))
+                continue
+
+            result.rows += 1
+            fault = self.failed_rows.get((bag, index)) or self.row_fault(table, index)
+            if fault is not None:
+                result.causes.append((fault, record_index))
+                result.errors.append(ErrorRecord(fault, queue, desc.tag, bag, desc.table, record_index))
+                continue
+            if result.causes:
+                continue
+
+            row = self.row(table, index)
+            if pool in (Pool.SUM, Pool.MEAN):
+                acc = [fp.add(a, x) for a, x in zip(acc or [fp.POS_ZERO] * table.dim, row)]
+            elif pool == Pool.WSUM:
+                weight = int.from_bytes(weights[4 * k:4 * k + 4], "little")
+                acc = [fp.fma(weight, x, a) for a, x in zip(acc or [fp.POS_ZERO] * table.dim, row)]
+            else:
+                acc = list(row) if acc is None else [fp.maximum_number(a, x) for a, x in zip(acc, row)]
+
+        result.poisoned = bool(result.causes)
+        if result.poisoned:
+            result.data = poison_row(desc.out_fmt, table.dim)
+            return result
+        if acc is None:
+            acc = [fp.POS_ZERO] * table.dim
+        elif pool == Pool.MEAN:
+            acc = [fp.mean_scale(a, result.rows) for a in acc]
+        result.data = encode_output(desc.out_fmt, acc)
+        return result
+
+
+def check_early_end(result, observed, bags_out, bags_poisoned, last_bag=None):
+    """Problems with the outputs of a job ended early, or an empty list.
+
+    observed holds (bag, poisoned, data) in output order. Any prefix of k bags
+    is accepted, each bag either as the full run gives it or poisoned. last_bag,
+    when known, is the highest bag that may have been opened.
+    """
+    problems = []
+    if bags_out != len(observed):
+        problems.append(f"BAGS_OUT {bags_out} but {len(observed)} bags were output")
+    if last_bag is not None and len(observed) > last_bag + 1:
+        problems.append(f"{len(observed)} bags output, but bag {last_bag} was the last that could open")
+    seen_poisoned = 0
+    for position, (bag, poisoned, data) in enumerate(observed):
+        if bag != position:
+            problems.append(f"output {position} is bag {bag}")
+            continue
+        if bag >= len(result.bags):
+            problems.append(f"bag {bag} beyond the job")
+            continue
+        expected = result.bags[bag]
+        if poisoned:
+            seen_poisoned += 1
+            if data != poison_row(result.desc.out_fmt, result.table.dim):
+                problems.append(f"bag {bag} marked poisoned but its row is not the quiet NaN")
+        elif expected.poisoned:
+            problems.append(f"bag {bag} should be poisoned")
+        elif data != expected.data:
+            problems.append(f"bag {bag} data differs from the model")
+        if last_bag is not None and bag == last_bag and not poisoned:
+            problems.append(f"bag {bag} could not have all its rows and is not poisoned")
+    if bags_poisoned != seen_poisoned:
+        problems.append(f"BAGS_POISONED {bags_poisoned} but {seen_poisoned} poisoned bags were output")
+    return problems

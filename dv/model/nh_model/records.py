@@ -1,0 +1,193 @@
+"""Job descriptors, completion records, error records and stream TUSER."""
+
+from dataclasses import dataclass, field, fields
+
+from .formats import ADDR_LIMIT
+
+
+def _word(data, index):
+    return int.from_bytes(data[4 * index:4 * index + 4], "little")
+
+
+def _addr(data, index):
+    return (_word(data, index) | (_word(data, index + 1) << 32)) & (ADDR_LIMIT - 1)
+
+
+@dataclass
+class JobDesc:
+    opcode: int = 1
+    table: int = 0
+    pool: int = 0
+    out_fmt: int = 0
+    dest: int = 0
+    idx64: int = 0
+    skip: int = 0
+    has_weights: int = 0
+    tag: int = 0
+    bags: int = 0
+    offsets: int = 0
+    indices: int = 0
+    weights: int = 0
+    out_base: int = 0
+    out_stride: int = 0
+    # Invalidate range, in words 2 to 5
+    inv_start: int = 0
+    inv_end: int = 0
+    # Extra bits to set in the reserved words, to check they are ignored
+    reserved: bytes = b""
+
+    def encode(self):
+        words = [0] * 16
+        words[0] = ((self.opcode & 0xF) | ((self.table & 0x3F) << 8) | ((self.pool & 3) << 16)
+                    | ((self.out_fmt & 3) << 18) | ((self.dest & 1) << 20) | ((self.idx64 & 1) << 21)
+                    | ((self.skip & 1) << 22) | ((self.has_weights & 1) << 23))
+        words[1] = (self.tag & 0xFFFF) | ((self.bags & 0xFFFF) << 16)
+        if self.opcode == 2:
+            pairs = [(2, self.inv_start), (4, self.inv_end)]
+        else:
+            pairs = [(2, self.offsets), (4, self.indices), (6, self.weights), (8, self.out_base)]
+        for index, value in pairs:
+            words[index] = value & 0xFFFFFFFF
+            words[index + 1] = (value >> 32) & 0xFFFF
+        words[10] = self.out_stride & 0xFFFFFFFF
+        data = bytearray(b"".join(w.to_bytes(4, "little") for w in words))
+        data[44:44 + len(self.reserved)] = self.reserved[:20]
+        return bytes(data)
+
+    @classmethod
+    def decode(cls, data):
+        w0 = _word(data, 0)
+        w1 = _word(data, 1)
+        desc = cls(
+            opcode=w0 & 0xF,
+            table=(w0 >> 8) & 0x3F,
+            pool=(w0 >> 16) & 3,
+            out_fmt=(w0 >> 18) & 3,
+            dest=(w0 >> 20) & 1,
+            idx64=(w0 >> 21) & 1,
+            skip=(w0 >> 22) & 1,
+            has_weights=(w0 >> 23) & 1,
+            tag=w1 & 0xFFFF,
+            bags=(w1 >> 16) & 0xFFFF,
+            offsets=_addr(data, 2),
+            indices=_addr(data, 4),
+            weights=_addr(data, 6),
+            out_base=_addr(data, 8),
+            out_stride=_word(data, 10),
+        )
+        desc.inv_start = desc.offsets
+        desc.inv_end = desc.indices
+        return desc
+
+    @property
+    def elem_bytes(self):
+        return 8 if self.idx64 else 4
+
+
+@dataclass
+class CompletionRecord:
+    status: int = 0
+    opcode: int = 0
+    reason: int = 0
+    queue: int = 0
+    tag: int = 0
+    bags_out: int = 0
+    bags_poisoned: int = 0
+    skipped: int = 0
+    index: int = 0
+    bag: int = 0
+    reserved: int = 0
+
+    def encode(self):
+        words = [
+            (self.status & 3) | ((self.opcode & 0xF) << 4) | ((self.reason & 0x1F) << 8)
+            | ((self.queue & 7) << 16),
+            self.tag & 0xFFFF,
+            (self.bags_out & 0xFFFF) | ((self.bags_poisoned & 0xFFFF) << 16),
+            self.skipped & 0xFFFFFFFF,
+            self.index & 0xFFFFFFFF,
+            (self.index >> 32) & 0xFFFFFFFF,
+            self.bag & 0xFFFF,
+            self.reserved & 0xFFFFFFFF,
+        ]
+        return b"".join(w.to_bytes(4, "little") for w in words)
+
+    @classmethod
+    def decode(cls, data):
+        w0 = _word(data, 0)
+        return cls(
+            status=w0 & 3,
+            opcode=(w0 >> 4) & 0xF,
+            reason=(w0 >> 8) & 0x1F,
+            queue=(w0 >> 16) & 7,
+            tag=_word(data, 1) & 0xFFFF,
+            bags_out=_word(data, 2) & 0xFFFF,
+            bags_poisoned=_word(data, 2) >> 16,
+            skipped=_word(data, 3),
+            index=_word(data, 4) | (_word(data, 5) << 32),
+            bag=_word(data, 6) & 0xFFFF,
+            reserved=_word(data, 7),
+        )
+
+    def unused_bits(self, data):
+        """Bits of words 0, 1 and 6 outside the fields, which the record must write as zero."""
+        return ((_word(data, 0) & ~0x71FF3) & 0xFFFFFFFF, _word(data, 1) >> 16, _word(data, 6) >> 16)
+
+    def diff(self, other):
+        return [f"{f.name}: expected {getattr(self, f.name):#x}, seen {getattr(other, f.name):#x}"
+                for f in fields(self) if getattr(self, f.name) != getattr(other, f.name)]
+
+
+@dataclass(frozen=True)
+class ErrorRecord:
+    reason: int
+    queue: int = 0
+    tag: int = 0
+    bag: int = 0
+    table: int = 0
+    index: int = 0
+
+    def head_words(self, ecc=False):
+        """ELOG_HEAD0 to ELOG_HEAD3 of this record at the head of the log."""
+        return (
+            (self.reason & 0x1F) | ((self.queue & 7) << 8) | ((self.tag & 0xFFFF) << 16),
+            (self.bag & 0xFFFF) | ((self.table & 0x3F) << 16) | (int(ecc) << 30) | (1 << 31),
+            self.index & 0xFFFFFFFF,
+            (self.index >> 32) & 0xFFFFFFFF,
+        )
+
+    @classmethod
+    def from_head(cls, head0, head1, head2, head3):
+        """Return (record, ecc, valid) from the four head registers."""
+        record = cls(
+            reason=head0 & 0x1F,
+            queue=(head0 >> 8) & 7,
+            tag=(head0 >> 16) & 0xFFFF,
+            bag=head1 & 0xFFFF,
+            table=(head1 >> 16) & 0x3F,
+            index=head2 | (head3 << 32),
+        )
+        return record, bool((head1 >> 30) & 1), bool((head1 >> 31) & 1)
+
+
+def tuser_pack(queue, tag, bag, poison):
+    return (queue & 7) | ((tag & 0xFFFF) << 3) | ((bag & 0xFFFF) << 19) | (int(poison) << 35)
+
+
+def tuser_unpack(value):
+    return {
+        "queue": value & 7,
+        "tag": (value >> 3) & 0xFFFF,
+        "bag": (value >> 19) & 0xFFFF,
+        "poison": (value >> 35) & 1,
+    }
+
+
+@dataclass
+class Counters:
+    """Expected register-visible counts of a run."""
+
+    err_count: list = field(default_factory=lambda: [0] * 32)
+
+    def add(self, reason, count=1):
+        self.err_count[reason] += count

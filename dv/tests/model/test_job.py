@@ -1,0 +1,240 @@
+"""Whole jobs through the model, with values worked out by hand."""
+
+import struct
+
+import pytest
+
+from nh_model import (CompletionRecord, ErrorRecord, Fmt, JobDesc, JobModel, OutFmt, Pool, Reason, SparseMemory,
+                      Status, TableDesc, check_early_end, poison_row, tuser_pack)
+
+TABLE = 0x10_0000
+OFFSETS = 0x20_0000
+INDICES = 0x30_0000
+WEIGHTS = 0x40_0000
+OUT = 0x50_0000
+
+
+def f32s(*values):
+    return struct.pack(f"<{len(values)}f", *values)
+
+
+def words(*bits):
+    return b"".join(b.to_bytes(4, "little") for b in bits)
+
+
+def setup(rows, fmt=Fmt.FP32, dim=4, stride=None, offsets=(0,), indices=(), weights=(), idx64=False):
+    memory = SparseMemory()
+    table = TableDesc(base=TABLE, last_row=len(rows) - 1, stride=stride or 64, dim=dim, fmt=fmt)
+    for number, row in enumerate(rows):
+        memory.write(table.row_address(number), row)
+    kind = "q" if idx64 else "i"
+    memory.write(OFFSETS, struct.pack(f"<{len(offsets)}{kind}", *offsets))
+    memory.write(INDICES, struct.pack(f"<{len(indices)}{kind}", *indices))
+    memory.write(WEIGHTS, f32s(*weights))
+    return memory, table
+
+
+def job(**fields):
+    base = dict(opcode=1, table=3, tag=0x55, offsets=OFFSETS, indices=INDICES, weights=WEIGHTS, out_base=OUT,
+                out_stride=64)
+    base.update(fields)
+    return JobDesc(**base)
+
+
+def test_fp32_sum_zero_signs_and_subnormals():
+    rows = [words(0x3F800000, 0x40000000, 0x80000000, 0x00000001),
+            words(0x3F000000, 0xC0000000, 0x80000000, 0x00000001)]
+    memory, table = setup(rows, offsets=(0, 2), indices=(0, 1))
+    result = JobModel(memory).run(job(bags=1), 2, table)
+    assert result.bags[0].data == words(0x3FC00000, 0x00000000, 0x00000000, 0x00000002)
+    assert result.completion == CompletionRecord(status=Status.OK, opcode=1, queue=2, tag=0x55, bags_out=1)
+    assert result.errors == []
+
+
+def test_negative_zero_under_each_mode():
+    rows = [words(0x80000000, 0x80000000, 0x80000000, 0x80000000)]
+    memory, table = setup(rows, offsets=(0, 1), indices=(0,), weights=(1.0,))
+    model = JobModel(memory)
+    assert model.run(job(bags=1, pool=Pool.SUM), 0, table).bags[0].data == words(0, 0, 0, 0)
+    assert model.run(job(bags=1, pool=Pool.MEAN), 0, table).bags[0].data == words(0, 0, 0, 0)
+    assert model.run(job(bags=1, pool=Pool.WSUM, has_weights=1), 0, table).bags[0].data == words(0, 0, 0, 0)
+    assert model.run(job(bags=1, pool=Pool.MAX), 0, table).bags[0].data == words(*[0x80000000] * 4)
+
+
+def test_int8_and_int4_dequantization():
+    int8 = bytes([0, 1, 255, 7]) + f32s(0.5, -1.0)
+    memory, table = setup([int8], fmt=Fmt.INT8, offsets=(0, 1), indices=(0,))
+    result = JobModel(memory).run(job(bags=1), 0, table)
+    assert result.bags[0].data == f32s(-1.0, -0.5, 126.5, 2.5)
+
+    int4 = bytes([0x21, 0xF3, 0xAA, 0xAA]) + f32s(2.0, 0.25)
+    memory, table = setup([int4], fmt=Fmt.INT4, offsets=(0, 1), indices=(0,))
+    result = JobModel(memory).run(job(bags=1), 0, table)
+    assert result.bags[0].data == f32s(2.25, 4.25, 6.25, 30.25)
+
+
+def test_int8_single_rounding():
+    # 3 x (1 + 2^-23) + 2^-22 is a tie that rounds once to 0x40400002; rounding the product first gives 0x40400003
+    scale = 0x3F800001
+    row = bytes([3, 0, 0, 0]) + words(scale, 0x34800000)
+    memory, table = setup([row], fmt=Fmt.INT8, offsets=(0, 1), indices=(0,))
+    result = JobModel(memory).run(job(bags=1), 0, table)
+    assert result.bags[0].data[:4] == words(0x40400002)
+
+
+def test_fp16_and_bf16_rows_and_outputs():
+    fp16 = struct.pack("<4e", 1.0, -2.0, 65504.0, 0.5)
+    memory, table = setup([fp16, fp16], fmt=Fmt.FP16, offsets=(0, 2), indices=(0, 1))
+    model = JobModel(memory)
+    assert model.run(job(bags=1), 0, table).bags[0].data == f32s(2.0, -4.0, 131008.0, 1.0)
+    # 131008 overflows FP16, and BF16 keeps 8 bits
+    assert model.run(job(bags=1, out_fmt=OutFmt.FP16), 0, table).bags[0].data == bytes.fromhex(
+        "0040" "00c4" "007c" "003c")
+    assert model.run(job(bags=1, out_fmt=OutFmt.BF16), 0, table).bags[0].data == bytes.fromhex(
+        "0040" "80c0" "0048" "803f")
+
+    bf16 = bytes.fromhex("803f" "c1ff" "0000" "0080")
+    memory, table = setup([bf16], fmt=Fmt.BF16, offsets=(0, 1), indices=(0,))
+    assert JobModel(memory).run(job(bags=1), 0, table).bags[0].data == words(
+        0x3F800000, 0x7FC00000, 0, 0)
+
+
+def test_weighted_sum_and_mean_and_max():
+    rows = [f32s(1.0, 2.0, 3.0, 4.0), f32s(3.0, -6.0, 0.0, 8.0), f32s(5.0, 1.0, 3.0, -4.0)]
+    memory, table = setup(rows, offsets=(0, 3), indices=(0, 1, 2), weights=(2.0, 0.5, -1.0))
+    model = JobModel(memory)
+    assert model.run(job(bags=1, pool=Pool.WSUM, has_weights=1), 0, table).bags[0].data == f32s(
+        -1.5, 0.0, 3.0, 16.0)
+    assert model.run(job(bags=1, pool=Pool.MEAN), 0, table).bags[0].data == f32s(3.0, -1.0, 2.0, 8 / 3)
+    assert model.run(job(bags=1, pool=Pool.MAX), 0, table).bags[0].data == f32s(5.0, 2.0, 3.0, 8.0)
+
+
+def test_max_with_nan_rows():
+    rows = [words(0x7F800001, 0x3F800000, 0x7FC00000, 0xFF800000), words(0xBF800000, 0x7FC00000, 0x7FC00000,
+                                                                          0x80000000)]
+    memory, table = setup(rows, offsets=(0, 2), indices=(0, 1))
+    result = JobModel(memory).run(job(bags=1, pool=Pool.MAX), 0, table)
+    assert result.bags[0].data == words(0xBF800000, 0x3F800000, 0x7FC00000, 0x80000000)
+
+
+def test_empty_bags_and_zero_bag_job():
+    rows = [f32s(1.0, 1.0, 1.0, 1.0)]
+    memory, table = setup(rows, offsets=(0, 0, 1, 1), indices=(0,))
+    model = JobModel(memory)
+    for pool in Pool:
+        result = model.run(job(bags=3, pool=pool, has_weights=1), 0, table)
+        assert result.bags[0].data == bytes(16)
+        assert result.bags[2].data == bytes(16)
+    result = model.run(job(bags=0), 4, table)
+    assert result.bags == [] and result.completion.status == Status.OK and result.errors == []
+
+
+def test_out_of_range_skip_and_poison():
+    rows = [f32s(1.0, 1.0, 1.0, 1.0), f32s(2.0, 2.0, 2.0, 2.0)]
+    memory, table = setup(rows, offsets=(0, 3, 4), indices=(0, -1, 2, 1), idx64=True)
+    model = JobModel(memory)
+
+    skipped = model.run(job(bags=2, idx64=1, skip=1, tag=9), 5, table)
+    assert skipped.bags[0].data == f32s(1.0, 1.0, 1.0, 1.0)
+    assert skipped.completion == CompletionRecord(status=Status.OK, opcode=1, queue=5, tag=9, bags_out=2,
+                                                  skipped=2)
+    assert skipped.errors == [ErrorRecord(Reason.INDEX_SKIPPED, 5, 9, 0, 3, (1 << 64) - 1),
+                              ErrorRecord(Reason.INDEX_SKIPPED, 5, 9, 0, 3, 2)]
+
+    poisoned = model.run(job(bags=2, idx64=1, tag=9), 5, table)
+    assert poisoned.bags[0].poisoned and poisoned.bags[0].data == poison_row(OutFmt.FP32, 4)
+    assert not poisoned.bags[1].poisoned
+    assert poisoned.completion == CompletionRecord(status=Status.ERROR, opcode=1, reason=Reason.INDEX_OOR,
+                                                   queue=5, tag=9, bags_out=2, bags_poisoned=1,
+                                                   index=(1 << 64) - 1, bag=0)
+    assert len(poisoned.errors) == 2
+
+
+def test_row_faults_and_first_cause():
+    rows = [f32s(1.0, 1.0, 1.0, 1.0)] * 4
+    memory, table = setup(rows, offsets=(0, 1, 3, 4), indices=(0, 3, 2, 2))
+    model = JobModel(memory, row_faults={(TABLE + 2 * 64) // 64: Reason.ROW_DECERR})
+    result = model.run(job(bags=3), 1, table)
+    assert [bag.poisoned for bag in result.bags] == [False, True, True]
+    assert result.completion.reason == Reason.ROW_DECERR
+    assert (result.completion.bag, result.completion.index) == (1, 2)
+    assert [e.reason for e in result.errors] == [Reason.ROW_DECERR, Reason.ROW_DECERR]
+
+
+@pytest.mark.parametrize("fields,reason", [
+    (dict(opcode=0), Reason.BAD_FIELD),
+    (dict(opcode=4), Reason.BAD_FIELD),
+    (dict(out_fmt=3), Reason.BAD_FIELD),
+    (dict(offsets=OFFSETS + 2), Reason.BAD_FIELD),
+    (dict(idx64=1, indices=INDICES + 4), Reason.BAD_FIELD),
+    (dict(pool=Pool.WSUM, has_weights=1, weights=WEIGHTS + 2), Reason.BAD_FIELD),
+    (dict(out_base=OUT + 2), Reason.BAD_FIELD),
+    (dict(out_stride=60), Reason.BAD_FIELD),
+    (dict(out_stride=12), Reason.BAD_FIELD),
+    (dict(out_base=(1 << 48) - 64, out_stride=64), Reason.BAD_FIELD),
+    (dict(pool=Pool.WSUM), Reason.NO_WEIGHTS),
+    # BAD_FIELD comes first
+    (dict(pool=Pool.WSUM, out_fmt=3), Reason.BAD_FIELD),
+    # Stream output needs no output alignment
+    (dict(dest=1, out_base=OUT + 2, out_stride=3), Reason.NONE),
+])
+def test_dispatch_checks(fields, reason):
+    memory, table = setup([f32s(1, 2, 3, 4)], dim=16, offsets=(0, 1), indices=(0,))
+    desc = job(bags=2, **fields)
+    assert JobModel(memory).field_check(desc, table) == reason
+
+
+def test_rejections_are_records():
+    memory, table = setup([f32s(1, 2, 3, 4)], offsets=(0, 2, 1), indices=(0, 0))
+    model = JobModel(memory)
+    result = model.run(job(bags=2, tag=77), 6, table)
+    assert result.completion == CompletionRecord(status=Status.REJECTED, opcode=1, reason=Reason.OFFSET_ORDER,
+                                                 queue=6, tag=77, index=2)
+    assert result.errors == [ErrorRecord(Reason.OFFSET_ORDER, 6, 77, 0, 3, 2)]
+    result = model.run(job(bags=2, tag=78), 6, None)
+    assert result.completion.reason == Reason.TABLE_INVALID and result.bags == []
+
+
+def test_invalidate_completes_ok():
+    memory, table = setup([f32s(1, 2, 3, 4)])
+    result = JobModel(memory).run(JobDesc(opcode=2, tag=3, out_fmt=3, inv_start=0, inv_end=64), 7, None)
+    assert result.completion == CompletionRecord(status=Status.OK, opcode=2, queue=7, tag=3)
+
+
+def test_stream_packets():
+    rows = [bytes(range(80))]
+    memory, table = setup(rows, dim=20, offsets=(0, 1, 1), indices=(0,), stride=80)
+    result = JobModel(memory).run(job(bags=2, dest=1, tag=0x1234), 3, table)
+    packets = result.stream_packets()
+    assert len(packets) == 2
+    assert packets[0].tuser == tuser_pack(3, 0x1234, 0, 0)
+    assert packets[1].tuser == tuser_pack(3, 0x1234, 1, 0)
+    assert [(keep, last) for _, keep, last in packets[0].beats] == [((1 << 64) - 1, False), ((1 << 16) - 1, True)]
+    assert packets[0].beats[0][0] + packets[0].beats[1][0][:16] == result.bags[0].data
+    assert packets[0].beats[1][0][16:] == bytes(48)
+
+
+def test_memory_rows_and_region():
+    memory, table = setup([f32s(1, 2, 3, 4)], offsets=(0, 1, 1, 1), indices=(0,))
+    result = JobModel(memory).run(job(bags=3, out_stride=100), 0, table)
+    assert [address for address, _ in result.memory_rows()] == [OUT, OUT + 100, OUT + 200]
+    assert result.output_region() == (OUT, OUT + 216)
+
+
+def test_early_end_prefixes():
+    rows = [f32s(1, 1, 1, 1)]
+    memory, table = setup(rows, offsets=(0, 1, 2, 3, 4), indices=(0, 0, 0, 0))
+    result = JobModel(memory).run(job(bags=4), 0, table)
+    good = [(b.bag, False, b.data) for b in result.bags]
+    poison = [(b.bag, True, poison_row(OutFmt.FP32, 4)) for b in result.bags]
+    assert check_early_end(result, [], 0, 0) == []
+    assert check_early_end(result, good[:2], 2, 0) == []
+    assert check_early_end(result, good[:2] + poison[2:3], 3, 1) == []
+    assert check_early_end(result, poison[:1], 1, 1) == []
+    assert check_early_end(result, good[:2], 3, 0)
+    assert check_early_end(result, good[:2], 2, 1)
+    assert check_early_end(result, [good[1]], 1, 0)
+    assert check_early_end(result, [(0, False, bytes(16))], 1, 0)
+    assert check_early_end(result, good[:3], 3, 0, last_bag=1)
+    assert check_early_end(result, good[:2], 2, 0, last_bag=1)
+    assert check_early_end(result, good[:1] + poison[1:2], 2, 1, last_bag=1) == []

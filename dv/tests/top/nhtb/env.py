@@ -1,0 +1,517 @@
+"""Testbench environment: clock, reset, the four slaves, the stream sink, the host and the checks."""
+
+import itertools
+import logging
+import random
+from collections import Counter
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge, with_timeout
+from cocotb.utils import get_sim_time
+from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink, AxiWriteBus
+
+from nh_model import ErrorRecord, JobDesc, JobModel, Reason, SparseMemory, TableDesc
+
+from . import regs
+from .ctrl import CtrlReadSlave, LoggedTarget, write_slave
+from .hbm import Hbm
+from .scoreboard import Scoreboard
+
+PERIOD_PS = 2500
+REG_TIMEOUT_CYCLES = 2000
+CACHE_READY_CYCLES = 2000
+LOGGED_REASONS = [r for r in Reason if r not in (Reason.NONE, Reason.LATE_RESPONSE)]
+
+
+class TbError(AssertionError):
+    pass
+
+
+def ns_to_cycles(time_ns):
+    return time_ns * 1000 / PERIOD_PS
+
+
+def random_pauses(rng, probability):
+    """Pause generator: True pauses the channel for one cycle."""
+    if probability <= 0:
+        return None
+    return (rng.random() < probability for _ in itertools.count())
+
+
+class Env:
+    def __init__(self, dut, seed, max_cycles):
+        self.dut = dut
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.mem = SparseMemory()
+        self.model = JobModel(self.mem)
+        self.cycle = 0
+        self.max_cycles = max_cycles
+        self.failures = []
+
+        # Host state
+        self.tables = {}
+        self.queues = {}
+        self.next_free = 0x0000_1000_0000
+        self.expected_errors = []
+        self.optional_errors = []
+        self.expected_late = (0, 0)
+        # RAM -> (least ECC_SINGLE, least ECC_DOUBLE, most ECC_DOUBLE); zero for all others
+        self.expected_ecc = {}
+        self.logged_total = Counter()
+        self.dropped_total = 0
+        self.records = []
+        self.doorbell_cycles = []
+        self.reset_cycles = []
+
+        # Control-read faults: (start, end) byte ranges -> "slverr", "decerr" or "drop", used once each
+        self.ctrl_faults = []
+        self.ctrl_latency = (0, 0)
+        self.ctrl_reads = []
+        self.ctrl_dropped = []
+
+        cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start())
+        dut.rst_n.value = 0
+
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk)
+        ctrl_bus = AxiBus.from_prefix(dut, "m_ctrl")
+        self.ctrl_read = CtrlReadSlave(self, ctrl_bus.read, dut.clk, dut.rst_n)
+        self.scoreboard = Scoreboard(self)
+        self.ctrl_target = LoggedTarget(self, "control", lambda *a: self.scoreboard.on_ctrl_write(*a))
+        self.ctrl_write = write_slave(self, ctrl_bus.write, dut.clk, dut.rst_n, self.ctrl_target)
+        self.out_target = LoggedTarget(self, "output", lambda *a: self.scoreboard.on_out_write(*a))
+        self.out_write = write_slave(self, AxiWriteBus.from_prefix(dut, "m_out"), dut.clk, dut.rst_n,
+                                     self.out_target)
+        self.axis = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+        self.hbm = Hbm(self, dut)
+        for name in ("s_axil", "m_ctrl", "m_out", "m_axis"):
+            logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
+
+        # Handshakes watched every cycle for IDs and write responses
+        self._ids = {"m_ctrl ar": set(), "m_ctrl aw": set(), "m_out aw": {}}
+        cocotb.start_soon(self._edge_loop())
+        cocotb.start_soon(self._stream_loop())
+
+    @classmethod
+    async def create(cls, dut, seed=1, max_cycles=200_000, backpressure=0.0):
+        env = cls(dut, seed, max_cycles)
+        env.set_backpressure(backpressure)
+        await env.reset()
+        return env
+
+    # Failures
+
+    def fail(self, message):
+        self.failures.append(message)
+        self.dut._log.error(message)
+        raise TbError(message)
+
+    # Clock edge work
+
+    async def _edge_loop(self):
+        dut = self.dut
+        edge = RisingEdge(dut.clk)
+        ctrl_ids = self._ids["m_ctrl ar"]
+        ctrl_aw_ids = self._ids["m_ctrl aw"]
+        out_ids = self._ids["m_out aw"]
+        while True:
+            await edge
+            self.cycle += 1
+            if self.cycle > self.max_cycles:
+                self.fail(f"watchdog: test still running after {self.max_cycles} cycles")
+            if not dut.rst_n.value:
+                self.hbm.reset()
+                ctrl_ids.clear()
+                ctrl_aw_ids.clear()
+                out_ids.clear()
+                continue
+            self.hbm.step(self.cycle)
+
+            # IDs outstanding on the control and output masters
+            if dut.m_ctrl_arvalid.value and dut.m_ctrl_arready.value:
+                rid = int(dut.m_ctrl_arid.value)
+                if rid in ctrl_ids:
+                    self.fail(f"m_ctrl: read ID {rid:#x} reused while outstanding")
+                ctrl_ids.add(rid)
+            if dut.m_ctrl_rvalid.value and dut.m_ctrl_rready.value and dut.m_ctrl_rlast.value:
+                ctrl_ids.discard(int(dut.m_ctrl_rid.value))
+            if dut.m_ctrl_awvalid.value and dut.m_ctrl_awready.value:
+                wid = int(dut.m_ctrl_awid.value)
+                if wid in ctrl_aw_ids:
+                    self.fail(f"m_ctrl: write ID {wid:#x} reused while outstanding")
+                ctrl_aw_ids.add(wid)
+            if dut.m_ctrl_bvalid.value and dut.m_ctrl_bready.value:
+                ctrl_aw_ids.discard(int(dut.m_ctrl_bid.value))
+            if dut.m_out_awvalid.value and dut.m_out_awready.value:
+                wid = int(dut.m_out_awid.value)
+                if wid in out_ids:
+                    self.fail(f"m_out: write ID {wid:#x} reused while outstanding")
+                out_ids[wid] = int(dut.m_out_awaddr.value)
+            if dut.m_out_bvalid.value and dut.m_out_bready.value:
+                address = out_ids.pop(int(dut.m_out_bid.value), None)
+                if address is not None:
+                    self.scoreboard.on_out_bresp(get_sim_time("ns"), address)
+
+            if self.cycle % 512 == 0 and int(dut.protocol_errors.value):
+                self.fail(f"{int(dut.protocol_errors.value)} protocol violations (see the simulator log)")
+
+    def release_ctrl_id(self, rid):
+        self._ids["m_ctrl ar"].discard(rid)
+
+    async def _stream_loop(self):
+        while True:
+            frame = await self.axis.recv(compact=False)
+            self.scoreboard.on_packet(frame)
+
+    # Backpressure and latency
+
+    def set_backpressure(self, probability):
+        """Random stalls on every channel the testbench drives."""
+        rng = self.rng
+        for channel in (self.ctrl_read.ar_channel, self.ctrl_read.r_channel, self.ctrl_write.aw_channel,
+                        self.ctrl_write.w_channel, self.ctrl_write.b_channel, self.out_write.aw_channel,
+                        self.out_write.w_channel, self.out_write.b_channel):
+            channel.set_pause_generator(random_pauses(rng, probability))
+        self.axis.set_pause_generator(random_pauses(rng, probability))
+        self.hbm.set_backpressure(1 - probability, 1 - probability)
+        self.ctrl_latency = (0, 8) if probability > 0 else (0, 0)
+
+    def ctrl_read_action(self, address, beats):
+        for fault in self.ctrl_faults:
+            start, end, action = fault
+            if address < end and start < address + 32 * beats:
+                self.ctrl_faults.remove(fault)
+                return action
+        return None
+
+    # Reset
+
+    async def reset(self, cycles=16, wait_ready=True):
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, cycles)
+        self.dut.rst_n.value = 1
+        self.reset_cycles.append(self.cycle)
+        await RisingEdge(self.dut.clk)
+        if wait_ready:
+            await self.wait_cache_ready()
+
+    async def wait_cache_ready(self):
+        for _ in range(CACHE_READY_CYCLES // 16):
+            if await self.read(regs.STATUS) & 1:
+                return
+            await ClockCycles(self.dut.clk, 16)
+        self.fail(f"STATUS.CACHE_READY not set {CACHE_READY_CYCLES} cycles after reset")
+
+    # Registers
+
+    async def _with_timeout(self, coroutine, what):
+        try:
+            return await with_timeout(coroutine, REG_TIMEOUT_CYCLES * PERIOD_PS, "ps")
+        except cocotb.triggers.SimTimeoutError:
+            self.fail(f"register {what} not answered within {REG_TIMEOUT_CYCLES} cycles")
+
+    async def read(self, address, expect_resp=0):
+        response = await self._with_timeout(self.axil.read(address, 4), f"read {address:#06x}")
+        if int(response.resp) != expect_resp:
+            self.fail(f"register read {address:#06x} gave RRESP {int(response.resp)}, expected {expect_resp}")
+        return int.from_bytes(response.data, "little")
+
+    async def write(self, address, value, expect_resp=0):
+        response = await self._with_timeout(self.axil.write(address, (value & 0xFFFFFFFF).to_bytes(4, "little")),
+                                            f"write {address:#06x}")
+        if int(response.resp) != expect_resp:
+            self.fail(f"register write {address:#06x} gave BRESP {int(response.resp)}, expected {expect_resp}")
+        if address >= 0x1000 and (address - 0x1000) % 0x40 == regs.RING_TAIL:
+            self.doorbell_cycles.append(self.cycle)
+
+    async def qread(self, queue, offset):
+        return await self.read(regs.queue_reg(queue, offset))
+
+    async def qwrite(self, queue, offset, value):
+        await self.write(regs.queue_reg(queue, offset), value)
+
+    # Memory
+
+    def alloc(self, size, align=64, offset=0):
+        address = (self.next_free + align - 1) // align * align + offset
+        self.next_free = address + size + 64
+        return address
+
+    # Tables
+
+    async def write_table(self, number, table, disable=False, check=True):
+        for name, value in table.reg_words().items():
+            await self.write(getattr(regs, name), value)
+        await self.write(regs.TD_COMMIT, (number & 0x3F) | (int(disable) << 31))
+        valid = table.is_valid() and not disable
+        self.tables[number] = table if valid else None
+        if check:
+            readback = await self.read(regs.TD_COMMIT)
+            if not disable and readback & 0x13F != (number | (int(valid) << 8)):
+                self.fail(f"TD_COMMIT reads {readback:#x} after committing table {number} (valid {valid})")
+            bits = await self.read(regs.TD_VALID_HI if number >= 32 else regs.TD_VALID_LO)
+            if (bits >> (number % 32)) & 1 != int(valid):
+                self.fail(f"table {number} valid bit is {(bits >> (number % 32)) & 1}, expected {int(valid)}")
+
+    def new_table(self, rows, dim, fmt, stride=None, base=None, fill=None, last_row=None):
+        """Place a table in memory with random rows; returns its descriptor."""
+        size = TableDesc(fmt=fmt, dim=dim).row_size
+        stride = stride or size
+        if base is None:
+            base = self.alloc(rows * stride, 64, self.rng.choice([0, 4, 20, 36]))
+        table = TableDesc(base=base, last_row=rows - 1 if last_row is None else last_row, stride=stride,
+                          dim=dim, fmt=fmt)
+        data = bytearray()
+        for row in range(rows):
+            data += fill(row) if fill else self.random_row(fmt, dim)
+            data += bytes(stride - size)
+        self.mem.write(base, bytes(data))
+        return table
+
+    def random_row(self, fmt, dim):
+        rng = self.rng
+        if fmt == 0:
+            # Values of mixed exponents, so that rounding matters
+            words = [((rng.getrandbits(1) << 31) | (rng.randint(110, 140) << 23) | rng.getrandbits(23))
+                     for _ in range(dim)]
+            return b"".join(w.to_bytes(4, "little") for w in words)
+        if fmt in (1, 2):
+            low, high = (5, 25) if fmt == 1 else (110, 140)
+            shift = 10 if fmt == 1 else 7
+            words = [((rng.getrandbits(1) << 15) | (rng.randint(low, high) << shift) | rng.getrandbits(shift))
+                     for _ in range(dim)]
+            return b"".join(w.to_bytes(2, "little") for w in words)
+        size = TableDesc(fmt=fmt, dim=dim).row_size
+        body = bytes(rng.getrandbits(8) for _ in range(size - 8))
+        scale = ((rng.randint(115, 125) << 23) | rng.getrandbits(23)).to_bytes(4, "little")
+        bias = ((rng.getrandbits(1) << 31) | (rng.randint(115, 130) << 23) | rng.getrandbits(23)).to_bytes(4, "little")
+        return body + scale + bias
+
+    # Queues
+
+    async def setup_queue(self, queue, log2_entries=6, weight=1, enable=True):
+        ring = self.alloc(64 << log2_entries, 64)
+        cpl = self.alloc(32 << log2_entries, 32)
+        self.queues[queue] = {"ring": ring, "cpl": cpl, "log2": log2_entries, "tail": 0, "consumed": 0}
+        self.scoreboard.set_cpl_ring(queue, cpl, log2_entries)
+        await self.qwrite(queue, regs.RING_BASE_LO, ring & 0xFFFFFFFF)
+        await self.qwrite(queue, regs.RING_BASE_HI, ring >> 32)
+        await self.qwrite(queue, regs.RING_SIZE, log2_entries)
+        await self.qwrite(queue, regs.CPL_BASE_LO, cpl & 0xFFFFFFFF)
+        await self.qwrite(queue, regs.CPL_BASE_HI, cpl >> 32)
+        await self.qwrite(queue, regs.CPL_SIZE, log2_entries)
+        await self.qwrite(queue, regs.WEIGHT, weight)
+        if enable:
+            await self.qwrite(queue, regs.QCTRL, regs.QCTRL_ENABLE)
+
+    # Jobs
+
+    def job_arrays(self, bags, idx64=False, weights=False):
+        """Write offsets, indices and weights for a list of bags of indices; returns their addresses."""
+        size = 8 if idx64 else 4
+        offsets = [0]
+        for bag in bags:
+            offsets.append(offsets[-1] + len(bag))
+        indices = [i for bag in bags for i in bag]
+        offsets_at = self.alloc(size * len(offsets), 64, self.rng.choice([0, size, 32]))
+        indices_at = self.alloc(size * max(len(indices), 1), 64, self.rng.choice([0, size, 32]))
+        self.mem.write(offsets_at, b"".join((o & ((1 << 8 * size) - 1)).to_bytes(size, "little") for o in offsets))
+        self.mem.write(indices_at, b"".join((i & ((1 << 8 * size) - 1)).to_bytes(size, "little") for i in indices))
+        weights_at = 0
+        if weights:
+            weights_at = self.alloc(4 * max(len(indices), 1), 64, self.rng.choice([0, 4, 32]))
+            values = weights if isinstance(weights, list) else [
+                ((self.rng.getrandbits(1) << 31) | (self.rng.randint(118, 130) << 23) | self.rng.getrandbits(23))
+                for _ in indices]
+            self.mem.write(weights_at, b"".join(v.to_bytes(4, "little") for v in values))
+        return offsets_at, indices_at, weights_at
+
+    def output_area(self, desc, table):
+        """Place the job's output rows and fill the area with a marker, so untouched bytes can be checked."""
+        elem = 4 if desc.out_fmt == 0 else 2
+        size = table.dim * elem
+        if not desc.out_stride:
+            desc.out_stride = size + self.rng.choice([0, 0, 4, 60, 64])
+        if not desc.out_base:
+            desc.out_base = self.alloc(max(desc.bags, 1) * desc.out_stride, 64, self.rng.choice([0, 4, 12, 40]))
+        self.mem.write(desc.out_base, bytes([0xA5]) * (max(desc.bags, 1) * desc.out_stride))
+
+    def make_job(self, table_number, bags, tag, pool=0, out_fmt=0, dest=0, idx64=0, skip=0, weights=None,
+                 **fields):
+        table = self.tables.get(table_number)
+        has_weights = weights is not None
+        offsets, indices, weights_at = self.job_arrays(bags, idx64, weights if has_weights else False)
+        desc = JobDesc(opcode=1, table=table_number, pool=pool, out_fmt=out_fmt, dest=dest, idx64=idx64, skip=skip,
+                       has_weights=int(has_weights), tag=tag, bags=len(bags), offsets=offsets, indices=indices,
+                       weights=weights_at)
+        for name, value in fields.items():
+            setattr(desc, name, value)
+        if dest == 0 and table is not None:
+            self.output_area(desc, table)
+        return desc
+
+    def expect_result(self, queue, desc, table_reason=Reason.TABLE_INVALID):
+        return self.model.run(desc, queue, self.tables.get(desc.table), table_reason)
+
+    async def submit(self, queue, desc, results=None, early=None, last_bag=None, ring=True):
+        """Put one descriptor in the queue's ring and ring the doorbell; returns the expectation."""
+        if results is None:
+            results = [self.expect_result(queue, desc)]
+        job = self.scoreboard.expect(queue, results, early, last_bag)
+        state = self.queues[queue]
+        self.mem.write(state["ring"] + 64 * (state["tail"] % (1 << state["log2"])), desc.encode())
+        state["tail"] += 1
+        if ring:
+            await self.qwrite(queue, regs.RING_TAIL, state["tail"] & 0xFFFF)
+        return job
+
+    async def ring_doorbells(self):
+        for queue, state in self.queues.items():
+            await self.qwrite(queue, regs.RING_TAIL, state["tail"] & 0xFFFF)
+
+    async def wait_jobs(self, max_cycles=100_000, poll=64):
+        """Wait for every expected completion record, consuming records as they arrive."""
+        start = self.cycle
+        while True:
+            await self.consume_records()
+            waiting = self.scoreboard.waiting()
+            if not waiting:
+                return
+            if self.cycle - start > max_cycles:
+                self.fail(f"no completion record after {max_cycles} cycles for {len(waiting)} jobs: "
+                          + ", ".join(job.label for job in waiting[:8]))
+            await ClockCycles(self.dut.clk, poll)
+
+    async def consume_records(self):
+        for queue, state in self.queues.items():
+            seen = self.scoreboard.records_seen[queue]
+            if seen != state["consumed"]:
+                state["consumed"] = seen
+                await self.qwrite(queue, regs.CPL_HEAD, seen & 0xFFFF)
+
+    # Error log and counters
+
+    async def drain_error_log(self):
+        records = []
+        count = await self.read(regs.ELOG_COUNT)
+        if count > 32:
+            self.fail(f"ELOG_COUNT reads {count}, above the 32 records the log holds")
+        for number in range(count):
+            head = [await self.read(address) for address in (regs.ELOG_HEAD0, regs.ELOG_HEAD1, regs.ELOG_HEAD2,
+                                                               regs.ELOG_HEAD3)]
+            record, ecc, valid = ErrorRecord.from_head(*head)
+            if not valid:
+                self.fail(f"error log record {number} of {count} has VALID clear")
+            records.append((record, ecc))
+            await self.write(regs.ELOG_POP, 0)
+        if count:
+            left = await self.read(regs.ELOG_COUNT)
+            head1 = await self.read(regs.ELOG_HEAD1)
+            if left and not head1 >> 31:
+                self.fail("ELOG_HEAD1.VALID is clear while ELOG_COUNT is not zero")
+        return records
+
+    async def read_counters(self):
+        return [await self.read(regs.err_count(reason)) for reason in range(32)]
+
+    def check_error_records(self, records, required, optional, overflow):
+        """Logged records against the expected ones; returns a list of problems."""
+        problems = []
+        required = list(required)
+        optional = list(optional)
+        for record, ecc in records:
+            if ecc:
+                continue
+            for pool in (required, optional):
+                match = next((e for e in pool if _matches(e, record)), None)
+                if match is not None:
+                    pool.remove(match)
+                    break
+            else:
+                problems.append(f"unexpected error record {record}")
+        if overflow == 0 and required:
+            problems.append(f"{len(required)} expected error records missing, first {required[0]}")
+        elif len(required) > overflow:
+            problems.append(f"{len(required)} expected error records missing with {overflow} dropped")
+        return problems
+
+    def _expected_records(self, jobs):
+        required = list(self.expected_errors)
+        optional = list(self.optional_errors)
+        self.expected_errors.clear()
+        self.optional_errors.clear()
+        for job in jobs:
+            if job.ended_early:
+                status, reason = job.early
+                required.append(ErrorRecord(reason, job.queue, job.desc.tag, 0, job.desc.table, 0))
+                optional += job.results[0].errors
+            else:
+                required += job.results[0].errors
+                for other in job.results[1:]:
+                    optional += other.errors
+        return required, optional
+
+    async def check(self, final=False, max_cycles=100_000, settle=200, records=None):
+        """Wait for the jobs, then compare outputs, records, error log and counters with the model."""
+        await self.wait_jobs(max_cycles)
+        await ClockCycles(self.dut.clk, settle)
+        before = {id(job) for jobs in self.scoreboard.jobs.values() for job in jobs if job.checked}
+        problems = self.scoreboard.check(final)
+        checked = [job for jobs in self.scoreboard.jobs.values() for job in jobs
+                   if job.checked and id(job) not in before]
+        required, optional = self._expected_records(checked)
+
+        if records is None:
+            records = await self.drain_error_log()
+        overflow = await self.read(regs.ELOG_OVERFLOW)
+        if overflow:
+            await self.write(regs.ELOG_OVERFLOW, 0)
+        self.records = records
+        problems += self.check_error_records(records, required, optional, overflow)
+
+        # Counters count every event, logged or dropped
+        self.logged_total.update(record.reason for record, ecc in records)
+        self.dropped_total += overflow
+        counters = await self.read_counters()
+        if self.dropped_total == 0:
+            for reason in LOGGED_REASONS:
+                if counters[reason] != self.logged_total[reason]:
+                    problems.append(f"ERR_COUNT[{reason.name}] is {counters[reason]}, "
+                                    f"{self.logged_total[reason]} records were logged")
+        else:
+            total = sum(counters[r] for r in LOGGED_REASONS)
+            if total != sum(self.logged_total.values()) + self.dropped_total:
+                problems.append(f"counters add up to {total}, {sum(self.logged_total.values())} records logged "
+                                f"and {self.dropped_total} dropped")
+        low, high = self.expected_late
+        if not low <= counters[Reason.LATE_RESPONSE] <= high:
+            problems.append(f"ERR_COUNT[LATE_RESPONSE] is {counters[Reason.LATE_RESPONSE]}, "
+                            f"expected {low} to {high}")
+        for ram in range(9):
+            single, double = await self.read(regs.ecc_single(ram)), await self.read(regs.ecc_double(ram))
+            low_single, low_double, high_double = self.expected_ecc.get(ram, (0, 0, 0))
+            if single < low_single or (low_single == 0 and single):
+                problems.append(f"ECC_SINGLE[{ram}] is {single}, expected {'at least ' if low_single else ''}"
+                                f"{low_single}")
+            if not low_double <= double <= high_double:
+                problems.append(f"ECC_DOUBLE[{ram}] is {double}, expected {low_double} to {high_double}")
+        if int(self.dut.protocol_errors.value):
+            problems.append(f"{int(self.dut.protocol_errors.value)} protocol violations (see the simulator log)")
+        self.counters = counters
+        if problems:
+            for problem in problems[:40]:
+                self.dut._log.error(problem)
+            self.fail(f"{len(problems)} problems, first: {problems[0]}")
+
+    async def finish(self, **kwargs):
+        await self.check(final=True, **kwargs)
+
+
+def _matches(expected, record):
+    for name in ("reason", "queue", "tag", "bag", "table", "index"):
+        value = getattr(expected, name)
+        if value is not None and value != getattr(record, name):
+            return False
+    return True

@@ -1,0 +1,284 @@
+"""Matches every output and completion record to its queue and job, and compares it with the model."""
+
+from collections import Counter
+from dataclasses import dataclass, field
+
+from nh_model import CompletionRecord, Status, check_early_end, poison_row, tuser_unpack
+
+BEAT = 64
+
+
+@dataclass
+class Expect:
+    queue: int
+    sequence: int
+    # Model results that are all acceptable; most jobs have exactly one
+    results: list
+    # (status, reason) when the job may end early, as for an abort or a lost control read
+    early: tuple = None
+    last_bag: int = None
+    record: CompletionRecord = None
+    record_time: float = None
+    record_raw: bytes = b""
+    packets: list = field(default_factory=list)
+    writes: list = field(default_factory=list)
+    bresp_times: list = field(default_factory=list)
+    checked: bool = False
+    dropped: bool = False
+    ended_early: bool = False
+
+    @property
+    def desc(self):
+        return self.results[0].desc
+
+    @property
+    def label(self):
+        return f"queue {self.queue} job {self.sequence} (tag {self.desc.tag:#x})"
+
+
+@dataclass
+class Packet:
+    time: float
+    tuser: int
+    data: bytes
+    keeps: list
+    problems: list
+
+
+class Scoreboard:
+    def __init__(self, env):
+        self.env = env
+        self.jobs = {q: [] for q in range(8)}
+        self.cpl_rings = {}
+        self.records_seen = {q: 0 for q in range(8)}
+        self.packets = {q: [] for q in range(8)}
+        self.regions = []
+        self.problems = []
+
+    # Expectations
+
+    def expect(self, queue, results, early=None, last_bag=None):
+        job = Expect(queue, len(self.jobs[queue]), list(results), early, last_bag)
+        self.jobs[queue].append(job)
+        desc = job.desc
+        if desc.opcode == 1 and desc.dest == 0:
+            start, end = results[0].output_region()
+            if end > start:
+                self.regions.append((start - start % BEAT, end, job))
+        return job
+
+    def waiting(self):
+        return [job for jobs in self.jobs.values() for job in jobs if job.record is None and not job.dropped]
+
+    def set_cpl_ring(self, queue, base, log2_entries):
+        self.cpl_rings[queue] = (base, log2_entries)
+
+    def drop_waiting(self, queue):
+        """Jobs of a queue that will never complete, after a queue reset dropped them."""
+        for job in self.jobs[queue]:
+            if job.record is None:
+                job.dropped = True
+        self.records_seen[queue] = 0
+
+    # Observed traffic
+
+    def on_ctrl_write(self, time, address, data):
+        for queue, (base, log2) in self.cpl_rings.items():
+            if base <= address < base + 32 * (1 << log2):
+                self._on_record(queue, time, address - base, data)
+                return
+        self.problems.append(f"control write of {len(data)} bytes to {address:#x} outside every completion ring")
+
+    def _on_record(self, queue, time, offset, data):
+        if len(data) != 32 or offset % 32:
+            self.problems.append(f"queue {queue}: completion write of {len(data)} bytes at ring offset {offset}")
+            return
+        seen = self.records_seen[queue]
+        self.records_seen[queue] += 1
+        slot = offset // 32
+        _, log2 = self.cpl_rings[queue]
+        if slot != seen % (1 << log2):
+            self.problems.append(f"queue {queue}: record {seen} written to slot {slot}, not in ring order")
+        jobs = [job for job in self.jobs[queue] if job.record is None and not job.dropped]
+        if not jobs:
+            self.problems.append(f"queue {queue}: completion record with no job waiting for one: {data.hex()}")
+            return
+        job = jobs[0]
+        job.record = CompletionRecord.decode(data)
+        job.record_raw = data
+        job.record_time = time
+
+    def on_out_write(self, time, address, data):
+        for start, end, job in self.regions:
+            if start <= address < end:
+                job.writes.append((time, address, data))
+                return
+        self.problems.append(f"output write of {len(data)} bytes at {address:#x} outside every job's rows")
+
+    def on_out_bresp(self, time, address):
+        for start, end, job in self.regions:
+            if start <= address < end:
+                job.bresp_times.append(time)
+                return
+
+    def on_packet(self, frame):
+        data = bytes(frame.tdata)
+        problems = []
+        if len(data) % BEAT:
+            problems.append(f"packet of {len(data)} bytes is not whole beats")
+        tusers = set(frame.tuser)
+        if len(tusers) != 1:
+            problems.append(f"TUSER changes within a packet: {sorted(tusers)}")
+        keeps = [sum(bit << k for k, bit in enumerate(frame.tkeep[beat * BEAT:(beat + 1) * BEAT]))
+                 for beat in range(len(data) // BEAT)]
+        tuser = frame.tuser[0]
+        self.packets[tuser & 7].append(Packet(frame.sim_time_end, tuser, data, keeps, problems))
+
+    # Comparison
+
+    def check(self, final):
+        """Check every completed job not yet checked; with final, also what is left over."""
+        problems = list(self.problems)
+        self.problems.clear()
+        for queue in range(8):
+            previous = None
+            for job in self.jobs[queue]:
+                if job.dropped or job.record is None:
+                    if final and not job.dropped:
+                        problems.append(f"{job.label}: no completion record")
+                    if job.record is None:
+                        break
+                    continue
+                if not job.checked:
+                    job.checked = True
+                    problems += [f"{job.label}: {p}" for p in self._check_job(job)]
+                    first = self._first_output(job)
+                    if previous is not None and first is not None and previous.record_time is not None \
+                            and first < self._last_output(previous, default=-1):
+                        problems.append(f"{job.label}: output started before the previous job's outputs ended")
+                previous = job
+            if final:
+                for packet in self.packets[queue]:
+                    fields = tuser_unpack(packet.tuser)
+                    problems.append(f"queue {queue}: packet of no job, tag {fields['tag']:#x} bag {fields['bag']}")
+                self.packets[queue].clear()
+        return problems
+
+    @staticmethod
+    def _first_output(job):
+        times = [p.time for p in job.packets] + [t for t, _, _ in job.writes]
+        return min(times) if times else None
+
+    @staticmethod
+    def _last_output(job, default=None):
+        times = [p.time for p in job.packets] + [t for t, _, _ in job.writes]
+        return max(times) if times else default
+
+    def _check_job(self, job):
+        record = job.record
+        problems = []
+        unused = record.unused_bits(job.record_raw)
+        if any(unused) or record.reserved:
+            problems.append(f"record bits outside the fields are set: {unused}, word 7 {record.reserved:#x}")
+
+        # Stream packets of this job, in bag order, matched by queue and tag
+        if job.desc.dest == 1 and job.desc.opcode == 1:
+            packets = self.packets[job.queue]
+            while packets and tuser_unpack(packets[0].tuser)["tag"] == job.desc.tag:
+                job.packets.append(packets.pop(0))
+            for packet in job.packets:
+                problems += packet.problems
+
+        observed = self._observed_bags(job, problems)
+        attempts = []
+        for result in job.results:
+            attempt = self._compare(job, result, record, observed)
+            if not attempt:
+                break
+            attempts.append(attempt)
+        else:
+            problems += attempts[0]
+
+        last = self._last_output(job)
+        times = ([last] if last is not None else []) + job.bresp_times
+        if times and job.record_time < max(times):
+            problems.append("completion record written before the job's last output or write response")
+        return problems
+
+    def _observed_bags(self, job, problems):
+        """(bag, poisoned, data, packet) of every output seen, in output order."""
+        observed = []
+        if job.desc.dest == 1:
+            for packet in job.packets:
+                fields = tuser_unpack(packet.tuser)
+                size = BEAT * (len(packet.keeps) - 1) + bin(packet.keeps[-1]).count("1") if packet.keeps else 0
+                observed.append((fields["bag"], bool(fields["poison"]), packet.data[:size], packet))
+            return observed
+        if not job.writes:
+            return observed
+
+        result = job.results[0]
+        size, stride, base = result.out_row_bytes, job.desc.out_stride, job.desc.out_base
+        written = Counter()
+        for _, address, data in job.writes:
+            for k in range(len(data)):
+                written[address + k] += 1
+        rows = {}
+        for address in written:
+            bag, offset = divmod(address - base, stride)
+            if address < base or offset >= size:
+                problems.append(f"byte {address:#x} outside the output rows was written")
+                continue
+            rows.setdefault(bag, set()).add(offset)
+        twice = sorted(a for a, n in written.items() if n > 1)
+        if twice:
+            problems.append(f"{len(twice)} output bytes written more than once, first {twice[0]:#x}")
+        poison = poison_row(job.desc.out_fmt, result.table.dim)
+        for bag in sorted(rows):
+            if len(rows[bag]) != size:
+                problems.append(f"bag {bag}: {len(rows[bag])} of {size} row bytes written")
+            data = self.env.mem.read(base + bag * stride, size)
+            observed.append((bag, data == poison, data, None))
+        return observed
+
+    def _compare(self, job, result, record, observed):
+        problems = []
+        expected = result.completion
+        if job.early and (record.status, record.reason) == job.early:
+            job.ended_early = True
+            bags = [(bag, poisoned, data) for bag, poisoned, data, _ in observed]
+            problems += check_early_end(result, bags, record.bags_out, record.bags_poisoned, job.last_bag)
+            for name in ("opcode", "queue", "tag"):
+                if getattr(record, name) != getattr(expected, name):
+                    problems.append(f"record {name} {getattr(record, name):#x}, expected "
+                                    f"{getattr(expected, name):#x}")
+            # An abort or a control read error has no index or bag of its own
+            if record.index or record.bag:
+                problems.append(f"record INDEX {record.index:#x} BAG {record.bag} after an early end")
+            if record.skipped > expected.skipped:
+                problems.append(f"record SKIPPED {record.skipped} above the full job's {expected.skipped}")
+            return problems
+
+        problems += [f"record {d}" for d in expected.diff(record)]
+        if len(observed) != len(result.bags):
+            problems.append(f"{len(observed)} bags output, expected {len(result.bags)}")
+        for position, (bag, poisoned, data, packet) in enumerate(observed[:len(result.bags)]):
+            want = result.bags[position]
+            if bag != want.bag:
+                problems.append(f"output {position} is bag {bag}, expected bag {want.bag}")
+            if packet is not None and poisoned != want.poisoned:
+                problems.append(f"bag {want.bag} poison {poisoned}, expected {want.poisoned}")
+            if data != want.data:
+                first = next(k for k in range(min(len(data), len(want.data)) + 1)
+                             if k == len(data) or k == len(want.data) or data[k] != want.data[k])
+                problems.append(f"bag {want.bag} differs from byte {first}: "
+                                f"seen {data[first:first + 8].hex()}, expected {want.data[first:first + 8].hex()}")
+            if packet is not None:
+                expected_packet = result.stream_packets([want])[0]
+                if packet.tuser != expected_packet.tuser:
+                    problems.append(f"bag {want.bag} TUSER {packet.tuser:#x}, expected {expected_packet.tuser:#x}")
+                keeps = [keep for _, keep, _ in expected_packet.beats]
+                if packet.keeps != keeps:
+                    problems.append(f"bag {want.bag} TKEEP {[hex(k) for k in packet.keeps]}, "
+                                    f"expected {[hex(k) for k in keeps]}")
+        return problems
