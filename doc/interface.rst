@@ -21,8 +21,10 @@ Clock and reset
 The engine and every port run on ``i_clk`` at 400 MHz. There is no other clock
 and no clock-domain crossing.
 
-``i_rst_n`` is a synchronous, active-low reset. While it is low no port accepts
-a transfer: every ready and valid output is low. In the first cycle after
+``i_rst_n`` is a synchronous, active-low reset and must be held low for at
+least 16 cycles. From the first rising edge of ``i_clk`` with ``i_rst_n`` low
+until ``i_rst_n`` rises, no port accepts a transfer: every ready and valid
+output is low. Before that first edge the outputs are undefined. In the first cycle after
 ``i_rst_n`` rises every slave channel (``awready``, ``wready``, ``arready`` of
 the register slave) and every master response channel (``rready``, ``bready``)
 may accept a transfer, and does so at the latest within two cycles. Reset

@@ -622,8 +622,8 @@ module nh_out
       o_err_event
   ))
   else $error("error event changed while waiting");
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_m_out_awvalid && !o_m_out_wvalid
-                   && !o_m_axis_tvalid && !o_job_done_valid)
+  assert property (@(posedge i_clk) !i_rst_n && $past(!i_rst_n) |-> !o_m_out_awvalid
+                   && !o_m_out_wvalid && !o_m_axis_tvalid && !o_job_done_valid)
   else $error("output valid in reset");
 `endif
 

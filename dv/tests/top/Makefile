@@ -12,6 +12,7 @@ $(error the design file lists rtl/macros.f and rtl/nh.f could not be read)
 endif
 endif
 VERILOG_SOURCES = $(DESIGN_FILES) $(CURDIR)/nh_tb_handshake_check.sv $(CURDIR)/nh_tb_top.sv
+VERILOG_SOURCES += $(CURDIR)/nh_tb_cover.sv
 
 COCOTB_TOPLEVEL = nh_tb_top
 COCOTB_TEST_MODULES = test_top
