@@ -618,10 +618,101 @@ command completes OK with zero counts.
 Error record
 ~~~~~~~~~~~~
 
-An error record holds REASON, QUEUE, JOB_TAG, BAG, TABLE and INDEX. INDEX is
-the index value for row and index errors, the offset position for offset
-errors, the sector address (byte address / 64) for cache errors, and zero where
-none applies. Fields that do not apply are zero.
+An error record holds REASON, QUEUE, JOB_TAG, BAG, TABLE and INDEX.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Reasons
+     - Fields
+   * - INDEX_OOR, INDEX_SKIPPED, ROW_SLVERR, ROW_DECERR, ROW_TIMEOUT,
+       ROB_ECC, META_ECC
+     - every field, INDEX the index value of the row
+   * - ACC_ECC
+     - QUEUE, JOB_TAG, BAG and TABLE; INDEX zero
+   * - OFFSET_RANGE, OFFSET_ORDER, BAG_TOO_LONG
+     - QUEUE, JOB_TAG, TABLE; INDEX the offset position; BAG zero
+   * - CSR_READ, CSR_TIMEOUT, CSR_ECC
+     - QUEUE, JOB_TAG, TABLE; INDEX the array position of an element of the
+       failed read, at most 512 bytes before the failing element; BAG zero
+   * - BAD_FIELD, NO_WEIGHTS, TABLE_INVALID, TABLE_ECC, ABORTED, OUT_WRITE,
+       OUT_TIMEOUT
+     - QUEUE, JOB_TAG, TABLE (BAG for the output errors); INDEX zero
+   * - RING_READ, RING_TIMEOUT, CPL_WRITE
+     - QUEUE; the rest zero
+   * - CACHE_TAG_ECC, CACHE_DATA_ECC, LRU_ECC
+     - INDEX the sector address (byte address / 64); the rest zero
+
+The reason codes are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 10 50
+
+   * - Code
+     - Reason
+     - Code
+     - Reason
+   * - 1
+     - RING_READ
+     - 15
+     - ROW_SLVERR
+   * - 2
+     - RING_TIMEOUT
+     - 16
+     - ROW_DECERR
+   * - 3
+     - BAD_FIELD
+     - 17
+     - ROW_TIMEOUT
+   * - 4
+     - TABLE_INVALID
+     - 18
+     - ROB_ECC
+   * - 5
+     - TABLE_ECC
+     - 19
+     - ACC_ECC
+   * - 6
+     - CSR_READ
+     - 20
+     - CACHE_TAG_ECC
+   * - 7
+     - CSR_TIMEOUT
+     - 21
+     - CACHE_DATA_ECC
+   * - 8
+     - CSR_ECC
+     - 22
+     - LRU_ECC
+   * - 9
+     - OFFSET_ORDER
+     - 23
+     - OUT_WRITE
+   * - 10
+     - OFFSET_RANGE
+     - 24
+     - OUT_TIMEOUT
+   * - 11
+     - BAG_TOO_LONG
+     - 25
+     - CPL_WRITE
+   * - 12
+     - NO_WEIGHTS
+     - 26
+     - ABORTED
+   * - 13
+     - INDEX_OOR
+     - 27
+     - LATE_RESPONSE
+   * - 14
+     - INDEX_SKIPPED
+     - 28
+     - META_ECC
+
+Codes 0 and 29 to 31 are never logged. An OK completion record has REASON,
+INDEX and BAG zero, also when indices were skipped.
 
 Job processing
 --------------
@@ -838,6 +929,9 @@ errors increment ECC_SINGLE of their RAM and write no record.
    * - uncorrectable gather buffer word
      - ROB_ECC
      - the row's bag poisoned, one record per row
+   * - uncorrectable row metadata word
+     - META_ECC
+     - the row's bag poisoned, one record per row
    * - uncorrectable accumulator word
      - ACC_ECC
      - that bag poisoned
@@ -865,8 +959,12 @@ errors increment ECC_SINGLE of their RAM and write no record.
 
 A row read error poisons a bag once however many of its rows failed, and the
 record count is one per failed row (a row with several failed sectors gives
-one record, with the reason of its first failed sector). Merging never
-changes the number of records.
+one record, with the reason of its lowest-addressed failed sector). Rows of a
+bag that is already poisoned are still read, and each failed one gives its
+record. Merging never changes the number of records. ECC_SINGLE counts each
+read that corrected a word. Weights are read only under weighted sum,
+whatever HAS_WEIGHTS says. After an invalidate has completed, every lookup in
+its range reads memory again.
 
 Early end of a job
 ~~~~~~~~~~~~~~~~~~
