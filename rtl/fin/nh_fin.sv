@@ -1,5 +1,14 @@
+// Finisher: mean scaling, output conversion, poison marking and packing
+//
+// Every pooled chunk runs through 32 mean-scaling lanes, with R = 1 and e = 0
+// where the bag is not a mean, so all formats take the same four cycles. A mean
+// bag's first chunk waits at the input for its reciprocal (seven cycles), and
+// the bag's later chunks reuse it. Each chunk then becomes one 512-bit beat of
+// BF16 or FP16, or two of FP32, and a poisoned bag carries the format's quiet
+// NaN in every element.
 module nh_fin
   import nh_pkg::*;
+  import nh_fp_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -22,5 +31,330 @@ module nh_fin
     // Job outcome
     output fin_job_t [NUM_JOB_SLOTS-1:0] o_job
 );
+
+  localparam int MEAN_LATENCY = 4;
+  localparam int RECIP_W = 34;
+  localparam int RECIP_SHIFT_W = 4;
+  localparam logic [RECIP_W-1:0] RECIP_ONE = RECIP_W'(1) << (RECIP_W - 1);
+  localparam int HALF_LANES = LANES / 2;
+  localparam int FP32_BYTES = FP32_W / 8;
+  localparam int FP16_BYTES = FP16_W / 8;
+
+  typedef struct packed {
+    out_fmt_e              out_fmt;
+    logic [LANES-1:0]      lane_valid;
+    logic [CHUNK_W-1:0]    chunk;
+    logic                  last_chunk;
+    logic [JOB_SLOT_W-1:0] job_slot;
+    logic [BAG_W-1:0]      bag;
+    logic                  poison;
+    err_reason_e           reason;
+    logic [INDEX_W-1:0]    index;
+    logic                  eoj;
+  } side_t;
+
+  // Input skid
+  logic        head_valid;
+  final_beat_t head;
+  logic        take_head;
+
+  nh_skid #(
+      .WIDTH($bits(final_beat_t))
+  ) u_final_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_final_valid),
+      .o_ready(o_final_ready),
+      .i_data (i_final),
+      .o_valid(head_valid),
+      .i_ready(take_head),
+      .o_data (head)
+  );
+
+  // Reciprocal of the bag's row count, once per mean bag
+  logic                     head_mean;
+  logic                     recip_start;
+  logic                     recip_busy_r;
+  logic                     recip_ready_r;
+  logic                     recip_done;
+  logic [      RECIP_W-1:0] recip_value;
+  logic [RECIP_SHIFT_W-1:0] recip_shift;
+  logic [      RECIP_W-1:0] recip_r;
+  logic [RECIP_SHIFT_W-1:0] recip_shift_r;
+  logic                     hold;
+
+  assign head_mean = head_valid && !head.eoj && (i_job_ctx[head.job_slot].pool == POOL_MEAN)
+      && head.has_data && !head.poison && (head.count != '0);
+  assign recip_start = head_mean && !recip_ready_r && !recip_busy_r;
+  assign take_head = head_valid && !hold && (!head_mean || recip_ready_r);
+
+  nh_recip u_recip (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_hold (1'b0),
+      .i_valid(recip_start),
+      .i_count(head.count),
+      .o_valid(recip_done),
+      .o_recip(recip_value),
+      .o_shift(recip_shift)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recip_busy_r  <= 1'b0;
+      recip_ready_r <= 1'b0;
+    end else begin
+      if (recip_start) begin
+        recip_busy_r <= 1'b1;
+      end else if (recip_done) begin
+        recip_busy_r <= 1'b0;
+      end
+      // The reciprocal serves the bag until its last chunk is taken
+      if (recip_done) begin
+        recip_ready_r <= 1'b1;
+      end else if (take_head && head.last_chunk) begin
+        recip_ready_r <= 1'b0;
+      end
+    end
+  end
+
+  // R = 1 and e = 0 between mean bags, so the lanes never choose
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recip_r       <= RECIP_ONE;
+      recip_shift_r <= '0;
+    end else if (recip_done) begin
+      recip_r       <= recip_value;
+      recip_shift_r <= recip_shift;
+    end else if (take_head && head.last_chunk) begin
+      recip_r       <= RECIP_ONE;
+      recip_shift_r <= '0;
+    end
+  end
+
+  // Mean scaling, the identity where the bag is not a mean
+  logic [LANES-1:0]             mean_valid;
+  logic [LANES-1:0][FP32_W-1:0] mean_result;
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    nh_mean_scale u_mean (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_hold  (hold),
+        .i_valid (take_head),
+        .i_sum   (head.data[lane]),
+        .i_recip (recip_r),
+        .i_shift (recip_shift_r),
+        .o_valid (mean_valid[lane]),
+        .o_result(mean_result[lane])
+    );
+  end
+
+  // Chunk details travel beside the lanes
+  side_t                    side_in;
+  side_t [MEAN_LATENCY-1:0] side_r;
+
+  always_comb begin
+    side_in.out_fmt = i_job_ctx[head.job_slot].out_fmt;
+    side_in.lane_valid = head.lane_valid;
+    side_in.chunk = head.chunk;
+    side_in.last_chunk = head.last_chunk;
+    side_in.job_slot = head.job_slot;
+    side_in.bag = head.bag;
+    side_in.poison = head.poison;
+    side_in.reason = head.reason;
+    side_in.index = head.index;
+    side_in.eoj = head.eoj;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!hold) begin
+      side_r <= {side_r[MEAN_LATENCY-2:0], side_in};
+    end
+  end
+
+  // Convert each lane, then mark poison
+  side_t                         side;
+  logic  [LANES-1:0][FP16_W-1:0] lane_half;
+  logic  [LANES-1:0][BF16_W-1:0] lane_brain;
+  logic  [LANES-1:0][FP32_W-1:0] lane_single;
+  logic  [LANES-1:0][FP16_W-1:0] lane_narrow;
+
+  assign side = side_r[MEAN_LATENCY-1];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_convert
+    nh_fp32_to_fp16 u_half (
+        .i_value(mean_result[lane]),
+        .o_value(lane_half[lane])
+    );
+
+    nh_fp32_to_bf16 u_brain (
+        .i_value(mean_result[lane]),
+        .o_value(lane_brain[lane])
+    );
+
+    always_comb begin
+      lane_single[lane] = side.poison ? FP32_QNAN : mean_result[lane];
+      if (side.out_fmt == OUT_BF16) begin
+        lane_narrow[lane] = side.poison ? BF16_QNAN : lane_brain[lane];
+      end else begin
+        lane_narrow[lane] = side.poison ? FP16_QNAN : lane_half[lane];
+      end
+    end
+  end
+
+  // Pack: FP32 fills two beats per chunk, BF16 and FP16 one
+  out_beat_t first_beat;
+  out_beat_t second_beat;
+  logic      needs_second;
+
+  always_comb begin
+    first_beat = '0;
+    first_beat.job_slot = side.job_slot;
+    first_beat.bag = side.bag;
+    first_beat.poison = side.poison;
+    first_beat.eoj = side.eoj;
+    second_beat = first_beat;
+    needs_second = 1'b0;
+
+    if (!side.eoj && side.out_fmt == OUT_FP32) begin
+      needs_second = side.lane_valid[HALF_LANES];
+      first_beat.data = lane_single[HALF_LANES-1:0];
+      second_beat.data = lane_single[LANES-1:HALF_LANES];
+      for (int lane = 0; lane < HALF_LANES; lane++) begin
+        first_beat.keep[lane*FP32_BYTES+:FP32_BYTES] = {FP32_BYTES{side.lane_valid[lane]}};
+        second_beat.keep[lane*FP32_BYTES+:FP32_BYTES] = {FP32_BYTES{side.lane_valid[HALF_LANES+lane]}};
+      end
+      first_beat.beat  = {side.chunk, 1'b0};
+      second_beat.beat = {side.chunk, 1'b1};
+      first_beat.last  = side.last_chunk && !needs_second;
+      second_beat.last = side.last_chunk;
+    end else if (!side.eoj) begin
+      first_beat.data = lane_narrow;
+      for (int lane = 0; lane < LANES; lane++) begin
+        first_beat.keep[lane*FP16_BYTES+:FP16_BYTES] = {FP16_BYTES{side.lane_valid[lane]}};
+      end
+      first_beat.beat = OUT_BEAT_W'(side.chunk);
+      first_beat.last = side.last_chunk;
+    end
+  end
+
+  // Two output registers; the lanes advance only when both can take a chunk
+  logic      out_ready;
+  logic      first_valid_r;
+  out_beat_t first_r;
+  logic      second_valid_r;
+  out_beat_t second_r;
+  logic      push;
+  logic      advance;
+  logic      chunk_out;
+
+  assign push = first_valid_r && out_ready;
+  assign advance = !first_valid_r || (push && !second_valid_r);
+  assign hold = !advance;
+  assign chunk_out = advance && mean_valid[0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_valid_r  <= 1'b0;
+      second_valid_r <= 1'b0;
+    end else if (advance) begin
+      first_valid_r  <= mean_valid[0];
+      second_valid_r <= mean_valid[0] && needs_second;
+    end else if (push) begin
+      first_valid_r  <= second_valid_r;
+      second_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      first_r  <= first_beat;
+      second_r <= second_beat;
+    end else if (push) begin
+      first_r <= second_r;
+    end
+  end
+
+  nh_skid #(
+      .WIDTH($bits(out_beat_t))
+  ) u_out_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(push),
+      .o_ready(out_ready),
+      .i_data (first_r),
+      .o_valid(o_out_valid),
+      .i_ready(i_out_ready),
+      .o_data (o_out)
+  );
+
+  // Bag counts per job slot, final before the job's end marker leaves
+  fin_job_t [NUM_JOB_SLOTS-1:0] job_r;
+  fin_job_t [NUM_JOB_SLOTS-1:0] job_nxt;
+
+  always_comb begin
+    job_nxt = job_r;
+    if (chunk_out && !side.eoj && side.last_chunk) begin
+      job_nxt[side.job_slot].bags = job_r[side.job_slot].bags + 1'b1;
+      if (side.poison) begin
+        job_nxt[side.job_slot].poisoned = job_r[side.job_slot].poisoned + 1'b1;
+        if (job_r[side.job_slot].poisoned == '0) begin
+          job_nxt[side.job_slot].first_reason = side.reason;
+          job_nxt[side.job_slot].first_bag = side.bag;
+          job_nxt[side.job_slot].first_index = side.index;
+        end
+      end
+    end
+    if (i_job_start_valid) begin
+      job_nxt[i_job_start_slot] = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_r <= '0;
+    end else begin
+      job_r <= job_nxt;
+    end
+  end
+
+  assign o_job = job_r;
+
+`ifndef SYNTHESIS
+  // Every lane moves in step with lane 0
+  a_lanes_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (mean_valid == '0) || (mean_valid == '1));
+
+  a_second_needs_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) second_valid_r |-> first_valid_r);
+
+  a_recip_one_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_start |-> !recip_busy_r);
+
+  a_mean_take_has_recip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take_head && head_mean) |-> recip_ready_r);
+
+  // Any other chunk is scaled by exactly one
+  a_other_take_unscaled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (take_head && !head_mean) |-> (recip_r == RECIP_ONE) && (recip_shift_r == '0));
+
+  a_final_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_final_valid && !o_final_ready) |=> i_final_valid && $stable(
+      i_final
+  ));
+
+  a_out_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_out_valid && !i_out_ready) |=> o_out_valid && $stable(
+      o_out
+  ));
+
+  // No job starts while its slot still has chunks on their way
+  a_start_idle_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_job_start_valid && chunk_out && !side.eoj) |-> (side.job_slot != i_job_start_slot));
+`endif
 
 endmodule

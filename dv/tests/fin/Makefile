@@ -1,0 +1,31 @@
+# nh_fin bench: make -C dv/tests/fin
+ROOT := $(abspath ../../..)
+
+SIM ?= verilator
+TOPLEVEL_LANG = verilog
+
+ifndef DESIGN_FILES
+DESIGN_FILES := $(shell python3 $(ROOT)/dv/run_tests.py files $(ROOT)/rtl/common.f $(ROOT)/rtl/macros.f \
+	$(ROOT)/rtl/fp.f $(ROOT)/rtl/fin.f)
+ifneq ($(.SHELLSTATUS),0)
+$(error the design file lists could not be read)
+endif
+endif
+VERILOG_SOURCES = $(DESIGN_FILES)
+
+COCOTB_TOPLEVEL = nh_fin
+COCOTB_TEST_MODULES = test_fin
+export PYTHONPATH := $(CURDIR):$(ROOT)/dv/tests/fp:$(ROOT)/dv/tests/red:$(PYTHONPATH)
+
+SIM_BUILD ?= $(ROOT)/build/fp/sim_fin
+
+# Random start state: every register and memory not reset starts from a seeded value
+SEED ?= 1
+COMPILE_ARGS += --assert --x-assign unique --x-initial unique -Wno-fatal
+COMPILE_ARGS += -j $(shell nproc)
+BUILD_ARGS += -j $(shell nproc)
+COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+COCOTB_RANDOM_SEED ?= $(SEED)
+export COCOTB_RANDOM_SEED
+
+include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -1,0 +1,30 @@
+# FP32 datapath bench: make -C dv/tests/fp
+ROOT := $(abspath ../../..)
+
+SIM ?= verilator
+TOPLEVEL_LANG = verilog
+
+ifndef DESIGN_FILES
+DESIGN_FILES := $(shell python3 $(ROOT)/dv/run_tests.py files $(ROOT)/rtl/fp.f)
+ifneq ($(.SHELLSTATUS),0)
+$(error the design file list rtl/fp.f could not be read)
+endif
+endif
+VERILOG_SOURCES = $(DESIGN_FILES) $(CURDIR)/tb_fp.sv
+
+COCOTB_TOPLEVEL = tb_fp
+COCOTB_TEST_MODULES = test_fp
+export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
+
+SIM_BUILD ?= $(ROOT)/build/fp/sim_fp
+
+# Random start state: every register and memory not reset starts from a seeded value
+SEED ?= 1
+COMPILE_ARGS += --assert --x-assign unique --x-initial unique -Wno-fatal
+COMPILE_ARGS += -j $(shell nproc)
+BUILD_ARGS += -j $(shell nproc)
+COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+COCOTB_RANDOM_SEED ?= $(SEED)
+export COCOTB_RANDOM_SEED
+
+include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -1,0 +1,339 @@
+"""nh_red bench: interleaved bags against the reference pooling, with backpressure and ECC errors."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import red_model as rm
+from nh_structs import (
+    ECC_COUNT, ECC_INJECT, ERR_ACC_ECC, ERR_EVENT, FINAL_BEAT, JOB_CTX, LANE_BEAT, LANES, NUM_JOB_SLOTS, RAM_ACC,
+    job_ctx, pack_lanes, unpack_lanes,
+)
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RED_SEED", "1")))
+ACC_CODE_W = 1152
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start())
+    LANE_BEAT.check_port(dut.i_beat)
+    FINAL_BEAT.check_port(dut.o_final)
+    JOB_CTX.check_port(dut.i_job_ctx, NUM_JOB_SLOTS)
+    await reset(dut)
+
+
+async def reset(dut, cycles=3):
+    dut.i_rst_n.value = 0
+    dut.i_beat_valid.value = 0
+    dut.i_beat.value = 0
+    dut.i_final_ready.value = 0
+    dut.i_err_ready.value = 0
+    dut.i_ecc_inject.value = 0
+    for _ in range(cycles):
+        await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    await FallingEdge(dut.i_clk)
+
+
+def set_jobs(dut, jobs):
+    contexts = [0] * NUM_JOB_SLOTS
+    for job in jobs:
+        contexts[job.job_slot] = job_ctx(job.queue, job.tag, job.table_id, job.dim, job.pool)
+    dut.i_job_ctx.value = pack_lanes(contexts, JOB_CTX.width)
+
+
+class Run:
+    """Drive one token stream and record what comes out."""
+
+    def __init__(self, dut, rng, gap_rate=0.1, ready_rate=0.7, err_ready_rate=0.5):
+        self.dut = dut
+        self.rng = rng
+        self.gap_rate = gap_rate
+        self.ready_rate = ready_rate
+        self.err_ready_rate = err_ready_rate
+        self.finals = []
+        self.errors = []
+        self.single = 0
+        self.double = 0
+        self.cycle = 0
+        self.accepted = []
+        self.inject_done = 0
+        self.quiet = 0
+        self.force_ready = False
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.i_clk)
+            self.cycle += 1
+            if int(dut.o_final_valid.value) and int(dut.i_final_ready.value):
+                self.finals.append(FINAL_BEAT.unpack(dut.o_final.value.to_unsigned()))
+                self.quiet = 0
+            else:
+                self.quiet += 1
+            if int(dut.o_err_valid.value) and int(dut.i_err_ready.value):
+                self.errors.append(ERR_EVENT.unpack(dut.o_err_event.value.to_unsigned()))
+            count = ECC_COUNT.unpack(dut.o_ecc_count.value.to_unsigned())
+            self.single += count["single"]
+            self.double += count["double"]
+            if int(dut.i_beat_valid.value) and int(dut.o_beat_ready.value):
+                self.accepted.append(self.cycle)
+            if int(dut.o_ecc_inject_done.value):
+                self.inject_done += 1
+
+    async def readies(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.i_clk)
+            ready = self.force_ready or self.rng.random() < self.ready_rate
+            dut.i_final_ready.value = int(ready)
+            dut.i_err_ready.value = int(self.rng.random() < self.err_ready_rate)
+
+    async def send(self, beat):
+        dut = self.dut
+        self.waited = 0
+        while self.rng.random() < self.gap_rate:
+            dut.i_beat_valid.value = 0
+            await FallingEdge(dut.i_clk)
+        dut.i_beat.value = LANE_BEAT.pack(**beat)
+        dut.i_beat_valid.value = 1
+        while True:
+            await RisingEdge(dut.i_clk)
+            accepted = int(dut.o_beat_ready.value)
+            await FallingEdge(dut.i_clk)
+            if accepted:
+                break
+            waited = getattr(self, "waited", 0) + 1
+            self.waited = waited
+            assert waited < 20000, "beat not accepted for 20,000 cycles"
+        dut.i_beat_valid.value = 0
+
+    async def drain(self, quiet_cycles=40, limit=20000):
+        """Wait until nothing has come out for a while and the input is free."""
+        self.force_ready = True
+        start = self.cycle
+        while not (self.quiet >= quiet_cycles and int(self.dut.o_beat_ready.value)
+                   and self.cycle - (self.accepted[-1] if self.accepted else 0) >= quiet_cycles):
+            await FallingEdge(self.dut.i_clk)
+            assert self.cycle - start < limit, (
+                f"reducer did not drain: quiet for {self.quiet} cycles, ready {self.dut.o_beat_ready.value}"
+            )
+        self.force_ready = False
+
+    async def inject(self, double, bit):
+        """Arm one flip of the next accumulator write, which the caller makes the next beat's."""
+        await self.drain()
+        self.dut.i_ecc_inject.value = ECC_INJECT.pack(arm=1 << RAM_ACC, double=int(double), bit_pos=bit)
+
+    async def disarm_after_done(self, done_before, limit=200):
+        start = self.cycle
+        while self.inject_done == done_before:
+            await FallingEdge(self.dut.i_clk)
+            assert self.cycle - start < limit, "the armed injection was never used"
+        self.dut.i_ecc_inject.value = 0
+
+    async def wait_finals(self, count, limit=200000):
+        start = self.cycle
+        while len(self.finals) < count:
+            await FallingEdge(self.dut.i_clk)
+            assert self.cycle - start < limit, f"only {len(self.finals)} of {count} final beats came out"
+        for _ in range(50):
+            await FallingEdge(self.dut.i_clk)
+
+
+def compare(dut, got, want):
+    """Compare final beats field by field; data only on valid lanes of unpoisoned bags."""
+    problems = []
+    if len(got) != len(want):
+        problems.append(f"{len(got)} final beats, expected {len(want)}")
+    for number, (g, w) in enumerate(zip(got, want)):
+        if w.get("eoj"):
+            if not g["eoj"] or g["job_slot"] != w["job_slot"]:
+                problems.append(f"beat {number}: expected end of job {w['job_slot']}, got {g}")
+            continue
+        fields = ("lane_valid", "chunk", "last_chunk", "job_slot", "bag", "count", "has_data", "poison", "reason",
+                  "index", "eoj")
+        wrong = [f"{f}={g[f]:#x} want {w[f]:#x}" for f in fields if g[f] != w[f]]
+        if not w["poison"]:
+            lanes = unpack_lanes(g["data"], 32, LANES)
+            for lane, value in enumerate(w["data"]):
+                if lanes[lane] != value:
+                    wrong.append(f"lane {lane} {lanes[lane]:#010x} want {value:#010x}")
+                    if len(wrong) > 6:
+                        break
+        if wrong:
+            problems.append(f"beat {number} (bag {w['bag']} chunk {w['chunk']}): " + ", ".join(wrong))
+    for line in problems[:12]:
+        dut._log.error(line)
+    assert not problems, f"{len(problems)} final beats differ"
+
+
+async def run_stream(dut, rng, jobs, open_bags=8, injects=None, **rates):
+    """Drive the jobs' tokens in window order and check every final beat."""
+    set_jobs(dut, jobs)
+    order, bags = rm.window_order(jobs, rng, open_bags)
+    run = Run(dut, rng, **rates)
+    cocotb.start_soon(run.monitor())
+    cocotb.start_soon(run.readies())
+    injects = injects or {}
+    singles = doubles = 0
+    beat_number = 0
+    for entry in order:
+        for beat in rm.beats_of(entry):
+            if beat_number in injects:
+                double, bit = injects[beat_number]
+                bag = entry[0]
+                await run.inject(double, bit)
+                done_before = run.inject_done
+                await run.send(beat)
+                await run.disarm_after_done(done_before)
+                if double:
+                    bag.ecc_poison = True
+                    doubles += 1
+                else:
+                    singles += 1
+            else:
+                await run.send(beat)
+            beat_number += 1
+    want = rm.expected_finals(order)
+    await run.wait_finals(len(want))
+    compare(dut, run.finals, want)
+    return run, bags, singles, doubles
+
+
+def make_jobs(rng, count, dims=None, pools=None, rows=(0, 6), **bag_args):
+    jobs = []
+    for number in range(count):
+        dim = rng.choice(dims or [4, 8, 28, 32, 36, 60, 64, 96, 128, 256, 512])
+        pool = rng.choice(pools or [rm.POOL_SUM, rm.POOL_WSUM, rm.POOL_MEAN, rm.POOL_MAX])
+        job = rm.Job(job_slot=number % NUM_JOB_SLOTS, pool=pool, dim=dim, queue=rng.randrange(8),
+                     tag=rng.getrandbits(16), table_id=rng.randrange(64))
+        for _ in range(rng.randint(0, 5) if count > 1 else 6):
+            job.bags.append(rm.random_bag(rng, dim, rng.randint(*rows), **bag_args))
+        jobs.append(job)
+    return jobs
+
+
+@cocotb.test()
+async def modes_and_dims(dut):
+    """Every pooling mode at dimensions from 4 to 512, eight bags open, random backpressure."""
+    await start(dut)
+    rng = random.Random(SEED)
+    for pool in (rm.POOL_SUM, rm.POOL_WSUM, rm.POOL_MEAN, rm.POOL_MAX):
+        for dim in (4, 32, 36, 64, 100, 512):
+            job = rm.Job(job_slot=rng.randrange(NUM_JOB_SLOTS), pool=pool, dim=dim, tag=rng.getrandbits(16))
+            job.bags = [rm.random_bag(rng, dim, rng.randint(1, 5)) for _ in range(10 if dim <= 100 else 4)]
+            await run_stream(dut, rng, [job])
+            await reset(dut)
+
+
+@cocotb.test()
+async def slot_patterns(dut):
+    """One to eight open bags, mixed jobs and modes, empty bags, skipped and out-of-range indices, row errors."""
+    await start(dut)
+    rng = random.Random(SEED + 1)
+    for open_bags in range(1, 9):
+        jobs = make_jobs(rng, 4, dims=[4, 32, 40, 64, 128], skip_rate=0.15, oor_rate=0.05, error_rate=0.05,
+                         rows=(0, 7))
+        await run_stream(dut, rng, jobs, open_bags=open_bags, gap_rate=0.2, ready_rate=0.5)
+        await reset(dut)
+
+
+@cocotb.test()
+async def one_row_bags(dut):
+    """Bags of one row and of no row back to back, so slots are reused as soon as possible."""
+    await start(dut)
+    rng = random.Random(SEED + 2)
+    jobs = make_jobs(rng, 3, dims=[4, 32, 64], rows=(0, 1))
+    for job in jobs:
+        job.bags += [rm.random_bag(rng, job.dim, rng.randint(0, 1)) for _ in range(20)]
+    await run_stream(dut, rng, jobs, gap_rate=0.0, ready_rate=0.9)
+
+
+@cocotb.test()
+async def ecc_injection(dut):
+    """Single errors are corrected and counted; double errors poison only their bag and are reported."""
+    await start(dut)
+    rng = random.Random(SEED + 3)
+    jobs = make_jobs(rng, 2, dims=[32, 64, 96], pools=[rm.POOL_SUM, rm.POOL_WSUM, rm.POOL_MAX], rows=(1, 6),
+                     special_rate=0.0)
+    for job in jobs:
+        job.bags += [rm.random_bag(rng, job.dim, rng.randint(1, 6), special_rate=0.0) for _ in range(6)]
+    order, _ = rm.window_order(jobs, random.Random(0))
+    total = sum(len(rm.beats_of(entry)) for entry in order)
+    # Several injections of each kind, at most one per bag so each bag's outcome is clear
+    targets = {}
+    used_bags = set()
+    row_beats = []
+    number = 0
+    for entry in order:
+        for _ in rm.beats_of(entry):
+            if entry[0] != "eoj" and entry[1].kind == "row":
+                row_beats.append((number, id(entry[0])))
+            number += 1
+    rng.shuffle(row_beats)
+    for beat_number, bag_id in row_beats:
+        if bag_id in used_bags or len(targets) >= 12:
+            continue
+        used_bags.add(bag_id)
+        double = len(targets) % 2 == 1
+        bit = rng.randrange(0, 2048) & ~1 if double else rng.randrange(0, 2048)
+        targets[beat_number] = (double, bit)
+    assert total > 0
+    run, bags, singles, doubles = await run_stream(
+        dut, random.Random(0), jobs, injects=targets, gap_rate=0.1, ready_rate=0.7, err_ready_rate=0.3
+    )
+    dut._log.info("%d single and %d double injections; counted %d single, %d double, %d error events",
+                  singles, doubles, run.single, run.double, len(run.errors))
+    assert run.single == singles, f"ECC single count {run.single}, injected {singles}"
+    assert run.double == doubles, f"ECC double count {run.double}, injected {doubles}"
+    want_events = sorted(
+        (ERR_ACC_ECC, bag.job.queue, bag.job.tag, bag.number, bag.job.table_id, 0) for bag in bags if bag.ecc_poison
+    )
+    got_events = sorted(tuple(e[f] for f in ("reason", "queue", "job_tag", "bag", "table_id", "index"))
+                        for e in run.errors)
+    assert got_events == want_events, f"error events {got_events}, expected {want_events}"
+
+
+@cocotb.test()
+async def throughput(dut):
+    """Eight bags of 40 rows interleaved: beats accepted per cycle at each dimension, no backpressure."""
+    await start(dut)
+    rng = random.Random(SEED + 4)
+    rates = {}
+    for dim in (4, 32, 64, 128, 256, 512):
+        job = rm.Job(job_slot=0, pool=rm.POOL_SUM, dim=dim)
+        job.bags = [rm.random_bag(rng, dim, 40, special_rate=0.0) for _ in range(16 if dim <= 128 else 8)]
+        run, _, _, _ = await run_stream(dut, rng, [job], gap_rate=0.0, ready_rate=1.0, err_ready_rate=1.0)
+        cycles = run.accepted[-1] - run.accepted[0] + 1
+        rates[dim] = len(run.accepted) / cycles
+        dut._log.info("dimension %d: %d beats in %d cycles, %.3f beats per cycle", dim, len(run.accepted), cycles,
+                      rates[dim])
+        await reset(dut)
+    # Closing a bag costs one check read and one output read per chunk, 2 per 40 rows here
+    floor = 0.85
+    slow = {dim: rate for dim, rate in rates.items() if rate < floor}
+    assert not slow, f"below {floor} beats per cycle: {slow}"
+
+
+@cocotb.test()
+async def reset_midstream(dut):
+    """Reset in the middle of a stream, then a full stream from the first cycle after reset."""
+    await start(dut)
+    rng = random.Random(SEED + 5)
+    jobs = make_jobs(rng, 2, dims=[32, 64], rows=(2, 6))
+    set_jobs(dut, jobs)
+    order, _ = rm.window_order(jobs, rng)
+    run = Run(dut, rng)
+    monitor = cocotb.start_soon(run.monitor())
+    readies = cocotb.start_soon(run.readies())
+    beats = [beat for entry in order for beat in rm.beats_of(entry)]
+    for beat in beats[: len(beats) // 2]:
+        await run.send(beat)
+    monitor.cancel()
+    readies.cancel()
+    await reset(dut, cycles=1)
+    await run_stream(dut, rng, make_jobs(rng, 3, dims=[4, 32, 64], rows=(0, 5)))

@@ -1,0 +1,1 @@
+rtl/fin/nh_fin.sv

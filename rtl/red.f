@@ -1,0 +1,2 @@
+rtl/red/nh_red_pkg.sv
+rtl/red/nh_red.sv
