@@ -25,6 +25,9 @@ if {[info exists env(SYNTH_DONT_USE)] && [string trim $env(SYNTH_DONT_USE)] ne "
 set_thread_count $env(SYNTH_THREADS)
 # Registers keep the polarity of the RTL, which the equivalence check needs
 set_design_rules -no_loops -same_polarity
+# The mean reciprocal fans out to 32 lanes, about 768 loads a bit; copies of
+# high-fanout registers keep that path inside the cycle
+set_register_copies -max_fanout 64
 read_rtl -top $top $env(SYNTH_SOURCES)
 read_sdc $env(SYNTH_SDC)
 
