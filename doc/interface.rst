@@ -934,7 +934,7 @@ errors increment ECC_SINGLE of their RAM and write no record.
      - the row's bag poisoned, one record per row
    * - uncorrectable accumulator word
      - ACC_ECC
-     - that bag poisoned
+     - that bag poisoned, one record per uncorrectable word
    * - uncorrectable cache tag or data word
      - CACHE_TAG_ECC, CACHE_DATA_ECC
      - line invalidated, sector read again; no output changes
