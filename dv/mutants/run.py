@@ -1,0 +1,325 @@
+#!/usr/bin/env python3
+"""Run mutants of the table against their benches, each on its own copy of rtl/."""
+
+import argparse
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+import mutant_table
+from mutant_table import ROOT
+
+BENCH_DIR = ROOT / "dv/tests"
+
+# Benches that are not cocotb benches: the make variable that holds the
+# repository root, the variable with their design files, and the goals that
+# build and run them. {root} is the copy.
+PLAIN_BENCHES = {
+    "common": {
+        "root_var": "ROOT",
+        "sources_var": "LIB_FILES",
+        "build_goal": "{root}/build/common/obj_dir/tb_common",
+        "test_goal": "test",
+        "extra": ["RUN_TIMEOUT={limit}"],
+    },
+}
+
+# Outcomes
+KILLED = "killed"
+SURVIVED = "survived"
+TIMEOUT = "time-out"
+NO_BUILD = "no build"
+LINE_GONE = "line gone"
+NOT_RUN = "not run"
+PASSED = "passed"
+
+
+class Result:
+    def __init__(self, name, bench, outcome, seconds=0.0, detail=""):
+        self.name = name
+        self.bench = bench
+        self.outcome = outcome
+        self.seconds = seconds
+        self.detail = " ".join(detail.split())
+
+
+# Benches run as from a shell: variables given to an outer make on its command
+# line (BUILD, for one) would otherwise reach them through MAKEFLAGS.
+BENCH_ENV = {name: value for name, value in os.environ.items()
+             if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL")}
+
+
+def run_make(arguments, log, limit):
+    """Run make in its own process group; return its exit code, or None
+    when the wall-clock limit ran out."""
+    with open(log, "a") as handle:
+        handle.write("$ " + " ".join(arguments) + "\n")
+        handle.flush()
+        process = subprocess.Popen(arguments, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
+                                   env=BENCH_ENV)
+        try:
+            return process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def make_variable(bench, name, overrides, work):
+    """Value of a make variable as the bench's own Makefile sets it."""
+    printer = work / "print.mk"
+    printer.write_text("print-%:\n\t@echo '$($*)'\n")
+    result = subprocess.run(["make", "-s", "--no-print-directory", "-C", str(BENCH_DIR / bench), "-f", "Makefile",
+                             "-f", str(printer), *overrides, f"print-{name}"],
+                            capture_output=True, text=True, env=BENCH_ENV)
+    if result.returncode != 0:
+        raise RuntimeError(f"make could not print {name} for bench {bench}: {result.stderr.strip()[:300]}")
+    return result.stdout.split()
+
+
+def failed_tests(results):
+    """Names of the failed test cases in a results file, and the count of all."""
+    cases = list(ET.parse(results).getroot().iter("testcase"))
+    failed = [case.get("name") for case in cases if case.find("failure") is not None or case.find("error") is not None]
+    return failed, len(cases)
+
+
+def run_bench(bench, copy, mutated_file, build_limit, run_limit):
+    """Build and run one bench against the copy. Returns (outcome, detail)."""
+    log = copy / "bench.log"
+    log.write_text("")
+    bench_path = BENCH_DIR / bench
+    if not (bench_path / "Makefile").is_file():
+        return NOT_RUN, f"{bench_path.relative_to(ROOT)}/Makefile is missing"
+
+    if bench in PLAIN_BENCHES:
+        setting = PLAIN_BENCHES[bench]
+        # The bench's own files are read from under its root, so the copy
+        # gets a link to the real bench folder
+        link = copy / "dv/tests" / bench
+        link.parent.mkdir(parents=True, exist_ok=True)
+        if not link.exists():
+            link.symlink_to(bench_path)
+        overrides = [f"{setting['root_var']}={copy}"]
+        overrides += [item.format(limit=int(run_limit * 2) + 60) for item in setting["extra"]]
+        sources = make_variable(bench, setting["sources_var"], overrides, copy)
+        sources = [str((copy / name).resolve()) if not Path(name).is_absolute() else name for name in sources]
+        build_goal = setting["build_goal"].format(root=copy)
+        test_goal = setting["test_goal"]
+    else:
+        verilog = make_variable(bench, "VERILOG_SOURCES", [], copy)
+        rtl = str(ROOT / "rtl") + "/"
+        sources = [str(copy / "rtl" / name[len(rtl):]) if name.startswith(rtl) else name for name in verilog]
+        results = copy / "results.xml"
+        overrides = [f"SIM_BUILD={copy}/sim_build", f"COCOTB_RESULTS_FILE={results}",
+                     "VERILOG_SOURCES=" + " ".join(sources)]
+        build_goal = f"{copy}/sim_build/Vtop"
+        test_goal = str(results)
+
+    if mutated_file is not None and str(copy / mutated_file) not in sources:
+        return NOT_RUN, f"bench {bench} does not compile {mutated_file}"
+    outside = [name for name in sources if "/rtl/" in name and not name.startswith(str(copy) + "/")]
+    if outside:
+        return NOT_RUN, f"bench {bench} still reads design files outside the copy: {outside[0]}"
+
+    command = ["make", "-C", str(bench_path), *overrides]
+    code = run_make(command + [build_goal], log, build_limit)
+    if code is None:
+        return TIMEOUT, f"build passed the {build_limit:.0f} s limit"
+    if code != 0:
+        return NO_BUILD, f"build exited {code}"
+    code = run_make(command + [test_goal], log, run_limit)
+    if code is None:
+        return TIMEOUT, f"run passed the {run_limit:.0f} s limit"
+
+    if bench in PLAIN_BENCHES:
+        if code == 0:
+            return SURVIVED, "bench passed"
+        text = log.read_text()
+        if "Error 124" in text:
+            return TIMEOUT, "the bench's own time limit ran out"
+        failures = [line.strip() for line in text.splitlines() if line.startswith("FAIL ")]
+        failures = failures or [line.strip() for line in text.splitlines() if "Assertion failed" in line]
+        return KILLED, "; ".join(failures[:3]) or f"bench exited {code}"
+
+    if not results.is_file():
+        # The simulation ended without a results file, which is a failed bench
+        return KILLED, f"no results file, make exited {code}"
+    try:
+        failed, total = failed_tests(results)
+    except ET.ParseError as error:
+        return KILLED, f"results file unreadable: {error}"
+    if total == 0:
+        return KILLED, "results file lists no test"
+    if failed:
+        return KILLED, "failed: " + " ".join(failed)
+    if code != 0:
+        return KILLED, f"make exited {code} although no test failed"
+    return SURVIVED, f"{total} tests passed"
+
+
+def fresh_copy(work):
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl", symlinks=True)
+
+
+def apply(row, copy):
+    """Change the row's line in the copy; None when done, else why not."""
+    path = copy / row.file
+    if not path.is_file():
+        return f"{row.file} is gone"
+    lines = path.read_text().split("\n")
+    if row.line < 1 or row.line > len(lines):
+        return f"{row.file} has no line {row.line}"
+    current = lines[row.line - 1]
+    if current.strip() != row.old:
+        elsewhere = [str(number) for number, text in enumerate(lines, 1) if text.strip() == row.old]
+        hint = f", the old text stands at line {', '.join(elsewhere)}" if elsewhere else ""
+        return f"line {row.line} now reads '{current.strip()}'{hint}"
+    indent = current[:len(current) - len(current.lstrip())]
+    lines[row.line - 1] = indent + row.new
+    path.write_text("\n".join(lines))
+    return None
+
+
+def tidy(copy, keep):
+    if keep:
+        return
+    for name in ("sim_build", "build"):
+        if (copy / name).exists():
+            shutil.rmtree(copy / name, ignore_errors=True)
+
+
+def baseline(bench, out, build_limit, run_limit, keep):
+    copy = out / f"baseline-{bench}"
+    fresh_copy(copy)
+    start = time.monotonic()
+    try:
+        outcome, detail = run_bench(bench, copy, None, build_limit, run_limit)
+    except RuntimeError as error:
+        outcome, detail = NOT_RUN, str(error)
+    tidy(copy, keep)
+    # A baseline passes or fails, it does not survive or get killed
+    outcome = {SURVIVED: PASSED, KILLED: "failed"}.get(outcome, outcome)
+    return Result(f"baseline-{bench}", bench, outcome, time.monotonic() - start, detail)
+
+
+def mutant(row, out, build_limit, run_limit, keep):
+    copy = out / row.id
+    fresh_copy(copy)
+    start = time.monotonic()
+    problem = apply(row, copy)
+    if problem:
+        return Result(row.id, row.bench, LINE_GONE, 0.0, problem)
+    try:
+        outcome, detail = run_bench(row.bench, copy, row.file, build_limit, run_limit)
+    except RuntimeError as error:
+        outcome, detail = NOT_RUN, str(error)
+    tidy(copy, keep)
+    return Result(row.id, row.bench, outcome, time.monotonic() - start, detail)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("benches", nargs="*", help="run the rows of these benches (default: every row)")
+    parser.add_argument("--ids", help="comma-separated row ids to run")
+    parser.add_argument("--table", type=Path, default=mutant_table.TABLE)
+    parser.add_argument("--out", type=Path, default=ROOT / "build/mutants")
+    parser.add_argument("--build-timeout", type=float, default=1200, help="seconds to build one copy")
+    parser.add_argument("--timeout", type=float, help="seconds to run one mutant (default: six times the "
+                        "unmutated build and run, at least 300)")
+    parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
+    parser.add_argument("--keep", action="store_true", help="keep the simulator builds of each copy")
+    args = parser.parse_args()
+
+    rows = mutant_table.read(args.table)
+    if args.benches:
+        rows = [row for row in rows if row.bench in args.benches]
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        unknown = wanted - {row.id for row in rows}
+        if unknown:
+            raise SystemExit(f"no such rows for these benches: {' '.join(sorted(unknown))}")
+        rows = [row for row in rows if row.id in wanted]
+    if not rows:
+        print("no mutant selected, so nothing was checked")
+        print("0 passed, 0 failed")
+        return 1
+    out = args.out.resolve()
+    out.mkdir(parents=True, exist_ok=True)
+
+    # Each bench must pass on the unmutated tree before its mutants count
+    benches = sorted({row.bench for row in rows})
+    for bench in args.benches:
+        if bench not in benches:
+            print(f"bench {bench} has no row in the table")
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(lambda bench: baseline(bench, out, args.build_timeout, args.timeout or 3600,
+                                                       args.keep), benches))
+    limits = {}
+    for base in results:
+        verdict = "passes" if base.outcome == PASSED else f"FAILS ({base.outcome})"
+        print(f"{base.name}: {verdict} in {base.seconds:.0f} s, {base.detail}", flush=True)
+        if base.outcome == PASSED:
+            limits[base.bench] = args.timeout or max(300.0, 6 * base.seconds)
+
+    ready = [row for row in rows if row.bench in limits]
+    blocked = [Result(row.id, row.bench, NOT_RUN, 0.0, f"bench {row.bench} did not pass unmutated")
+               for row in rows if row.bench not in limits]
+
+    def one(row):
+        result = mutant(row, out, args.build_timeout, limits[row.bench], args.keep)
+        print(f"{row.id} {row.bench} {row.file}:{row.line} {row.operator}: {result.outcome} "
+              f"({result.seconds:.0f} s, {result.detail})", flush=True)
+        return result
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        done = list(pool.map(one, ready))
+    by_id = {result.name: result for result in done + blocked}
+    for result in blocked:
+        print(f"{result.name} {result.bench}: {result.outcome} ({result.detail})")
+
+    # Tally, with waivers and proofs from the table
+    passed = failed = 0
+    notes = []
+    for row in rows:
+        result = by_id[row.id]
+        results.append(result)
+        accepted = row.status.startswith(("waived:", "equivalent:"))
+        if result.outcome == KILLED:
+            passed += 1
+            if accepted:
+                notes.append(f"{row.id} is killed now, so its '{row.status}' can go")
+        elif result.outcome == SURVIVED and accepted:
+            notes.append(f"{row.id} survived, accepted as {row.status}")
+        elif result.outcome in (SURVIVED, TIMEOUT, NOT_RUN):
+            failed += 1
+    gone = [row.id for row in rows if by_id[row.id].outcome in (NO_BUILD, LINE_GONE)]
+
+    with open(out / "results.tsv", "w") as handle:
+        handle.write("# Mutation test results written by dv/mutants/run.py\n")
+        handle.write("id\tbench\toutcome\tseconds\tdetail\n")
+        for result in results:
+            handle.write(f"{result.name}\t{result.bench}\t{result.outcome}\t{result.seconds:.0f}\t{result.detail}\n")
+
+    for line in notes:
+        print(line)
+    for outcome in (NO_BUILD, LINE_GONE):
+        names = [row.id for row in rows if by_id[row.id].outcome == outcome]
+        if names:
+            print(f"{outcome}, so these rows leave the table: {' '.join(names)}")
+    print(f"results in {out / 'results.tsv'}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or gone else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
