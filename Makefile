@@ -66,7 +66,9 @@ help:
 	@echo "make elab          synthesis elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make model         the Murphi models, outside CI"
 	@echo "make check-tools   the version of every tool that CI needs"
-	@echo "make coverage, formal, mutants, synth, pnr: not built yet, so they fail"
+	@echo "make mutants       the mutation test on the benches in MUTANT_BENCHES"
+	@echo "make synth         synthesis and timing of nh_top (outside CI)"
+	@echo "make coverage, formal, pnr: not built yet, so they fail"
 	@echo "CI runs: make lint test elab"
 
 check-tools:
@@ -93,10 +95,11 @@ model:
 	@test -x model/run.sh || { echo "$@: model/run.sh is missing or not executable" >&2; exit 1; }
 	model/run.sh
 
-coverage formal mutants:
+coverage formal:
 	@echo "make $@: not built yet, so this check fails" >&2; exit 1
 
 clean:
 	rm -rf $(BUILD)/test $(BUILD)/test-sim
 
 include tools/tools.mk
+include dv/mutants/mutants.mk
