@@ -274,7 +274,7 @@ async def test_dispatch_rejections(dut):
         dict(offsets_shift=2), dict(indices_shift=4, idx64=1), dict(pool=Pool.WSUM, weights=[0x3F800000] * 3,
                                                                     weights_shift=2),
         dict(out_base_shift=2), dict(out_stride=60), dict(out_stride=66),
-        dict(out_base=(1 << 48) - 128, out_stride=64),
+        dict(out_base=(1 << 48) - 64, out_stride=64),
         dict(pool=Pool.WSUM), dict(table=1), dict(table=2), dict(table=9), dict(table=63),
     ]
     for number, fields in enumerate(bad):
