@@ -1,5 +1,10 @@
+// Row cache of 512 sets x 8 ways x 64 bytes in two banks picked by set bit 0.
+// Each bank looks up one sector a cycle and talks to nh_mshr for misses,
+// merges, fills and error-fill tag updates. This level starts the walks,
+// routes fill data by bank and merges error events and ECC counts.
 module nh_cache
   import nh_pkg::*;
+  import nh_cache_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,7 +28,31 @@ module nh_cache
     // Reset walk done
     output logic o_init_done,
 
-    // Signals to and from nh_mshr are added here by the cache design
+    // MSHR allocation: a candidate per bank, taken at the decision
+    input  logic        [CACHE_BANKS-1:0]             i_alloc_ok,
+    input  logic        [CACHE_BANKS-1:0][MSHR_W-1:0] i_alloc_idx,
+    output logic        [CACHE_BANKS-1:0]             o_alloc_take,
+    output logic        [CACHE_BANKS-1:0]             o_alloc_valid,
+    output mshr_alloc_t [CACHE_BANKS-1:0]             o_alloc,
+
+    // Merges into an MSHR, accepted or refused in the same cycle
+    output logic        [CACHE_BANKS-1:0] o_merge_valid,
+    output mshr_merge_t [CACHE_BANKS-1:0] o_merge,
+    input  logic        [CACHE_BANKS-1:0] i_merge_ok,
+
+    // Error-fill tag updates
+    input  logic    [CACHE_BANKS-1:0]             i_tagop_valid,
+    output logic    [CACHE_BANKS-1:0]             o_tagop_ready,
+    input  tag_op_t [CACHE_BANKS-1:0]             i_tagop,
+    output logic    [CACHE_BANKS-1:0]             o_tagop_done,
+    output logic    [CACHE_BANKS-1:0][MSHR_W-1:0] o_tagop_done_mshr,
+
+    // Fill data per read port, and fills landed in the data RAMs
+    input  logic        [    NUM_READ_PORTS-1:0]             i_fill_wr_valid,
+    output logic        [    NUM_READ_PORTS-1:0]             o_fill_wr_ready,
+    input  fill_write_t [    NUM_READ_PORTS-1:0]             i_fill_wr,
+    output logic        [CACHE_BANKS*HALVES-1:0]             o_landed_valid,
+    output logic        [CACHE_BANKS*HALVES-1:0][MSHR_W-1:0] o_landed_mshr,
 
     // Errors and ECC (tag, LRU, data)
     output logic              o_err_valid,
@@ -35,5 +64,229 @@ module nh_cache
     input  ecc_inject_t       i_ecc_inject,
     output logic        [2:0] o_ecc_inject_done
 );
+
+  // Injection widths, rounded up to a power of two so that the low bits of
+  // the bit position address the word and anything past it flips nothing
+  localparam int TAG_FLIP_W = 1 << $clog2(TAG_RAM_W);
+  localparam int LRU_FLIP_W = 1 << $clog2(LRU_CODE_W);
+  localparam int DATA_FLIP_W = 1 << $clog2(DATA_CODE_W);
+
+  logic       [CACHE_BANKS-1:0]                     bank_inv_done;
+  logic       [CACHE_BANKS-1:0]                     bank_init_done;
+  logic       [CACHE_BANKS-1:0]                     bank_err_valid;
+  logic       [CACHE_BANKS-1:0]                     bank_err_ready;
+  err_event_t [CACHE_BANKS-1:0]                     bank_err_event;
+  logic       [CACHE_BANKS-1:0][               2:0] bank_single;
+  logic       [CACHE_BANKS-1:0][               2:0] bank_double;
+  logic       [CACHE_BANKS-1:0]                     bank_tag_we;
+  logic       [CACHE_BANKS-1:0]                     bank_lru_we;
+  logic       [CACHE_BANKS-1:0]                     bank_data_we;
+  logic       [CACHE_BANKS-1:0][NUM_READ_PORTS-1:0] bank_fill_valid;
+  logic       [CACHE_BANKS-1:0][NUM_READ_PORTS-1:0] bank_fill_ready;
+  logic       [ TAG_FLIP_W-1:0]                     tag_flip;
+  logic       [ LRU_FLIP_W-1:0]                     lru_flip;
+  logic       [DATA_FLIP_W-1:0]                     data_flip;
+  logic                                             inv_start;
+
+  // Walks
+  logic                                             inv_busy_r;
+  logic       [CACHE_BANKS-1:0]                     inv_bank_done_r;
+
+  assign o_init_done = &bank_init_done;
+  assign o_inv_ready = o_init_done && !inv_busy_r;
+  assign inv_start   = i_inv_valid && o_inv_ready;
+  assign o_inv_done  = inv_busy_r && &(inv_bank_done_r | bank_inv_done);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inv_busy_r <= 1'b0;
+      inv_bank_done_r <= '0;
+    end else if (inv_start) begin
+      inv_busy_r <= 1'b1;
+      inv_bank_done_r <= '0;
+    end else if (o_inv_done) begin
+      inv_busy_r <= 1'b0;
+      inv_bank_done_r <= '0;
+    end else begin
+      inv_bank_done_r <= inv_bank_done_r | bank_inv_done;
+    end
+  end
+
+  // Fill data goes to the bank of its set
+  always_comb begin
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      for (int port = 0; port < NUM_READ_PORTS; port++) begin
+        bank_fill_valid[bank][port] = i_fill_wr_valid[port] && i_fill_wr[port].set[0] == 1'(bank);
+      end
+    end
+    for (int port = 0; port < NUM_READ_PORTS; port++) begin
+      o_fill_wr_ready[port] = bank_fill_ready[i_fill_wr[port].set[0]][port];
+    end
+  end
+
+  // Banks
+  for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_bank
+    logic [  TAG_RAM_W-1:0] bank_tag_flip;
+    logic [ LRU_CODE_W-1:0] bank_lru_flip;
+    logic [DATA_CODE_W-1:0] bank_data_flip;
+
+    // Bank 0 takes an injection when both write in the same cycle
+    if (bank == 0) begin : g_first
+      assign bank_tag_flip  = tag_flip[TAG_RAM_W-1:0];
+      assign bank_lru_flip  = lru_flip[LRU_CODE_W-1:0];
+      assign bank_data_flip = data_flip[DATA_CODE_W-1:0];
+    end else begin : g_second
+      assign bank_tag_flip  = bank_tag_we[0] ? '0 : tag_flip[TAG_RAM_W-1:0];
+      assign bank_lru_flip  = bank_lru_we[0] ? '0 : lru_flip[LRU_CODE_W-1:0];
+      assign bank_data_flip = bank_data_we[0] ? '0 : data_flip[DATA_CODE_W-1:0];
+    end
+
+    nh_cache_bank #(
+        .BANK(bank)
+    ) u_bank (
+        .i_clk,
+        .i_rst_n,
+        .i_req_valid      (i_req_valid[bank]),
+        .o_req_ready      (o_req_ready[bank]),
+        .i_req            (i_req[bank]),
+        .o_hit_valid      (o_hit_valid[bank]),
+        .i_hit_ready      (i_hit_ready[bank]),
+        .o_hit            (o_hit[bank]),
+        .i_inv_start      (inv_start),
+        .i_inv            (i_inv),
+        .o_inv_done       (bank_inv_done[bank]),
+        .o_init_done      (bank_init_done[bank]),
+        .i_alloc_ok       (i_alloc_ok[bank]),
+        .i_alloc_idx      (i_alloc_idx[bank]),
+        .o_alloc_take     (o_alloc_take[bank]),
+        .o_alloc_valid    (o_alloc_valid[bank]),
+        .o_alloc          (o_alloc[bank]),
+        .o_merge_valid    (o_merge_valid[bank]),
+        .o_merge          (o_merge[bank]),
+        .i_merge_ok       (i_merge_ok[bank]),
+        .i_tagop_valid    (i_tagop_valid[bank]),
+        .o_tagop_ready    (o_tagop_ready[bank]),
+        .i_tagop          (i_tagop[bank]),
+        .o_tagop_done     (o_tagop_done[bank]),
+        .o_tagop_done_mshr(o_tagop_done_mshr[bank]),
+        .i_fill_valid     (bank_fill_valid[bank]),
+        .o_fill_ready     (bank_fill_ready[bank]),
+        .i_fill           (i_fill_wr),
+        .o_landed_valid   (o_landed_valid[bank*HALVES+:HALVES]),
+        .o_landed_mshr    (o_landed_mshr[bank*HALVES+:HALVES]),
+        .o_err_valid      (bank_err_valid[bank]),
+        .i_err_ready      (bank_err_ready[bank]),
+        .o_err_event      (bank_err_event[bank]),
+        .o_ecc_single     (bank_single[bank]),
+        .o_ecc_double     (bank_double[bank]),
+        .o_tag_we         (bank_tag_we[bank]),
+        .i_tag_flip       (bank_tag_flip),
+        .o_lru_we         (bank_lru_we[bank]),
+        .i_lru_flip       (bank_lru_flip),
+        .o_data_we        (bank_data_we[bank]),
+        .i_data_flip      (bank_data_flip)
+    );
+  end
+
+  // Error events, banks in turn
+  logic err_turn_r;
+  logic err_pick;
+
+  assign err_pick = bank_err_valid[1] && (!bank_err_valid[0] || err_turn_r);
+  assign o_err_valid = |bank_err_valid;
+  assign o_err_event = bank_err_event[err_pick];
+  assign bank_err_ready[0] = i_err_ready && !err_pick;
+  assign bank_err_ready[1] = i_err_ready && err_pick;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_turn_r <= 1'b0;
+    end else if (o_err_valid && i_err_ready && &bank_err_valid) begin
+      err_turn_r <= !err_pick;
+    end
+  end
+
+  // ECC counts of the cycle, both banks added
+  always_comb begin
+    o_ecc_count_tag.single  = 2'(bank_single[0][0]) + 2'(bank_single[1][0]);
+    o_ecc_count_tag.double  = 2'(bank_double[0][0]) + 2'(bank_double[1][0]);
+    o_ecc_count_lru.single  = 2'(bank_single[0][1]) + 2'(bank_single[1][1]);
+    o_ecc_count_lru.double  = 2'(bank_double[0][1]) + 2'(bank_double[1][1]);
+    o_ecc_count_data.single = 2'(bank_single[0][2]) + 2'(bank_single[1][2]);
+    o_ecc_count_data.double = 2'(bank_double[0][2]) + 2'(bank_double[1][2]);
+  end
+
+  // Error injection, one flip on the next write of each RAM
+  nh_ecc_inject #(
+      .WIDTH(TAG_FLIP_W)
+  ) u_inject_tag (
+      .i_clk,
+      .i_rst_n,
+      .i_arm   (i_ecc_inject.arm[RAM_TAG]),
+      .i_double(i_ecc_inject.double),
+      .i_bit   (i_ecc_inject.bit_pos[$clog2(TAG_FLIP_W)-1:0]),
+      .i_we    (|bank_tag_we),
+      .o_flip  (tag_flip),
+      .o_done  (o_ecc_inject_done[0])
+  );
+
+  nh_ecc_inject #(
+      .WIDTH(LRU_FLIP_W)
+  ) u_inject_lru (
+      .i_clk,
+      .i_rst_n,
+      .i_arm   (i_ecc_inject.arm[RAM_LRU]),
+      .i_double(i_ecc_inject.double),
+      .i_bit   (i_ecc_inject.bit_pos[$clog2(LRU_FLIP_W)-1:0]),
+      .i_we    (|bank_lru_we),
+      .o_flip  (lru_flip),
+      .o_done  (o_ecc_inject_done[1])
+  );
+
+  nh_ecc_inject #(
+      .WIDTH(DATA_FLIP_W)
+  ) u_inject_data (
+      .i_clk,
+      .i_rst_n,
+      .i_arm   (i_ecc_inject.arm[RAM_DATA]),
+      .i_double(i_ecc_inject.double),
+      .i_bit   (i_ecc_inject.bit_pos[$clog2(DATA_FLIP_W)-1:0]),
+      .i_we    (|bank_data_we),
+      .o_flip  (data_flip),
+      .o_done  (o_ecc_inject_done[2])
+  );
+
+  if (TAG_FLIP_W > TAG_RAM_W) begin : g_tag_spare
+    logic [TAG_FLIP_W-TAG_RAM_W-1:0] unused_tag_flip;
+    assign unused_tag_flip = tag_flip[TAG_FLIP_W-1:TAG_RAM_W];
+  end
+
+  if (LRU_FLIP_W > LRU_CODE_W) begin : g_lru_spare
+    logic [LRU_FLIP_W-LRU_CODE_W-1:0] unused_lru_flip;
+    assign unused_lru_flip = lru_flip[LRU_FLIP_W-1:LRU_CODE_W];
+  end
+
+  if (DATA_FLIP_W > DATA_CODE_W) begin : g_data_spare
+    logic [DATA_FLIP_W-DATA_CODE_W-1:0] unused_data_flip;
+    assign unused_data_flip = data_flip[DATA_FLIP_W-1:DATA_CODE_W];
+  end
+
+`ifndef SYNTHESIS
+  a_inv_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_inv_valid && !o_inv_ready |=> i_inv_valid && $stable(
+      i_inv
+  ))
+  else $error("nh_cache: invalidate command changed while waiting");
+
+  a_err_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err_valid && !i_err_ready |=> o_err_valid)
+  else $error("nh_cache: error event withdrawn");
+
+  a_no_inv_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_start |-> o_init_done)
+  else $error("nh_cache: invalidate before the reset walk ended");
+`endif
 
 endmodule

@@ -1,5 +1,11 @@
+// 256 MSHRs for the row cache. Each holds one sector read: its line (or
+// bypass), the waiters linked through their ROB slots, its port, generation
+// and age. Reads issue on the read port with fewer reads outstanding, and
+// answers (data, error or watchdog retirement) are replayed to every waiter.
+// State is in flops so that every MSHR ages and retires in parallel.
 module nh_mshr
   import nh_pkg::*;
+  import nh_cache_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,12 +29,703 @@ module nh_mshr
     input  logic       [NUM_READ_PORTS-1:0] i_fill_ready,
     output rob_write_t [NUM_READ_PORTS-1:0] o_fill,
 
-    // Signals to and from nh_cache are added here by the cache design
+    // Allocation candidates, one per bank, and the allocations themselves
+    output logic        [CACHE_BANKS-1:0]             o_alloc_ok,
+    output logic        [CACHE_BANKS-1:0][MSHR_W-1:0] o_alloc_idx,
+    input  logic        [CACHE_BANKS-1:0]             i_alloc_take,
+    input  logic        [CACHE_BANKS-1:0]             i_alloc_valid,
+    input  mshr_alloc_t [CACHE_BANKS-1:0]             i_alloc,
+
+    // Merges
+    input  logic        [CACHE_BANKS-1:0] i_merge_valid,
+    input  mshr_merge_t [CACHE_BANKS-1:0] i_merge,
+    output logic        [CACHE_BANKS-1:0] o_merge_ok,
+
+    // Error-fill tag updates
+    output logic    [CACHE_BANKS-1:0]             o_tagop_valid,
+    input  logic    [CACHE_BANKS-1:0]             i_tagop_ready,
+    output tag_op_t [CACHE_BANKS-1:0]             o_tagop,
+    input  logic    [CACHE_BANKS-1:0]             i_tagop_done,
+    input  logic    [CACHE_BANKS-1:0][MSHR_W-1:0] i_tagop_done_mshr,
+
+    // Fill data into the cache, and fills landed there
+    output logic        [    NUM_READ_PORTS-1:0]             o_fill_wr_valid,
+    input  logic        [    NUM_READ_PORTS-1:0]             i_fill_wr_ready,
+    output fill_write_t [    NUM_READ_PORTS-1:0]             o_fill_wr,
+    input  logic        [CACHE_BANKS*HALVES-1:0]             i_landed_valid,
+    input  logic        [CACHE_BANKS*HALVES-1:0][MSHR_W-1:0] i_landed_mshr,
 
     // Errors (late responses, counted)
     output logic       o_err_valid,
     input  logic       i_err_ready,
     output err_event_t o_err_event
 );
+
+  localparam int PORTS = NUM_READ_PORTS;
+  localparam int OUTSTANDING_W = $clog2(NUM_MSHRS + 1);
+
+  typedef enum logic [2:0] {
+    M_FREE,
+    M_WAIT,  // read allocated, not answered
+    M_PEND,  // retired by the watchdog, error record not yet queued
+    M_DONE,  // answered, record queued for replay
+    M_LAND   // replayed, fill not yet written to the data RAM
+  } mshr_state_e;
+
+  // ---------------------------------------------------------------------------
+  // MSHR state
+
+  mshr_state_e                                         state_r            [NUM_MSHRS];
+  mshr_state_e                                         state_nxt          [NUM_MSHRS];
+  logic        [    READ_GEN_W-1:0]                    gen_r              [NUM_MSHRS];
+  logic        [    READ_GEN_W-1:0]                    gen_nxt            [NUM_MSHRS];
+  logic        [        WDOG_W-1:0]                    age_r              [NUM_MSHRS];
+  logic        [        WDOG_W-1:0]                    age_nxt            [NUM_MSHRS];
+  logic        [     NUM_MSHRS-1:0]                    port_r;
+  logic        [     NUM_MSHRS-1:0]                    port_nxt;
+  logic        [     NUM_MSHRS-1:0]                    bypass_r;
+  logic        [     NUM_MSHRS-1:0]                    bypass_nxt;
+  logic        [ SECTOR_ADDR_W-1:0]                    sector_r           [NUM_MSHRS];
+  logic        [ SECTOR_ADDR_W-1:0]                    sector_nxt         [NUM_MSHRS];
+  logic        [         WAY_W-1:0]                    way_r              [NUM_MSHRS];
+  logic        [         WAY_W-1:0]                    way_nxt            [NUM_MSHRS];
+  rd_err_e                                             err_r              [NUM_MSHRS];
+  rd_err_e                                             err_nxt            [NUM_MSHRS];
+  logic        [     NUM_MSHRS-1:0]                    issue_r;
+  logic        [     NUM_MSHRS-1:0]                    issue_nxt;
+  logic        [     NUM_MSHRS-1:0]                    on_ar_r;
+  logic        [     NUM_MSHRS-1:0]                    on_ar_nxt;
+  logic        [     NUM_MSHRS-1:0]                    landed_r;
+  logic        [     NUM_MSHRS-1:0]                    landed_nxt;
+  logic        [     NUM_MSHRS-1:0]                    tag_done_r;
+  logic        [     NUM_MSHRS-1:0]                    tag_done_nxt;
+  logic        [     NUM_MSHRS-1:0]                    reserved_r;
+  logic        [     NUM_MSHRS-1:0]                    reserved_nxt;
+  logic        [    ROB_SLOT_W-1:0]                    head_r             [NUM_MSHRS];
+  logic        [    ROB_SLOT_W-1:0]                    head_nxt           [NUM_MSHRS];
+  logic        [    ROB_SLOT_W-1:0]                    tail_r             [NUM_MSHRS];
+  logic        [    ROB_SLOT_W-1:0]                    tail_nxt           [NUM_MSHRS];
+  logic        [WAITER_COUNT_W-1:0]                    count_r            [NUM_MSHRS];
+  logic        [WAITER_COUNT_W-1:0]                    count_nxt          [NUM_MSHRS];
+  logic        [    ROB_SLOT_W-1:0]                    link_r             [ROB_SLOTS];
+  logic        [     NUM_MSHRS-1:0]                    free_vec;
+  logic        [     NUM_MSHRS-1:0]                    expired;
+
+  // ---------------------------------------------------------------------------
+  // Per-port signals
+
+  logic        [         PORTS-1:0][    READ_ID_W-1:0] rx_id;
+  logic        [         PORTS-1:0][       MSHR_W-1:0] rx_mshr;
+  logic        [         PORTS-1:0]                    rx_match;
+  logic        [         PORTS-1:0]                    rx_accept;
+  rd_err_e     [         PORTS-1:0]                    rx_err;
+  logic        [         PORTS-1:0]                    rx_late;
+  logic        [         PORTS-1:0]                    late_grant;
+  logic        [         PORTS-1:0]                    timeout_push;
+  logic        [         PORTS-1:0][       MSHR_W-1:0] timeout_mshr;
+  logic        [         PORTS-1:0]                    timeout_found;
+  logic        [         PORTS-1:0]                    head_valid;
+  logic        [         PORTS-1:0][       MSHR_W-1:0] head_mshr;
+  logic        [         PORTS-1:0]                    head_merged;
+  logic        [         PORTS-1:0]                    head_landed;
+  logic        [         PORTS-1:0]                    head_pop;
+  logic        [         PORTS-1:0]                    head_done;
+  logic        [         PORTS-1:0]                    head_to_land;
+  logic        [         PORTS-1:0]                    tagop_want;
+  logic        [         PORTS-1:0]                    tagop_grant;
+  logic        [         PORTS-1:0]                    ar_load;
+  logic        [         PORTS-1:0][       MSHR_W-1:0] ar_pick;
+  logic        [         PORTS-1:0]                    ar_pick_found;
+  logic        [         PORTS-1:0][       MSHR_W-1:0] ar_mshr_r;
+  logic        [         PORTS-1:0]                    ar_accept;
+  logic        [         PORTS-1:0][       MSHR_W-1:0] ar_ptr_r;
+  logic        [         PORTS-1:0][OUTSTANDING_W-1:0] outstanding_r;
+
+  // ---------------------------------------------------------------------------
+  // Allocation candidates, taken in rotation from the free vector
+
+  logic        [   CACHE_BANKS-1:0]                    cand_valid_r;
+  logic        [   CACHE_BANKS-1:0][       MSHR_W-1:0] cand_idx_r;
+  logic        [        MSHR_W-1:0]                    alloc_ptr_r;
+  logic        [     NUM_MSHRS-1:0]                    cand_mask;
+  logic        [     NUM_MSHRS-1:0]                    upper_mask;
+  logic        [     NUM_MSHRS-1:0]                    pick_upper_vec;
+  logic        [     NUM_MSHRS-1:0]                    pick_lower_vec;
+  logic                                                upper_first_found;
+  logic        [        MSHR_W-1:0]                    upper_first;
+  logic                                                upper_second_found;
+  logic        [        MSHR_W-1:0]                    upper_second;
+  logic                                                lower_first_found;
+  logic        [        MSHR_W-1:0]                    lower_first;
+  logic                                                lower_second_found;
+  logic        [        MSHR_W-1:0]                    lower_second;
+  logic                                                pick_first_found;
+  logic        [        MSHR_W-1:0]                    pick_first;
+  logic                                                pick_second_found;
+  logic        [        MSHR_W-1:0]                    pick_second;
+
+  always_comb begin
+    cand_mask = '0;
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      if (cand_valid_r[bank]) begin
+        cand_mask[cand_idx_r[bank]] = 1'b1;
+      end
+    end
+    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+      free_vec[mshr]   = state_r[mshr] == M_FREE && !reserved_r[mshr] && !on_ar_r[mshr];
+      upper_mask[mshr] = mshr >= int'(alloc_ptr_r);
+    end
+  end
+
+  assign pick_upper_vec = free_vec & ~cand_mask & upper_mask;
+  assign pick_lower_vec = free_vec & ~cand_mask & ~upper_mask;
+
+  nh_find_first2 #(
+      .N(NUM_MSHRS)
+  ) u_pick_upper (
+      .i_vec          (pick_upper_vec),
+      .o_first_found  (upper_first_found),
+      .o_first_idx    (upper_first),
+      .o_first_onehot (),
+      .o_second_found (upper_second_found),
+      .o_second_idx   (upper_second),
+      .o_second_onehot()
+  );
+
+  nh_find_first2 #(
+      .N(NUM_MSHRS)
+  ) u_pick_lower (
+      .i_vec          (pick_lower_vec),
+      .o_first_found  (lower_first_found),
+      .o_first_idx    (lower_first),
+      .o_first_onehot (),
+      .o_second_found (lower_second_found),
+      .o_second_idx   (lower_second),
+      .o_second_onehot()
+  );
+
+  always_comb begin
+    pick_first_found = upper_first_found || lower_first_found;
+    pick_first = upper_first_found ? upper_first : lower_first;
+    if (upper_second_found) begin
+      pick_second_found = 1'b1;
+      pick_second = upper_second;
+    end else if (upper_first_found) begin
+      pick_second_found = lower_first_found;
+      pick_second = lower_first;
+    end else begin
+      pick_second_found = lower_second_found;
+      pick_second = lower_second;
+    end
+  end
+
+  assign o_alloc_ok  = cand_valid_r;
+  assign o_alloc_idx = cand_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_valid_r <= '0;
+      cand_idx_r   <= '0;
+      alloc_ptr_r  <= '0;
+    end else begin
+      logic need_first;
+      logic need_second;
+      need_first  = !cand_valid_r[0] || i_alloc_take[0];
+      need_second = !cand_valid_r[1] || i_alloc_take[1];
+      if (need_first && need_second) begin
+        cand_valid_r <= {pick_second_found, pick_first_found};
+        cand_idx_r   <= {pick_second, pick_first};
+        if (pick_second_found) begin
+          alloc_ptr_r <= pick_second + 1'b1;
+        end else if (pick_first_found) begin
+          alloc_ptr_r <= pick_first + 1'b1;
+        end
+      end else if (need_first) begin
+        cand_valid_r[0] <= pick_first_found;
+        cand_idx_r[0]   <= pick_first;
+        if (pick_first_found) begin
+          alloc_ptr_r <= pick_first + 1'b1;
+        end
+      end else if (need_second) begin
+        cand_valid_r[1] <= pick_first_found;
+        cand_idx_r[1]   <= pick_first;
+        if (pick_first_found) begin
+          alloc_ptr_r <= pick_first + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Port choice: fewer reads outstanding, ties to port 0. Two allocations in
+  // one cycle take one port each.
+  logic [CACHE_BANKS-1:0] alloc_port;
+  logic                   fewer_port;
+
+  assign fewer_port = outstanding_r[1] < outstanding_r[0];
+  assign alloc_port[0] = fewer_port;
+  assign alloc_port[1] = i_alloc_valid[0] ? !fewer_port : fewer_port;
+
+  // ---------------------------------------------------------------------------
+  // Merges: accepted while the MSHR still waits for, or holds, its data and
+  // still owns that set and way
+
+  logic [CACHE_BANKS-1:0] merge_accept;
+
+  always_comb begin
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      logic [MSHR_W-1:0] mshr;
+      logic              live;
+      mshr = i_merge[bank].mshr;
+      live = state_r[mshr] == M_WAIT || state_r[mshr] == M_PEND
+          || (state_r[mshr] == M_DONE && (err_r[mshr] == RD_OK || !tag_done_r[mshr]));
+      o_merge_ok[bank] = live && !bypass_r[mshr]
+          && sector_r[mshr][SET_W-1:0] == {i_merge[bank].set, 1'(bank)}
+          && way_r[mshr] == i_merge[bank].way && int'(count_r[mshr]) < MAX_WAITERS;
+      merge_accept[bank] = i_merge_valid[bank] && o_merge_ok[bank];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog: every waiting read ages, and all expired reads retire at once
+
+  always_comb begin
+    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+      expired[mshr] = state_r[mshr] == M_WAIT && age_r[mshr] >= i_wdog_read[port_r[mshr]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read ports
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    logic [    NUM_MSHRS-1:0] pend_vec;
+    logic [    NUM_MSHRS-1:0] issue_vec;
+    logic [    NUM_MSHRS-1:0] issue_upper;
+    logic                     upper_found;
+    logic [       MSHR_W-1:0] upper_idx;
+    logic                     lower_found;
+    logic [       MSHR_W-1:0] lower_idx;
+    logic [    NUM_MSHRS-1:0] busy_vec;
+    logic [OUTSTANDING_W-1:0] busy_count;
+
+    always_comb begin
+      for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+        pend_vec[mshr] = state_r[mshr] == M_PEND && port_r[mshr] == 1'(port);
+        issue_vec[mshr] = issue_r[mshr] && port_r[mshr] == 1'(port);
+        issue_upper[mshr] = issue_vec[mshr] && mshr >= int'(ar_ptr_r[port]);
+        busy_vec[mshr] = state_r[mshr] != M_FREE && port_r[mshr] == 1'(port);
+      end
+    end
+
+    // Retired reads wait here for their error record
+    nh_find_first #(
+        .N(NUM_MSHRS)
+    ) u_timeout_pick (
+        .i_vec   (pend_vec),
+        .o_found (timeout_found[port]),
+        .o_idx   (timeout_mshr[port]),
+        .o_onehot()
+    );
+
+    // Next read for AR, in rotation
+    nh_find_first #(
+        .N(NUM_MSHRS)
+    ) u_issue_upper (
+        .i_vec   (issue_upper),
+        .o_found (upper_found),
+        .o_idx   (upper_idx),
+        .o_onehot()
+    );
+
+    nh_find_first #(
+        .N(NUM_MSHRS)
+    ) u_issue_any (
+        .i_vec   (issue_vec),
+        .o_found (lower_found),
+        .o_idx   (lower_idx),
+        .o_onehot()
+    );
+
+    assign ar_pick_found[port] = upper_found || lower_found;
+    assign ar_pick[port] = upper_found ? upper_idx : lower_idx;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ar_ptr_r[port] <= '0;
+      end else if (ar_load[port]) begin
+        ar_ptr_r[port] <= ar_pick[port] + 1'b1;
+      end
+    end
+
+    // Reads outstanding on the port, one cycle old
+    nh_popcount #(
+        .N(NUM_MSHRS)
+    ) u_outstanding (
+        .i_vec  (busy_vec),
+        .o_count(busy_count)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        outstanding_r[port] <= '0;
+      end else begin
+        outstanding_r[port] <= busy_count;
+      end
+    end
+
+    // The head answer's MSHR, with merges and landings of this cycle
+    always_comb begin
+      head_merged[port] = 1'b0;
+      for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+        if (merge_accept[bank] && i_merge[bank].mshr == head_mshr[port]) begin
+          head_merged[port] = 1'b1;
+        end
+      end
+      head_landed[port] = landed_r[head_mshr[port]];
+      for (int lane = 0; lane < CACHE_BANKS * HALVES; lane++) begin
+        if (i_landed_valid[lane] && i_landed_mshr[lane] == head_mshr[port]) begin
+          head_landed[port] = 1'b1;
+        end
+      end
+    end
+
+    assign rx_mshr[port] = rx_id[port][MSHR_W-1:0];
+    assign rx_match[port] = state_r[rx_mshr[port]] == M_WAIT
+        && gen_r[rx_mshr[port]] == rx_id[port][READ_ID_W-1:MSHR_W];
+
+    nh_mshr_port u_port (
+        .i_clk,
+        .i_rst_n,
+        .o_arvalid      (o_m_rd_arvalid[port]),
+        .i_arready      (i_m_rd_arready[port]),
+        .o_arid         (o_m_rd_arid[port]),
+        .o_araddr       (o_m_rd_araddr[port]),
+        .i_pick_found   (ar_pick_found[port]),
+        .i_pick_mshr    (ar_pick[port]),
+        .i_pick_id      ({gen_r[ar_pick[port]], ar_pick[port]}),
+        .i_pick_addr    ({sector_r[ar_pick[port]], SECTOR_OFFSET_W'(0)}),
+        .o_ar_load      (ar_load[port]),
+        .o_ar_accept    (ar_accept[port]),
+        .o_ar_mshr      (ar_mshr_r[port]),
+        .i_rvalid       (i_m_rd_rvalid[port]),
+        .o_rready       (o_m_rd_rready[port]),
+        .i_rid          (i_m_rd_rid[port]),
+        .i_rdata        (i_m_rd_rdata[port]),
+        .i_rresp        (i_m_rd_rresp[port]),
+        .i_rlast        (i_m_rd_rlast[port]),
+        .o_rx_id        (rx_id[port]),
+        .i_rx_match     (rx_match[port]),
+        .o_rx_accept    (rx_accept[port]),
+        .o_rx_err       (rx_err[port]),
+        .i_timeout_found(timeout_found[port]),
+        .i_timeout_mshr (timeout_mshr[port]),
+        .o_timeout_push (timeout_push[port]),
+        .o_rx_late      (rx_late[port]),
+        .i_late_grant   (late_grant[port]),
+        .o_head_valid   (head_valid[port]),
+        .o_head_mshr    (head_mshr[port]),
+        .i_head_count   (count_r[head_mshr[port]]),
+        .i_head_slot    (head_r[head_mshr[port]]),
+        .i_head_bypass  (bypass_r[head_mshr[port]]),
+        .i_head_set     (sector_r[head_mshr[port]][SET_W-1:0]),
+        .i_head_way     (way_r[head_mshr[port]]),
+        .i_head_tag_done(tag_done_r[head_mshr[port]]),
+        .i_head_landed  (head_landed[port]),
+        .i_head_merged  (head_merged[port]),
+        .o_head_pop     (head_pop[port]),
+        .o_head_done    (head_done[port]),
+        .o_head_to_land (head_to_land[port]),
+        .o_fill_wr_valid(o_fill_wr_valid[port]),
+        .i_fill_wr_ready(i_fill_wr_ready[port]),
+        .o_fill_wr      (o_fill_wr[port]),
+        .o_tagop_want   (tagop_want[port]),
+        .i_tagop_grant  (tagop_grant[port]),
+        .o_fill_valid   (o_fill_valid[port]),
+        .i_fill_ready   (i_fill_ready[port]),
+        .o_fill         (o_fill[port])
+    );
+
+`ifndef SYNTHESIS
+    a_head_answered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        head_valid[port] |-> state_r[head_mshr[port]] == M_DONE)
+    else $error("nh_mshr: replay record for an MSHR not answered");
+`endif
+  end
+
+  // Tag updates: each bank takes one port's request, ports in turn
+  logic [CACHE_BANKS-1:0] tag_turn_r;
+
+  always_comb begin
+    tagop_grant = '0;
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      logic [PORTS-1:0] want;
+      logic             pick;
+      for (int port = 0; port < PORTS; port++) begin
+        want[port] = tagop_want[port] && sector_r[head_mshr[port]][0] == 1'(bank);
+      end
+      pick = want[1] && (!want[0] || tag_turn_r[bank]);
+      o_tagop_valid[bank] = |want;
+      o_tagop[bank].mshr = head_mshr[pick];
+      o_tagop[bank].set = sector_r[head_mshr[pick]][SET_W-1:1];
+      o_tagop[bank].way = way_r[head_mshr[pick]];
+      if (|want && i_tagop_ready[bank]) begin
+        tagop_grant[pick] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_turn_r <= '0;
+    end else begin
+      for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+        if (o_tagop_valid[bank] && i_tagop_ready[bank]) begin
+          tag_turn_r[bank] <= !tag_turn_r[bank];
+        end
+      end
+    end
+  end
+
+  // Late responses: counted through the error port, ports in turn
+  logic late_turn_r;
+  logic late_pick;
+
+  assign late_pick   = rx_late[1] && (!rx_late[0] || late_turn_r);
+  assign o_err_valid = |rx_late;
+  always_comb begin
+    o_err_event = '0;
+    o_err_event.reason = ERR_LATE_RESPONSE;
+    late_grant = '0;
+    if (|rx_late && i_err_ready) begin
+      late_grant[late_pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_turn_r <= 1'b0;
+    end else if (o_err_valid && i_err_ready) begin
+      late_turn_r <= !late_pick;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Next state of every MSHR
+
+  always_comb begin
+    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+      state_nxt[mshr] = state_r[mshr];
+      gen_nxt[mshr] = gen_r[mshr];
+      age_nxt[mshr] = age_r[mshr];
+      port_nxt[mshr] = port_r[mshr];
+      bypass_nxt[mshr] = bypass_r[mshr];
+      sector_nxt[mshr] = sector_r[mshr];
+      way_nxt[mshr] = way_r[mshr];
+      err_nxt[mshr] = err_r[mshr];
+      issue_nxt[mshr] = issue_r[mshr];
+      on_ar_nxt[mshr] = on_ar_r[mshr];
+      landed_nxt[mshr] = landed_r[mshr];
+      tag_done_nxt[mshr] = tag_done_r[mshr];
+      reserved_nxt[mshr] = reserved_r[mshr];
+      head_nxt[mshr] = head_r[mshr];
+      tail_nxt[mshr] = tail_r[mshr];
+      count_nxt[mshr] = count_r[mshr];
+
+      // Aging saturates at the top
+      if (state_r[mshr] == M_WAIT && age_r[mshr] != '1) begin
+        age_nxt[mshr] = age_r[mshr] + 1'b1;
+      end
+
+      // Retirement unless the answer is taken in this cycle
+      if (expired[mshr] && !(rx_accept[0] && rx_mshr[0] == MSHR_W'(mshr))
+          && !(rx_accept[1] && rx_mshr[1] == MSHR_W'(mshr))) begin
+        state_nxt[mshr] = M_PEND;
+        gen_nxt[mshr]   = gen_r[mshr] + 1'b1;
+        issue_nxt[mshr] = 1'b0;
+      end
+    end
+
+    // Candidates taken by a decision are reserved until their allocation
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      if (i_alloc_take[bank]) begin
+        reserved_nxt[cand_idx_r[bank]] = 1'b1;
+      end
+    end
+
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      if (i_alloc_valid[bank]) begin
+        state_nxt[i_alloc[bank].mshr] = M_WAIT;
+        age_nxt[i_alloc[bank].mshr] = '0;
+        port_nxt[i_alloc[bank].mshr] = alloc_port[bank];
+        bypass_nxt[i_alloc[bank].mshr] = i_alloc[bank].bypass;
+        sector_nxt[i_alloc[bank].mshr] = i_alloc[bank].sector;
+        way_nxt[i_alloc[bank].mshr] = i_alloc[bank].way;
+        err_nxt[i_alloc[bank].mshr] = RD_OK;
+        issue_nxt[i_alloc[bank].mshr] = 1'b1;
+        landed_nxt[i_alloc[bank].mshr] = 1'b0;
+        tag_done_nxt[i_alloc[bank].mshr] = 1'b0;
+        reserved_nxt[i_alloc[bank].mshr] = 1'b0;
+        head_nxt[i_alloc[bank].mshr] = i_alloc[bank].rob_slot;
+        tail_nxt[i_alloc[bank].mshr] = i_alloc[bank].rob_slot;
+        count_nxt[i_alloc[bank].mshr] = WAITER_COUNT_W'(1);
+      end
+    end
+
+    for (int port = 0; port < PORTS; port++) begin
+      // AR
+      if (ar_load[port]) begin
+        issue_nxt[ar_pick[port]] = 1'b0;
+        on_ar_nxt[ar_pick[port]] = 1'b1;
+      end
+      if (ar_accept[port] && !(ar_load[port] && ar_pick[port] == ar_mshr_r[port])) begin
+        on_ar_nxt[ar_mshr_r[port]] = 1'b0;
+      end
+
+      // Answers
+      if (rx_accept[port]) begin
+        state_nxt[rx_mshr[port]] = M_DONE;
+        err_nxt[rx_mshr[port]]   = rx_err[port];
+        issue_nxt[rx_mshr[port]] = 1'b0;
+      end
+      if (timeout_push[port]) begin
+        state_nxt[timeout_mshr[port]] = M_DONE;
+        err_nxt[timeout_mshr[port]]   = RD_TIMEOUT;
+      end
+    end
+
+    // Waiter lists: one pop per port, one append per bank
+    for (int port = 0; port < PORTS; port++) begin
+      if (head_pop[port]) begin
+        head_nxt[head_mshr[port]]  = link_r[head_r[head_mshr[port]]];
+        count_nxt[head_mshr[port]] = count_r[head_mshr[port]] - 1'b1;
+      end
+    end
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      if (merge_accept[bank]) begin
+        if (count_nxt[i_merge[bank].mshr] == '0) begin
+          head_nxt[i_merge[bank].mshr] = i_merge[bank].rob_slot;
+        end
+        tail_nxt[i_merge[bank].mshr]  = i_merge[bank].rob_slot;
+        count_nxt[i_merge[bank].mshr] = count_nxt[i_merge[bank].mshr] + 1'b1;
+      end
+    end
+
+    // Fills landed and tag updates done
+    for (int lane = 0; lane < CACHE_BANKS * HALVES; lane++) begin
+      if (i_landed_valid[lane]) begin
+        landed_nxt[i_landed_mshr[lane]] = 1'b1;
+        if (state_r[i_landed_mshr[lane]] == M_LAND) begin
+          state_nxt[i_landed_mshr[lane]] = M_FREE;
+        end
+      end
+    end
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      if (i_tagop_done[bank]) begin
+        tag_done_nxt[i_tagop_done_mshr[bank]] = 1'b1;
+      end
+    end
+
+    // Replay finished
+    for (int port = 0; port < PORTS; port++) begin
+      if (head_done[port]) begin
+        state_nxt[head_mshr[port]] = head_to_land[port] ? M_LAND : M_FREE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+        state_r[mshr] <= M_FREE;
+        gen_r[mshr]   <= '0;
+        age_r[mshr]   <= '0;
+        err_r[mshr]   <= RD_OK;
+        count_r[mshr] <= '0;
+      end
+      port_r <= '0;
+      bypass_r <= '0;
+      issue_r <= '0;
+      on_ar_r <= '0;
+      landed_r <= '0;
+      tag_done_r <= '0;
+      reserved_r <= '0;
+    end else begin
+      for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+        state_r[mshr] <= state_nxt[mshr];
+        gen_r[mshr]   <= gen_nxt[mshr];
+        age_r[mshr]   <= age_nxt[mshr];
+        err_r[mshr]   <= err_nxt[mshr];
+        count_r[mshr] <= count_nxt[mshr];
+      end
+      port_r <= port_nxt;
+      bypass_r <= bypass_nxt;
+      issue_r <= issue_nxt;
+      on_ar_r <= on_ar_nxt;
+      landed_r <= landed_nxt;
+      tag_done_r <= tag_done_nxt;
+      reserved_r <= reserved_nxt;
+    end
+  end
+
+  // Line, address and list pointers mean nothing while an MSHR is free
+  always_ff @(posedge i_clk) begin
+    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+      sector_r[mshr] <= sector_nxt[mshr];
+      way_r[mshr] <= way_nxt[mshr];
+      head_r[mshr] <= head_nxt[mshr];
+      tail_r[mshr] <= tail_nxt[mshr];
+    end
+  end
+
+  // Links through the ROB slots: an append writes the old tail's link
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      if (merge_accept[bank]) begin
+        link_r[tail_r[i_merge[bank].mshr]] <= i_merge[bank].rob_slot;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_bank_checks
+    a_alloc_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_alloc_valid[bank] |-> state_r[i_alloc[bank].mshr] == M_FREE
+        && reserved_r[i_alloc[bank].mshr])
+    else $error("nh_mshr: allocation of an MSHR that was not reserved");
+
+    a_take_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_take[bank] |-> cand_valid_r[bank])
+    else $error("nh_mshr: candidate taken while there was none");
+
+    a_take_then_alloc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_alloc_take[bank] |=> i_alloc_valid[bank] && i_alloc[bank].mshr == $past(
+        cand_idx_r[bank]
+    ))
+    else $error("nh_mshr: a taken candidate was not allocated in the next cycle");
+
+    a_landed_from_land :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_tagop_done[bank] |-> state_r[i_tagop_done_mshr[bank]] == M_DONE)
+    else $error("nh_mshr: tag update done for an MSHR not in its error fill");
+  end
+
+  a_candidates_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      &cand_valid_r |-> cand_idx_r[0] != cand_idx_r[1])
+  else $error("nh_mshr: both banks hold the same candidate");
+
+  a_waiters_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_r[i_merge[0].mshr] <= WAITER_COUNT_W'(MAX_WAITERS)
+      && count_r[i_merge[1].mshr] <= WAITER_COUNT_W'(MAX_WAITERS))
+  else $error("nh_mshr: more than 16 waiters");
+
+  a_late_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && !i_err_ready |=> o_err_valid)
+  else $error("nh_mshr: late-response event withdrawn");
+`endif
 
 endmodule

@@ -1,6 +1,7 @@
 // Nuthatch-SLS top level: the eleven units connected by name
 module nh_top
   import nh_pkg::*;
+  import nh_cache_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -218,6 +219,26 @@ module nh_top
   logic [NUM_READ_PORTS-1:0][READ_DATA_W-1:0] rd_rdata;
   logic [NUM_READ_PORTS-1:0][1:0] rd_rresp;
   logic [NUM_READ_PORTS-1:0] rd_rlast;
+
+  // Between nh_cache and nh_mshr
+  logic [CACHE_BANKS-1:0] alloc_ok;
+  logic [CACHE_BANKS-1:0][MSHR_W-1:0] alloc_idx;
+  logic [CACHE_BANKS-1:0] alloc_take;
+  logic [CACHE_BANKS-1:0] alloc_valid;
+  mshr_alloc_t [CACHE_BANKS-1:0] alloc;
+  logic [CACHE_BANKS-1:0] merge_valid;
+  mshr_merge_t [CACHE_BANKS-1:0] merge;
+  logic [CACHE_BANKS-1:0] merge_ok;
+  logic [CACHE_BANKS-1:0] tagop_valid;
+  logic [CACHE_BANKS-1:0] tagop_ready;
+  tag_op_t [CACHE_BANKS-1:0] tagop;
+  logic [CACHE_BANKS-1:0] tagop_done;
+  logic [CACHE_BANKS-1:0][MSHR_W-1:0] tagop_done_mshr;
+  logic [NUM_READ_PORTS-1:0] fill_wr_valid;
+  logic [NUM_READ_PORTS-1:0] fill_wr_ready;
+  fill_write_t [NUM_READ_PORTS-1:0] fill_wr;
+  logic [CACHE_BANKS*HALVES-1:0] landed_valid;
+  logic [CACHE_BANKS*HALVES-1:0][MSHR_W-1:0] landed_mshr;
 
   // Back end
   logic beat_valid;
@@ -461,6 +482,24 @@ module nh_top
       .i_inv(inv),
       .o_inv_done(inv_done),
       .o_init_done(cache_init_done),
+      .i_alloc_ok(alloc_ok),
+      .i_alloc_idx(alloc_idx),
+      .o_alloc_take(alloc_take),
+      .o_alloc_valid(alloc_valid),
+      .o_alloc(alloc),
+      .o_merge_valid(merge_valid),
+      .o_merge(merge),
+      .i_merge_ok(merge_ok),
+      .i_tagop_valid(tagop_valid),
+      .o_tagop_ready(tagop_ready),
+      .i_tagop(tagop),
+      .o_tagop_done(tagop_done),
+      .o_tagop_done_mshr(tagop_done_mshr),
+      .i_fill_wr_valid(fill_wr_valid),
+      .o_fill_wr_ready(fill_wr_ready),
+      .i_fill_wr(fill_wr),
+      .o_landed_valid(landed_valid),
+      .o_landed_mshr(landed_mshr),
       .o_err_valid(err_valid[SRC_CACHE]),
       .i_err_ready(err_ready[SRC_CACHE]),
       .o_err_event(err_event[SRC_CACHE]),
@@ -490,6 +529,24 @@ module nh_top
       .o_fill_valid(rob_wr_valid[3:2]),
       .i_fill_ready(rob_wr_ready[3:2]),
       .o_fill(rob_wr[3:2]),
+      .o_alloc_ok(alloc_ok),
+      .o_alloc_idx(alloc_idx),
+      .i_alloc_take(alloc_take),
+      .i_alloc_valid(alloc_valid),
+      .i_alloc(alloc),
+      .i_merge_valid(merge_valid),
+      .i_merge(merge),
+      .o_merge_ok(merge_ok),
+      .o_tagop_valid(tagop_valid),
+      .i_tagop_ready(tagop_ready),
+      .o_tagop(tagop),
+      .i_tagop_done(tagop_done),
+      .i_tagop_done_mshr(tagop_done_mshr),
+      .o_fill_wr_valid(fill_wr_valid),
+      .i_fill_wr_ready(fill_wr_ready),
+      .o_fill_wr(fill_wr),
+      .i_landed_valid(landed_valid),
+      .i_landed_mshr(landed_mshr),
       .o_err_valid(err_valid[SRC_MSHR]),
       .i_err_ready(err_ready[SRC_MSHR]),
       .o_err_event(err_event[SRC_MSHR])

@@ -1,0 +1,224 @@
+Cache and MSHR protocol models
+==============================
+
+The protocol between the lookup pipeline of nh_cache and the MSHRs of nh_mshr
+was model-checked with two small Murphi models before the RTL was written. Both
+are in ``model/`` and are checked with rumur. ``make model`` (or
+``model/run.sh``) generates each verifier, compiles it with ``-O2 -mcx16`` and
+runs it with a limit of five minutes. The script fails if a model finds an
+error, gives no verdict or runs out of time. ``model/run.sh faults`` also
+checks four copies with a deliberate test fault, each of which must fail.
+
+Both models keep every field that means nothing in a state undefined (a free
+MSHR has no sector, an invalid way no tag), which keeps the state count small.
+Each model ends with a liveness property: from every reachable state, a state
+is reachable in which every request has been answered and every MSHR is free.
+Rumur's deadlock check is on as well.
+
+Message model
+-------------
+
+``model/cache_msgs.m`` holds the messages between lookups, MSHRs, the cache
+lines and one read port. A lookup is one atomic step here. The model contains:
+
+* lookups that hit, merge into the MSHR named by a filling line, allocate a
+  victim way or bypass, and wait when no MSHR is free or the MSHR is full;
+* MSHR allocation in rotation;
+* one AR register that presents one read at a time and may stay blocked;
+* a memory that accepts reads, answers them in any order with data (its value
+  when the read was accepted) or an error, or drops them;
+* the watchdog, which may retire any read that is allocated and not yet
+  answered, whether queued, presented or accepted;
+* the error fill (tag write, error to every waiter, free), the fill write that
+  ends the filling state, replay to the waiters, and the free;
+* host writes to memory and invalidates that clear matching lines, filling
+  ones included.
+
+A message that a state does not expect is an assertion: a merge into an MSHR
+that no longer holds the line, an AR acceptance or a response that names a live
+ID whose MSHR is not waiting for it, a fill or error fill of a line that is not
+filling for that MSHR. The invariants check that one sector has at most one
+valid line, that a filling line belongs to a live MSHR of that sector and way,
+that waiter counts match the requests, and that a settled valid line holds its
+own sector's data. Every answer is checked against memory: a request gets the
+value memory had at its last invalidate or later.
+
+Generations are kept as a lag: the number of times the MSHR has been retired
+since the ID was presented. An ID matches when the lag is 0 modulo the number
+of generations, which is what comparing an 8-bit generation does.
+
+Left out: the second read port and the port choice, ages and limits (a retire
+may happen at any time), the lookup pipeline, ECC and reset.
+
+Pipeline model
+--------------
+
+``model/cache_pipe.m`` is one bank, cycle by cycle. Each rule is one clock, and
+its parameters are the inputs of that cycle: a new request for a sector, an
+invalidate op or nothing, and a read response (data or error) for one MSHR or
+none. The model holds the tag and LRU RAM, the words each op read, the filling
+flops, the forward history, the decision stage, the write stage, the MSHRs
+with their waiter counts, the replay FIFO, the fill write buffer and the data
+RAM. Error-fill tag updates and invalidate ops enter the pipeline ahead of
+lookups.
+
+The invariants check one valid way per sector as lookups will see it, that a
+filling way is owned by a live MSHR, that an MSHR that has not finished keeps
+its way filling, that a settled valid way holds its own sector, and that every
+request is in exactly one place (pipeline, replay FIFO or waiter list) until it
+is answered once. A hit that reads another sector's data, a merge into an MSHR
+of another sector and a fill that lands on a way that is not filling are
+assertions.
+
+Left out: the read ports and generations (covered by the message model), ECC,
+the hit FIFO and its credits, the second data RAM half. The RTL reads tags three
+cycles before the decision and forwards the last four decisions. The model
+reads them two cycles before and forwards three. The full depth explored more
+than 1.2 million states without finishing in five minutes, so it was cut. The
+rule that ties the two numbers (forward window = read-to-decide distance + 1)
+is the same in both, and the planted short-window fault below fails at either
+depth.
+
+Sizes and runs
+--------------
+
+Both models use one set of two ways, two MSHRs, two sectors and a waiter limit
+of two (16 in the design). The runs below were made with rumur 2025.02.02 on an
+8-core machine shared with other jobs (load average 10 to 15), so the times are
+pessimistic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 14 14 12
+
+   * - Model
+     - Size
+     - States
+     - Rules fired
+     - Time
+   * - cache_msgs
+     - 2 ROB slots, 1 read port, 2 reads held by memory, 2 generations, one
+       host write
+     - 1,203,904
+     - 11,154,124
+     - 68 s
+   * - cache_pipe
+     - 2 requests in the bank, replay FIFO of 2, fill buffer of 1, read two
+       cycles before the decision
+     - 344,464
+     - 6,889,280
+     - 70 s
+
+Rules decided
+-------------
+
+These came out of writing and running the models. They are rules of the design,
+and the RTL follows them.
+
+1. A lookup never holds the pipeline. A lookup that cannot proceed (no MSHR
+   candidate, merge refused, hit while its data RAM half's fill buffer is full)
+   goes round again through the bank's replay FIFO. A hold would keep out the
+   error-fill tag update that frees the MSHR the lookup waits for.
+2. Input priority of a bank: error-fill tag update, invalidate walk, data-error
+   retry, replay FIFO, new request.
+3. The decide stage takes the newest of the decisions made in the last
+   (read-to-decide distance + 1) cycles to the same set, bubbles included, in
+   place of the RAM words. In the RTL that is four decisions.
+4. Every tag writer passes the decide stage: allocation, error-fill tag update,
+   invalidate and ECC recovery. The reset walk writes the RAMs directly while no
+   op is in the pipeline.
+5. An MSHR accepts a merge only while it waits for its read, while its answer
+   is queued or being replayed, or, for an error, until its tag update has
+   passed the decide stage. It must also hold that set and way and have fewer
+   than 16 waiters. Otherwise the merge is refused and the lookup goes round
+   again, which is always safe.
+6. The replay of an answer ends only in a cycle in which no merge for that MSHR
+   arrives. After its replay a data fill whose line is still filling refuses
+   merges and frees when its write lands in the data RAM.
+7. An error fill (SLVERR, DECERR or watchdog) clears valid and filling of its
+   line by a tag update through the pipeline. The MSHR frees once that update
+   has passed the decide stage and every waiter has its error.
+8. A bypass miss has its own MSHR, is never merged into and writes no line.
+   The victim is a way that is invalid and not filling, else the least recently
+   used valid way that is not filling, else the miss bypasses.
+9. An invalidate clears valid only. A filling line stays filling, its fill
+   still answers its waiters and lands in the invalid line, and the way cannot
+   be a victim until then.
+10. An MSHR retired while its read is still presented on AR is not allocated
+    again until AR accepts that read. Only accepted reads can come back late.
+11. Every waiting read whose age reaches its port's limit is retired in the
+    same cycle: exactly LIMIT + 1 cycles after the cycle its MSHR was
+    allocated, its generation advances and later responses are late. A
+    response taken off R in time wins over retirement in the same cycle. The
+    error records then queue one per port per cycle, lowest MSHR index first.
+12. An ID comes round again under the same generation only after 256
+    retirements of one MSHR, at least 256 x LIMIT cycles. The memory system
+    must answer or drop an accepted read within that time (1,048,576 cycles at
+    the default limit).
+13. A reset is the AXI reset of both read ports. The memory system is reset
+    with the block, so no response to a read issued before a reset arrives
+    after it. There is no logic for that case.
+
+Counterexamples
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Counterexample
+     - Outcome
+     - Covered by
+   * - Message model, first version: a read presented on a blocked AR outlives
+       two retirements of its MSHR, and when AR accepts it its ID matches the
+       MSHR's newer read (assertion "AR accepted for a read not presented").
+     - Rule 10.
+     - ``test_blocked_ar``
+   * - Message model without the environment bound: a response held by memory
+       through every generation of its MSHR matches again.
+     - Rule 12, kept in the model as an assumption.
+     - ``test_dropped_then_lookup_and_late_on_reused_id`` (late response on
+       the reused ID, generation advanced by one)
+   * - Pipeline model, first run: the invariant "an MSHR that has not finished
+       keeps its way filling" failed in the cycle between an error-fill tag
+       update's decision and its write.
+     - A fault of the invariant, not of the protocol. The invariant now allows
+       that cycle.
+     - none needed
+
+Deliberate test faults
+----------------------
+
+Each of these is a copy with one line changed, made by ``model/run.sh
+faults``. All four fail, which shows the checks can see them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Fault
+     - What the model reports
+     - RTL test that covers the case
+   * - Victim taken from invalid ways without the filling check (message
+       model)
+     - After an invalidate of a filling line a miss reallocates that way
+       ("an MSHR that has not finished owns a filling line").
+     - ``test_invalidate_during_misses``, assertion ``a_victim_not_filling``
+   * - Environment bound removed (message model)
+     - Generation wrap through the AR register and memory.
+     - ``test_dropped_then_lookup_and_late_on_reused_id``
+   * - Forward window one short (pipeline model)
+     - One sector looked up twice in a row is allocated twice.
+     - ``test_same_set_spacing`` (fails at a spacing of 4 cycles with a window
+       of three in the RTL)
+   * - Merge accepted after the replay ended (pipeline model)
+     - A waiter is lost ("no request lost or answered twice").
+     - ``test_random_mixed`` (the request never gets its answer)
+
+The same three faults were also put into copies of the RTL, one at a time, and
+the bench was run against each: every one fails the test named above. The
+short window first survived every test, because no test spaced two lookups of
+one set exactly four cycles apart. ``test_same_set_spacing`` was added for it.
+The victim fault first survived too, because the invalidate walk outlasted
+the reads in flight. The reads in ``test_invalidate_during_misses`` now take
+longer than the walk.

@@ -1,0 +1,32 @@
+# nh_cache and nh_mshr bench: make -C dv/tests/cache
+ROOT := $(abspath ../../..)
+
+SIM ?= verilator
+TOPLEVEL_LANG = verilog
+
+ifndef DESIGN_FILES
+DESIGN_FILES := $(shell python3 $(ROOT)/dv/run_tests.py files $(ROOT)/rtl/macros.f $(ROOT)/rtl/common.f \
+	$(ROOT)/rtl/cache.f)
+ifneq ($(.SHELLSTATUS),0)
+$(error the design file lists could not be read)
+endif
+endif
+VERILOG_SOURCES = $(DESIGN_FILES) $(CURDIR)/nh_cache_tb.sv
+
+COCOTB_TOPLEVEL = nh_cache_tb
+COCOTB_TEST_MODULES = test_cache
+export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
+
+SIM_BUILD ?= $(ROOT)/build/cache/sim_build
+COCOTB_RESULTS_FILE ?= $(CURDIR)/results.xml
+
+# Random start state: every register and memory not reset starts from a seeded value
+SEED ?= 1
+COMPILE_ARGS += --assert --x-assign unique --x-initial unique -Wno-fatal
+COMPILE_ARGS += -j $(shell nproc)
+BUILD_ARGS += -j $(shell nproc)
+COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+COCOTB_RANDOM_SEED ?= $(SEED)
+export COCOTB_RANDOM_SEED
+
+include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -1,0 +1,241 @@
+// nh_cache and nh_mshr wired together, with flat ports for the cocotb bench
+module nh_cache_tb
+  import nh_pkg::*;
+  import nh_cache_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Sector requests
+    input  logic [              1:0] req_valid,
+    output logic [              1:0] req_ready,
+    input  logic [SECTOR_ADDR_W-1:0] req_sector0,
+    input  logic [SECTOR_ADDR_W-1:0] req_sector1,
+    input  logic [   ROB_SLOT_W-1:0] req_slot0,
+    input  logic [   ROB_SLOT_W-1:0] req_slot1,
+
+    // ROB writes: hits of bank 0 and 1, fills of port 0 and 1
+    output logic [           3:0] rob_valid,
+    input  logic [           3:0] rob_ready,
+    output logic [ROB_SLOT_W-1:0] rob_slot0,
+    output logic [ROB_SLOT_W-1:0] rob_slot1,
+    output logic [ROB_SLOT_W-1:0] rob_slot2,
+    output logic [ROB_SLOT_W-1:0] rob_slot3,
+    output logic [  SECTOR_W-1:0] rob_data0,
+    output logic [  SECTOR_W-1:0] rob_data1,
+    output logic [  SECTOR_W-1:0] rob_data2,
+    output logic [  SECTOR_W-1:0] rob_data3,
+    output logic [           1:0] rob_err0,
+    output logic [           1:0] rob_err1,
+    output logic [           1:0] rob_err2,
+    output logic [           1:0] rob_err3,
+
+    // Read ports
+    output logic [            1:0] arvalid,
+    input  logic [            1:0] arready,
+    output logic [  READ_ID_W-1:0] arid0,
+    output logic [  READ_ID_W-1:0] arid1,
+    output logic [     ADDR_W-1:0] araddr0,
+    output logic [     ADDR_W-1:0] araddr1,
+    input  logic [            1:0] rvalid,
+    output logic [            1:0] rready,
+    input  logic [  READ_ID_W-1:0] rid0,
+    input  logic [  READ_ID_W-1:0] rid1,
+    input  logic [READ_DATA_W-1:0] rdata0,
+    input  logic [READ_DATA_W-1:0] rdata1,
+    input  logic [            1:0] rresp0,
+    input  logic [            1:0] rresp1,
+    input  logic [            1:0] rlast,
+    input  logic [     WDOG_W-1:0] wdog0,
+    input  logic [     WDOG_W-1:0] wdog1,
+
+    // Invalidate and reset walk
+    input  logic                     inv_valid,
+    output logic                     inv_ready,
+    input  logic                     inv_all,
+    input  logic [SECTOR_ADDR_W-1:0] inv_start,
+    input  logic [SECTOR_ADDR_W-1:0] inv_limit,
+    output logic                     inv_done,
+    output logic                     init_done,
+
+    // Errors and ECC
+    output logic [         1:0] err_valid,
+    input  logic [         1:0] err_ready,
+    output logic [         4:0] err_reason0,
+    output logic [         4:0] err_reason1,
+    output logic [ INDEX_W-1:0] err_index0,
+    output logic [         1:0] ecc_tag_single,
+    output logic [         1:0] ecc_tag_double,
+    output logic [         1:0] ecc_lru_single,
+    output logic [         1:0] ecc_lru_double,
+    output logic [         1:0] ecc_data_single,
+    output logic [         1:0] ecc_data_double,
+    input  logic [NUM_RAMS-1:0] inject_arm,
+    input  logic                inject_double,
+    input  logic [        10:0] inject_bit,
+    output logic [         2:0] inject_done,
+
+    // MSHRs not free, and candidates held for allocation
+    output logic [8:0] mshr_busy,
+    output logic [7:0] mshr_reserved
+);
+
+  sector_req_t [       CACHE_BANKS-1:0]             req;
+  logic        [       CACHE_BANKS-1:0]             hit_valid;
+  logic        [       CACHE_BANKS-1:0]             hit_ready;
+  rob_write_t  [       CACHE_BANKS-1:0]             hit;
+  logic        [    NUM_READ_PORTS-1:0]             fill_valid;
+  logic        [    NUM_READ_PORTS-1:0]             fill_ready;
+  rob_write_t  [    NUM_READ_PORTS-1:0]             fill;
+  inv_req_t                                         inv;
+  err_event_t                                       cache_err;
+  err_event_t                                       mshr_err;
+  ecc_count_t                                       count_tag;
+  ecc_count_t                                       count_lru;
+  ecc_count_t                                       count_data;
+  ecc_inject_t                                      inject;
+
+  logic        [       CACHE_BANKS-1:0]             alloc_ok;
+  logic        [       CACHE_BANKS-1:0][MSHR_W-1:0] alloc_idx;
+  logic        [       CACHE_BANKS-1:0]             alloc_take;
+  logic        [       CACHE_BANKS-1:0]             alloc_valid;
+  mshr_alloc_t [       CACHE_BANKS-1:0]             alloc;
+  logic        [       CACHE_BANKS-1:0]             merge_valid;
+  mshr_merge_t [       CACHE_BANKS-1:0]             merge;
+  logic        [       CACHE_BANKS-1:0]             merge_ok;
+  logic        [       CACHE_BANKS-1:0]             tagop_valid;
+  logic        [       CACHE_BANKS-1:0]             tagop_ready;
+  tag_op_t     [       CACHE_BANKS-1:0]             tagop;
+  logic        [       CACHE_BANKS-1:0]             tagop_done;
+  logic        [       CACHE_BANKS-1:0][MSHR_W-1:0] tagop_done_mshr;
+  logic        [    NUM_READ_PORTS-1:0]             fill_wr_valid;
+  logic        [    NUM_READ_PORTS-1:0]             fill_wr_ready;
+  fill_write_t [    NUM_READ_PORTS-1:0]             fill_wr;
+  logic        [CACHE_BANKS*HALVES-1:0]             landed_valid;
+  logic        [CACHE_BANKS*HALVES-1:0][MSHR_W-1:0] landed_mshr;
+
+  assign req[0] = '{sector: req_sector0, rob_slot: req_slot0};
+  assign req[1] = '{sector: req_sector1, rob_slot: req_slot1};
+  assign inv = '{all: inv_all, start: inv_start, limit: inv_limit};
+  assign inject = '{arm: inject_arm, double: inject_double, bit_pos: inject_bit};
+
+  nh_cache u_cache (
+      .i_clk,
+      .i_rst_n,
+      .i_req_valid      (req_valid),
+      .o_req_ready      (req_ready),
+      .i_req            (req),
+      .o_hit_valid      (hit_valid),
+      .i_hit_ready      (hit_ready),
+      .o_hit            (hit),
+      .i_inv_valid      (inv_valid),
+      .o_inv_ready      (inv_ready),
+      .i_inv            (inv),
+      .o_inv_done       (inv_done),
+      .o_init_done      (init_done),
+      .i_alloc_ok       (alloc_ok),
+      .i_alloc_idx      (alloc_idx),
+      .o_alloc_take     (alloc_take),
+      .o_alloc_valid    (alloc_valid),
+      .o_alloc          (alloc),
+      .o_merge_valid    (merge_valid),
+      .o_merge          (merge),
+      .i_merge_ok       (merge_ok),
+      .i_tagop_valid    (tagop_valid),
+      .o_tagop_ready    (tagop_ready),
+      .i_tagop          (tagop),
+      .o_tagop_done     (tagop_done),
+      .o_tagop_done_mshr(tagop_done_mshr),
+      .i_fill_wr_valid  (fill_wr_valid),
+      .o_fill_wr_ready  (fill_wr_ready),
+      .i_fill_wr        (fill_wr),
+      .o_landed_valid   (landed_valid),
+      .o_landed_mshr    (landed_mshr),
+      .o_err_valid      (err_valid[0]),
+      .i_err_ready      (err_ready[0]),
+      .o_err_event      (cache_err),
+      .o_ecc_count_tag  (count_tag),
+      .o_ecc_count_lru  (count_lru),
+      .o_ecc_count_data (count_data),
+      .i_ecc_inject     (inject),
+      .o_ecc_inject_done(inject_done)
+  );
+
+  nh_mshr u_mshr (
+      .i_clk,
+      .i_rst_n,
+      .o_m_rd_arvalid   (arvalid),
+      .i_m_rd_arready   (arready),
+      .o_m_rd_arid      ({arid1, arid0}),
+      .o_m_rd_araddr    ({araddr1, araddr0}),
+      .i_m_rd_rvalid    (rvalid),
+      .o_m_rd_rready    (rready),
+      .i_m_rd_rid       ({rid1, rid0}),
+      .i_m_rd_rdata     ({rdata1, rdata0}),
+      .i_m_rd_rresp     ({rresp1, rresp0}),
+      .i_m_rd_rlast     (rlast),
+      .i_wdog_read      ({wdog1, wdog0}),
+      .o_fill_valid     (fill_valid),
+      .i_fill_ready     (fill_ready),
+      .o_fill           (fill),
+      .o_alloc_ok       (alloc_ok),
+      .o_alloc_idx      (alloc_idx),
+      .i_alloc_take     (alloc_take),
+      .i_alloc_valid    (alloc_valid),
+      .i_alloc          (alloc),
+      .i_merge_valid    (merge_valid),
+      .i_merge          (merge),
+      .o_merge_ok       (merge_ok),
+      .o_tagop_valid    (tagop_valid),
+      .i_tagop_ready    (tagop_ready),
+      .o_tagop          (tagop),
+      .i_tagop_done     (tagop_done),
+      .i_tagop_done_mshr(tagop_done_mshr),
+      .o_fill_wr_valid  (fill_wr_valid),
+      .i_fill_wr_ready  (fill_wr_ready),
+      .o_fill_wr        (fill_wr),
+      .i_landed_valid   (landed_valid),
+      .i_landed_mshr    (landed_mshr),
+      .o_err_valid      (err_valid[1]),
+      .i_err_ready      (err_ready[1]),
+      .o_err_event      (mshr_err)
+  );
+
+  // ROB write ports in the order of the top level
+  assign rob_valid = {fill_valid, hit_valid};
+  assign {fill_ready, hit_ready} = rob_ready;
+  assign rob_slot0 = hit[0].slot;
+  assign rob_slot1 = hit[1].slot;
+  assign rob_slot2 = fill[0].slot;
+  assign rob_slot3 = fill[1].slot;
+  assign rob_data0 = hit[0].data;
+  assign rob_data1 = hit[1].data;
+  assign rob_data2 = fill[0].data;
+  assign rob_data3 = fill[1].data;
+  assign rob_err0 = hit[0].err;
+  assign rob_err1 = hit[1].err;
+  assign rob_err2 = fill[0].err;
+  assign rob_err3 = fill[1].err;
+
+  assign err_reason0 = cache_err.reason;
+  assign err_reason1 = mshr_err.reason;
+  assign err_index0 = cache_err.index;
+
+  assign ecc_tag_single = count_tag.single;
+  assign ecc_tag_double = count_tag.double;
+  assign ecc_lru_single = count_lru.single;
+  assign ecc_lru_double = count_lru.double;
+  assign ecc_data_single = count_data.single;
+  assign ecc_data_double = count_data.double;
+
+  // Busy and reserved MSHRs, read from inside nh_mshr
+  always_comb begin
+    mshr_busy = '0;
+    mshr_reserved = '0;
+    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+      mshr_busy += 9'(u_mshr.state_r[mshr] != 3'd0 || u_mshr.on_ar_r[mshr]);
+      mshr_reserved += 8'(u_mshr.reserved_r[mshr]);
+    end
+  end
+
+endmodule

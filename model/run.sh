@@ -1,0 +1,108 @@
+#!/usr/bin/env bash
+# Builds and checks the two Murphi models of the cache protocol with rumur.
+# Usage: model/run.sh [faults]
+#   faults  also checks copies with a planted fault, each of which must fail
+# BUILD_DIR sets the work folder (default build/model under the repository).
+set -u
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/.." && pwd)
+build=${BUILD_DIR:-$root/build/model}
+limit=300
+status=0
+
+mkdir -p "$build"
+
+for tool in rumur cc timeout; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "FAIL: $tool not found"
+    exit 1
+  fi
+done
+
+# check NAME SOURCE EXPECT: EXPECT is pass or fail
+check() {
+  local name=$1 source=$2 expect=$3
+  local log=$build/$name.log
+  local start end rc result
+
+  if ! rumur --quiet --output "$build/$name.c" "$source" > "$log" 2>&1; then
+    echo "FAIL: $name: rumur could not build the verifier (see $log)"
+    status=1
+    return
+  fi
+  if ! cc -std=gnu11 -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread >> "$log" 2>&1; then
+    echo "FAIL: $name: the verifier did not compile (see $log)"
+    status=1
+    return
+  fi
+
+  start=$(date +%s)
+  timeout "$limit" "$build/$name" > "$log" 2>&1
+  rc=$?
+  end=$(date +%s)
+
+  if [ "$rc" -eq 124 ]; then
+    echo "FAIL: $name: ran past $limit s"
+    status=1
+    return
+  fi
+  if grep -q "No error found" "$log" && [ "$rc" -eq 0 ]; then
+    result=pass
+  elif grep -q "error(s) found" "$log" && [ "$rc" -ne 0 ]; then
+    result=fail
+  else
+    echo "FAIL: $name: no verdict in the verifier output (exit $rc, see $log)"
+    status=1
+    return
+  fi
+
+  local states
+  states=$(grep -Eo "[0-9]+ states, [0-9]+ rules fired" "$log" | tail -n 1)
+  if [ "$result" = "$expect" ]; then
+    echo "ok: $name: ${result}ed as expected in $((end - start)) s ($states)"
+  else
+    echo "FAIL: $name: ${result}ed, expected to $expect (see $log)"
+    grep -A 2 "error trace for" "$log" | tail -n 1
+    status=1
+  fi
+}
+
+# fault NAME SOURCE OLD NEW: a copy of SOURCE with line OLD replaced by NEW
+fault() {
+  local name=$1 source=$2 old=$3 new=$4
+  local copy=$build/$name.m
+  if ! grep -qF -- "$old" "$source"; then
+    echo "FAIL: $name: the line to change is not in $(basename "$source")"
+    status=1
+    return
+  fi
+  OLD="$old" NEW="$new" awk '{ if ($0 == ENVIRON["OLD"]) print ENVIRON["NEW"]; else print }' \
+    "$source" > "$copy"
+  if cmp -s "$source" "$copy"; then
+    echo "FAIL: $name: the fault changed nothing"
+    status=1
+    return
+  fi
+  check "$name" "$copy" fail
+}
+
+check cache_msgs "$here/cache_msgs.m" pass
+check cache_pipe "$here/cache_pipe.m" pass
+
+if [ "${1:-}" = "faults" ]; then
+  fault fault_victim_filling "$here/cache_msgs.m" \
+    "        if !line[w].valid & !line[w].filling then" \
+    "        if !line[w].valid then"
+  fault fault_generation_wrap "$here/cache_msgs.m" \
+    "    & !about_to_wrap(m)" \
+    "    & true"
+  fault fault_short_window "$here/cache_pipe.m" \
+    "  NFWD: NSTAGE + 1; -- decisions made after the read and not yet written" \
+    "  NFWD: NSTAGE;"
+  fault fault_merge_after_release "$here/cache_pipe.m" \
+    "      if (mshr[m].st = M_WAIT | mshr[m].st = M_FILL | mshr[m].st = M_ERR & !mshr[m].tag_done)" \
+    "      if (mshr[m].st = M_WAIT | mshr[m].st = M_FILL | mshr[m].st = M_LAND | mshr[m].st = M_ERR & !mshr[m].tag_done)"
+fi
+
+exit $status

@@ -1,0 +1,8 @@
+// Row cache and MSHRs, paths from the repository root
+rtl/cache/nh_cache_pkg.sv
+rtl/cache/nh_cache_decide.sv
+rtl/cache/nh_cache_data.sv
+rtl/cache/nh_cache_bank.sv
+rtl/cache/nh_cache.sv
+rtl/cache/nh_mshr_port.sv
+rtl/cache/nh_mshr.sv

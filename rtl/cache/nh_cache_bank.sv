@@ -1,0 +1,818 @@
+// One cache bank: 256 sets of 8 ways, a tag and LRU pipeline of read, decode,
+// decide and write, and a data RAM in two halves by set bit 1.
+// Tags are read three cycles before they are decided on, so the decide stage
+// takes the newest of the last four decisions to the same set in place of the
+// RAM words. A lookup that cannot proceed goes around again through the replay
+// FIFO instead of stalling the pipeline, so error-fill tag updates always get in.
+module nh_cache_bank
+  import nh_pkg::*;
+  import nh_secded_pkg::*;
+  import nh_cache_pkg::*;
+#(
+    parameter int BANK = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Sector requests
+    input  logic        i_req_valid,
+    output logic        o_req_ready,
+    input  sector_req_t i_req,
+
+    // Hit data
+    output logic       o_hit_valid,
+    input  logic       i_hit_ready,
+    output rob_write_t o_hit,
+
+    // Reset and invalidate walks
+    input  logic     i_inv_start,
+    input  inv_req_t i_inv,
+    output logic     o_inv_done,
+    output logic     o_init_done,
+
+    // MSHR allocation, merge and error-fill tag updates
+    input  logic                     i_alloc_ok,
+    input  logic        [MSHR_W-1:0] i_alloc_idx,
+    output logic                     o_alloc_take,
+    output logic                     o_alloc_valid,
+    output mshr_alloc_t              o_alloc,
+    output logic                     o_merge_valid,
+    output mshr_merge_t              o_merge,
+    input  logic                     i_merge_ok,
+    input  logic                     i_tagop_valid,
+    output logic                     o_tagop_ready,
+    input  tag_op_t                  i_tagop,
+    output logic                     o_tagop_done,
+    output logic        [MSHR_W-1:0] o_tagop_done_mshr,
+
+    // Fill writes from the two read ports, and fills landed in the data RAM
+    input  logic        [NUM_READ_PORTS-1:0]             i_fill_valid,
+    output logic        [NUM_READ_PORTS-1:0]             o_fill_ready,
+    input  fill_write_t [NUM_READ_PORTS-1:0]             i_fill,
+    output logic        [        HALVES-1:0]             o_landed_valid,
+    output logic        [        HALVES-1:0][MSHR_W-1:0] o_landed_mshr,
+
+    // Errors and ECC
+    output logic                         o_err_valid,
+    input  logic                         i_err_ready,
+    output err_event_t                   o_err_event,
+    output logic       [            2:0] o_ecc_single,
+    output logic       [            2:0] o_ecc_double,
+    output logic                         o_tag_we,
+    input  logic       [  TAG_RAM_W-1:0] i_tag_flip,
+    output logic                         o_lru_we,
+    input  logic       [ LRU_CODE_W-1:0] i_lru_flip,
+    output logic                         o_data_we,
+    input  logic       [DATA_CODE_W-1:0] i_data_flip
+);
+
+  localparam int REPLAY_DEPTH = 16;
+  localparam int REPLAY_GATE = 8;
+  localparam int HIT_DEPTH = 8;
+  localparam int EVENT_DEPTH = 8;
+  localparam int LOOKUP_STAGES = 4;
+
+  typedef struct packed {
+    logic [SECTOR_ADDR_W-1:0] sector;
+    logic [ROB_SLOT_W-1:0] rob_slot;
+    logic retry;
+  } replay_t;
+
+  typedef struct packed {
+    logic [SECTOR_W-1:0] data;
+    logic [SECTOR_ADDR_W-1:0] sector;
+    logic [ROB_SLOT_W-1:0] rob_slot;
+    logic retry;
+  } hit_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Reset walk: every tag word invalid, every LRU word the reset order
+
+  logic                  init_active_r;
+  logic [BANK_SET_W-1:0] init_set_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_active_r <= 1'b1;
+      init_set_r <= '0;
+    end else if (init_active_r) begin
+      init_set_r <= init_set_r + 1'b1;
+      if (init_set_r == '1) begin
+        init_active_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_init_done = !init_active_r;
+
+  // ---------------------------------------------------------------------------
+  // Invalidate walk, one set a cycle when it wins the input
+
+  logic                      inv_active_r;
+  logic     [BANK_SET_W-1:0] inv_set_r;
+  inv_req_t                  inv_req_r;
+  logic                      take_inv;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inv_active_r <= 1'b0;
+      inv_set_r <= '0;
+    end else if (i_inv_start) begin
+      inv_active_r <= 1'b1;
+      inv_set_r <= '0;
+    end else if (take_inv) begin
+      inv_set_r <= inv_set_r + 1'b1;
+      if (inv_set_r == '1) begin
+        inv_active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_inv_start) begin
+      inv_req_r <= i_inv;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queues around the pipeline
+
+  logic          replay_push;
+  replay_t       replay_push_data;
+  logic          replay_valid;
+  logic          replay_pop;
+  replay_t       replay_head;
+  logic    [4:0] replay_count;
+
+  nh_fifo #(
+      .WIDTH($bits(replay_t)),
+      .DEPTH(REPLAY_DEPTH)
+  ) u_replay (
+      .i_clk,
+      .i_rst_n,
+      .i_push_valid(replay_push),
+      .o_push_ready(),
+      .i_push_data (replay_push_data),
+      .o_pop_valid (replay_valid),
+      .i_pop_ready (replay_pop),
+      .o_pop_data  (replay_head),
+      .o_count     (replay_count),
+      .o_empty     (),
+      .o_full      ()
+  );
+
+  logic             hit_push;
+  hit_entry_t       hit_push_data;
+  logic             hit_head_valid;
+  logic             hit_pop;
+  hit_entry_t       hit_head;
+  logic       [3:0] hit_count;
+
+  nh_fifo #(
+      .WIDTH($bits(hit_entry_t)),
+      .DEPTH(HIT_DEPTH)
+  ) u_hit (
+      .i_clk,
+      .i_rst_n,
+      .i_push_valid(hit_push),
+      .o_push_ready(),
+      .i_push_data (hit_push_data),
+      .o_pop_valid (hit_head_valid),
+      .i_pop_ready (hit_pop),
+      .o_pop_data  (hit_head),
+      .o_count     (hit_count),
+      .o_empty     (),
+      .o_full      ()
+  );
+
+  // A head marked retry re-enters the pipeline instead of going to the ROB
+  logic retry_valid;
+  logic take_retry;
+
+  assign retry_valid = hit_head_valid && hit_head.retry;
+  assign o_hit_valid = hit_head_valid && !hit_head.retry;
+  assign o_hit.slot = hit_head.rob_slot;
+  assign o_hit.data = hit_head.data;
+  assign o_hit.err = RD_OK;
+  assign hit_pop = take_retry || (o_hit_valid && i_hit_ready);
+
+  // Error events from the decide stage and from the data decode
+  logic             tag_event_push;
+  err_event_t       tag_event_data;
+  logic             tag_event_valid;
+  logic             tag_event_pop;
+  err_event_t       tag_event_head;
+  logic       [3:0] tag_event_count;
+  logic             data_event_push;
+  err_event_t       data_event_data;
+  logic             data_event_valid;
+  logic             data_event_pop;
+  err_event_t       data_event_head;
+  logic       [3:0] data_event_count;
+
+  nh_fifo #(
+      .WIDTH($bits(err_event_t)),
+      .DEPTH(EVENT_DEPTH)
+  ) u_tag_events (
+      .i_clk,
+      .i_rst_n,
+      .i_push_valid(tag_event_push),
+      .o_push_ready(),
+      .i_push_data (tag_event_data),
+      .o_pop_valid (tag_event_valid),
+      .i_pop_ready (tag_event_pop),
+      .o_pop_data  (tag_event_head),
+      .o_count     (tag_event_count),
+      .o_empty     (),
+      .o_full      ()
+  );
+
+  nh_fifo #(
+      .WIDTH($bits(err_event_t)),
+      .DEPTH(EVENT_DEPTH)
+  ) u_data_events (
+      .i_clk,
+      .i_rst_n,
+      .i_push_valid(data_event_push),
+      .o_push_ready(),
+      .i_push_data (data_event_data),
+      .o_pop_valid (data_event_valid),
+      .i_pop_ready (data_event_pop),
+      .o_pop_data  (data_event_head),
+      .o_count     (data_event_count),
+      .o_empty     (),
+      .o_full      ()
+  );
+
+  assign o_err_valid = tag_event_valid || data_event_valid;
+  assign o_err_event = tag_event_valid ? tag_event_head : data_event_head;
+  assign tag_event_pop = tag_event_valid && i_err_ready;
+  assign data_event_pop = !tag_event_valid && data_event_valid && i_err_ready;
+
+  // ---------------------------------------------------------------------------
+  // Input: error-fill tag op, invalidate walk, retry, replay, new request
+
+  op_t        s1_op_r;
+  logic       s1_valid_r;
+  op_t        s2_op_r;
+  logic       s2_valid_r;
+  op_t        s3_op_r;
+  logic       s3_valid_r;
+  logic       s4_lookup_r;
+  logic [2:0] lookups_in_flight;
+  logic       take_tagop;
+  logic       take_replay;
+  logic       take_req;
+  logic       room_for_new;
+  op_t        in_op;
+  logic       in_valid;
+
+  assign lookups_in_flight = 3'(s1_valid_r && s1_op_r.kind == OP_LOOKUP)
+      + 3'(s2_valid_r && s2_op_r.kind == OP_LOOKUP) + 3'(s3_valid_r && s3_op_r.kind == OP_LOOKUP)
+      + 3'(s4_lookup_r);
+
+  // A new request needs room in the replay FIFO for itself and every lookup
+  // ahead of it, and in the event FIFOs for every op still to report. Retries
+  // come from the hit FIFO on top of that, hence the replay FIFO's spare half.
+  assign room_for_new = (int'(replay_count) + int'(lookups_in_flight) < REPLAY_GATE)
+      && (int'(tag_event_count) + LOOKUP_STAGES < EVENT_DEPTH)
+      && (int'(data_event_count) + LOOKUP_STAGES + 2 < EVENT_DEPTH);
+
+  assign o_tagop_ready = !init_active_r;
+  assign take_tagop = i_tagop_valid && o_tagop_ready;
+  assign take_inv = !init_active_r && !take_tagop && inv_active_r;
+  assign take_retry = !init_active_r && !take_tagop && !inv_active_r && retry_valid;
+  assign take_replay = !init_active_r && !take_tagop && !inv_active_r && !retry_valid
+      && replay_valid;
+  assign o_req_ready = !init_active_r && !i_tagop_valid && !inv_active_r && !retry_valid
+      && !replay_valid && room_for_new && !i_inv_start;
+  assign take_req = i_req_valid && o_req_ready;
+  assign replay_pop = take_replay;
+
+  always_comb begin
+    in_op = '0;
+    in_valid = 1'b1;
+    if (take_tagop) begin
+      in_op.kind = OP_TAG;
+      in_op.set  = i_tagop.set;
+      in_op.mshr = i_tagop.mshr;
+      in_op.way  = i_tagop.way;
+    end else if (take_inv) begin
+      in_op.kind = OP_INV;
+      in_op.set  = inv_set_r;
+      in_op.last = (inv_set_r == '1);
+    end else if (take_retry) begin
+      in_op.kind = OP_LOOKUP;
+      in_op.set = hit_head.sector[SET_W-1:1];
+      in_op.sector = hit_head.sector;
+      in_op.rob_slot = hit_head.rob_slot;
+      in_op.retry = 1'b1;
+    end else if (take_replay) begin
+      in_op.kind = OP_LOOKUP;
+      in_op.set = replay_head.sector[SET_W-1:1];
+      in_op.sector = replay_head.sector;
+      in_op.rob_slot = replay_head.rob_slot;
+      in_op.retry = replay_head.retry;
+    end else if (take_req) begin
+      in_op.kind = OP_LOOKUP;
+      in_op.set = i_req.sector[SET_W-1:1];
+      in_op.sector = i_req.sector;
+      in_op.rob_slot = i_req.rob_slot;
+    end else begin
+      in_valid = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag and LRU RAMs
+
+  logic                  tag_we;
+  logic [BANK_SET_W-1:0] tag_waddr;
+  logic [ TAG_RAM_W-1:0] tag_wdata;
+  logic [ TAG_RAM_W-1:0] tag_rdata;
+  logic                  lru_we;
+  logic [BANK_SET_W-1:0] lru_waddr;
+  logic [LRU_CODE_W-1:0] lru_wdata;
+  logic [LRU_CODE_W-1:0] lru_rdata;
+
+  nh_ram_1r1w #(
+      .DEPTH(BANK_SETS),
+      .WIDTH(TAG_RAM_W),
+      .HOLD_RDATA(1'b0)
+  ) u_tag_ram (
+      .i_clk,
+      .i_re   (in_valid),
+      .i_raddr(in_op.set),
+      .o_rdata(tag_rdata),
+      .i_we   (tag_we),
+      .i_waddr(tag_waddr),
+      .i_wdata(tag_wdata)
+  );
+
+  nh_ram_1r1w #(
+      .DEPTH(BANK_SETS),
+      .WIDTH(LRU_CODE_W),
+      .HOLD_RDATA(1'b0)
+  ) u_lru_ram (
+      .i_clk,
+      .i_re   (in_valid),
+      .i_raddr(in_op.set),
+      .o_rdata(lru_rdata),
+      .i_we   (lru_we),
+      .i_waddr(lru_waddr),
+      .i_wdata(lru_wdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read and decode stages
+
+  logic [ TAG_RAM_W-1:0] s2_tag_raw_r;
+  logic [LRU_CODE_W-1:0] s2_lru_raw_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= in_valid;
+      s2_valid_r <= s1_valid_r;
+      s3_valid_r <= s2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_op_r <= in_op;
+    s2_op_r <= s1_op_r;
+    s3_op_r <= s2_op_r;
+    if (s1_valid_r) begin
+      s2_tag_raw_r <= tag_rdata;
+      s2_lru_raw_r <= lru_rdata;
+    end
+  end
+
+  tag_set_t                  s2_tags;
+  logic     [CACHE_WAYS-1:0] s2_tag_single;
+  logic     [CACHE_WAYS-1:0] s2_tag_double;
+  logic     [     LRU_W-1:0] s2_ages;
+  logic                      s2_lru_single;
+  logic                      s2_lru_double;
+
+  for (genvar way = 0; way < CACHE_WAYS; way++) begin : g_tag_dec
+    nh_secded_dec #(
+        .DATA_W(TAG_ENTRY_W)
+    ) u_dec (
+        .i_code  (s2_tag_raw_r[way*TAG_CODE_W+:TAG_CODE_W]),
+        .o_data  (s2_tags[way]),
+        .o_single(s2_tag_single[way]),
+        .o_double(s2_tag_double[way])
+    );
+  end
+
+  nh_secded_dec #(
+      .DATA_W(LRU_W)
+  ) u_lru_dec (
+      .i_code  (s2_lru_raw_r),
+      .o_data  (s2_ages),
+      .o_single(s2_lru_single),
+      .o_double(s2_lru_double)
+  );
+
+  tag_set_t                  s3_tags_r;
+  logic     [CACHE_WAYS-1:0] s3_tag_single_r;
+  logic     [CACHE_WAYS-1:0] s3_tag_double_r;
+  logic     [     LRU_W-1:0] s3_ages_r;
+  logic                      s3_lru_single_r;
+  logic                      s3_lru_double_r;
+
+  always_ff @(posedge i_clk) begin
+    s3_tags_r <= s2_tags;
+    s3_ages_r <= s2_ages;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_tag_single_r <= '0;
+      s3_tag_double_r <= '0;
+      s3_lru_single_r <= 1'b0;
+      s3_lru_double_r <= 1'b0;
+    end else begin
+      s3_tag_single_r <= s2_valid_r ? s2_tag_single : '0;
+      s3_tag_double_r <= s2_valid_r ? s2_tag_double : '0;
+      s3_lru_single_r <= s2_valid_r && s2_lru_single;
+      s3_lru_double_r <= s2_valid_r && s2_lru_double;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decide stage
+
+  logic      [ FWD_DEPTH-1:0] fwd_valid_r;
+  fwd_t      [ FWD_DEPTH-1:0] fwd_data_r;
+  fwd_t      [ FWD_DEPTH-1:0] fwd;
+  logic      [CACHE_WAYS-1:0] filling_r     [BANK_SETS];
+  logic      [CACHE_WAYS-1:0] filling_clr   [BANK_SETS];
+  logic      [CACHE_WAYS-1:0] filling_add;
+  dec_kind_e                  dec_kind;
+  logic      [     WAY_W-1:0] dec_way;
+  logic      [    MSHR_W-1:0] dec_mshr;
+  tag_set_t                   new_tags;
+  logic      [     LRU_W-1:0] new_ages;
+  logic                       dec_write_tag;
+  logic                       dec_write_lru;
+  logic                       tag_single;
+  logic                       tag_double;
+  logic                       lru_single;
+  logic                       lru_double;
+  logic                       hit_credit;
+  logic      [    HALVES-1:0] fill_full;
+
+  nh_cache_decide #(
+      .BANK(BANK)
+  ) u_decide (
+      .i_clk,
+      .i_rst_n,
+      .i_valid      (s3_valid_r),
+      .i_op         (s3_op_r),
+      .i_tags       (s3_tags_r),
+      .i_tag_single (s3_tag_single_r),
+      .i_tag_double (s3_tag_double_r),
+      .i_ages       (s3_ages_r),
+      .i_lru_single (s3_lru_single_r),
+      .i_lru_double (s3_lru_double_r),
+      .i_fwd        (fwd),
+      .i_filling    (filling_r[s3_op_r.set]),
+      .i_inv        (inv_req_r),
+      .i_alloc_ok   (i_alloc_ok),
+      .i_alloc_idx  (i_alloc_idx),
+      .i_hit_credit (hit_credit),
+      .i_fill_full  (fill_full[s3_op_r.set[0]]),
+      .o_kind       (dec_kind),
+      .o_way        (dec_way),
+      .o_mshr       (dec_mshr),
+      .o_tags       (new_tags),
+      .o_ages       (new_ages),
+      .o_write_tag  (dec_write_tag),
+      .o_write_lru  (dec_write_lru),
+      .o_filling_add(filling_add),
+      .o_alloc_take (o_alloc_take),
+      .o_tag_single (tag_single),
+      .o_tag_double (tag_double),
+      .o_lru_single (lru_single),
+      .o_lru_double (lru_double)
+  );
+
+  // Forward history, one entry per cycle, bubbles included
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_valid_r <= '0;
+    end else begin
+      fwd_valid_r <= {
+        fwd_valid_r[FWD_DEPTH-2:0],
+        (dec_kind != DEC_NONE && dec_kind != DEC_REPLAY) || dec_write_tag || dec_write_lru
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fwd_data_r[0].set  <= s3_op_r.set;
+    fwd_data_r[0].tags <= new_tags;
+    fwd_data_r[0].ages <= new_ages;
+    for (int entry = 1; entry < FWD_DEPTH; entry++) begin
+      fwd_data_r[entry] <= fwd_data_r[entry-1];
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < FWD_DEPTH; entry++) begin
+      fwd[entry] = fwd_data_r[entry];
+      fwd[entry].valid = fwd_valid_r[entry];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write stage
+
+  typedef struct packed {
+    dec_kind_e kind;
+    logic [BANK_SET_W-1:0] set;
+    logic [WAY_W-1:0] way;
+    logic [SECTOR_ADDR_W-1:0] sector;
+    logic [ROB_SLOT_W-1:0] rob_slot;
+    logic [MSHR_W-1:0] mshr;
+    logic write_tag;
+    logic write_lru;
+    logic tag_double;
+    logic lru_double;
+    logic tag_single;
+    logic lru_single;
+    logic retry;
+    logic last;
+  } dec_t;
+
+  dec_t s4_r;
+  logic s4_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_valid_r  <= 1'b0;
+      s4_lookup_r <= 1'b0;
+    end else begin
+      s4_valid_r  <= dec_kind != DEC_NONE;
+      s4_lookup_r <= s3_valid_r && s3_op_r.kind == OP_LOOKUP;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s4_r.kind <= dec_kind;
+    s4_r.set <= s3_op_r.set;
+    s4_r.way <= dec_way;
+    s4_r.sector <= s3_op_r.sector;
+    s4_r.rob_slot <= s3_op_r.rob_slot;
+    s4_r.mshr <= dec_mshr;
+    s4_r.write_tag <= dec_write_tag;
+    s4_r.write_lru <= dec_write_lru;
+    s4_r.tag_double <= tag_double;
+    s4_r.lru_double <= lru_double;
+    s4_r.tag_single <= tag_single;
+    s4_r.lru_single <= lru_single;
+    s4_r.retry <= s3_op_r.retry;
+    s4_r.last <= s3_op_r.last;
+  end
+
+  // Encode the forwarded words the write stage commits
+  logic [ TAG_RAM_W-1:0] s4_tag_code;
+  logic [LRU_CODE_W-1:0] s4_lru_code;
+
+  for (genvar way = 0; way < CACHE_WAYS; way++) begin : g_tag_enc
+    nh_secded_enc #(
+        .DATA_W(TAG_ENTRY_W)
+    ) u_enc (
+        .i_data(fwd_data_r[0].tags[way]),
+        .o_code(s4_tag_code[way*TAG_CODE_W+:TAG_CODE_W])
+    );
+  end
+
+  nh_secded_enc #(
+      .DATA_W(LRU_W)
+  ) u_lru_enc (
+      .i_data(fwd_data_r[0].ages),
+      .o_code(s4_lru_code)
+  );
+
+  // Reset words: all ways invalid, ages in the reset order
+  logic [ TAG_RAM_W-1:0] init_tag_code;
+  logic [LRU_CODE_W-1:0] init_lru_code;
+
+  for (genvar way = 0; way < CACHE_WAYS; way++) begin : g_init_enc
+    nh_secded_enc #(
+        .DATA_W(TAG_ENTRY_W)
+    ) u_enc (
+        .i_data('0),
+        .o_code(init_tag_code[way*TAG_CODE_W+:TAG_CODE_W])
+    );
+  end
+
+  nh_secded_enc #(
+      .DATA_W(LRU_W)
+  ) u_init_lru_enc (
+      .i_data('0),
+      .o_code(init_lru_code)
+  );
+
+  assign tag_we = init_active_r || (s4_valid_r && s4_r.write_tag);
+  assign tag_waddr = init_active_r ? init_set_r : s4_r.set;
+  assign tag_wdata = (init_active_r ? init_tag_code : s4_tag_code) ^ i_tag_flip;
+  assign lru_we = init_active_r || (s4_valid_r && s4_r.write_lru);
+  assign lru_waddr = init_active_r ? init_set_r : s4_r.set;
+  assign lru_wdata = (init_active_r ? init_lru_code : s4_lru_code) ^ i_lru_flip;
+  assign o_tag_we = tag_we;
+  assign o_lru_we = lru_we;
+
+  // MSHR messages
+  assign o_alloc_valid = s4_valid_r && (s4_r.kind == DEC_ALLOC || s4_r.kind == DEC_BYPASS);
+  assign o_alloc.mshr = s4_r.mshr;
+  assign o_alloc.sector = s4_r.sector;
+  assign o_alloc.way = s4_r.way;
+  assign o_alloc.bypass = s4_r.kind == DEC_BYPASS;
+  assign o_alloc.rob_slot = s4_r.rob_slot;
+
+  assign o_merge_valid = s4_valid_r && s4_r.kind == DEC_MERGE;
+  assign o_merge.mshr = s4_r.mshr;
+  assign o_merge.set = s4_r.set;
+  assign o_merge.way = s4_r.way;
+  assign o_merge.rob_slot = s4_r.rob_slot;
+
+  assign o_tagop_done = s4_valid_r && s4_r.kind == DEC_TAG;
+  assign o_tagop_done_mshr = s4_r.mshr;
+
+  assign o_inv_done = s4_valid_r && s4_r.kind == DEC_INV && s4_r.last;
+
+  // Lookups that go around again
+  assign replay_push = s4_valid_r && (s4_r.kind == DEC_REPLAY
+      || (s4_r.kind == DEC_MERGE && !i_merge_ok));
+  assign replay_push_data.sector = s4_r.sector;
+  assign replay_push_data.rob_slot = s4_r.rob_slot;
+  assign replay_push_data.retry = s4_r.retry;
+
+  // Tag and LRU error events carry the sector of the lookup
+  assign tag_event_push = s4_valid_r && (s4_r.tag_double || s4_r.lru_double);
+  always_comb begin
+    tag_event_data = '0;
+    tag_event_data.reason = s4_r.tag_double ? ERR_CACHE_TAG_ECC : ERR_LRU_ECC;
+    tag_event_data.index = INDEX_W'({s4_r.sector[SECTOR_ADDR_W-1:1], 1'(BANK)});
+  end
+
+  // ---------------------------------------------------------------------------
+  // Data RAM
+
+  logic [       HALVES-1:0][BANK_SET_W-1:0] landed_set;
+  logic [       HALVES-1:0][     WAY_W-1:0] landed_way;
+  logic                                     read_valid;
+  logic [     SECTOR_W-1:0]                 read_data;
+  logic                                     read_single;
+  logic                                     read_double;
+  logic [SECTOR_ADDR_W-1:0]                 read_sector;
+  logic [   ROB_SLOT_W-1:0]                 read_slot;
+  logic                                     hit_in_s4;
+  logic                                     hit_in_s5_r;
+
+  assign hit_in_s4 = s4_valid_r && s4_r.kind == DEC_HIT;
+
+  nh_cache_data u_data (
+      .i_clk,
+      .i_rst_n,
+      .i_fill_valid  (i_fill_valid),
+      .o_fill_ready  (o_fill_ready),
+      .i_fill        (i_fill),
+      .o_fill_full   (fill_full),
+      .o_landed_valid(o_landed_valid),
+      .o_landed_mshr (o_landed_mshr),
+      .o_landed_set  (landed_set),
+      .o_landed_way  (landed_way),
+      .i_read_valid  (hit_in_s4),
+      .i_read_set    (s4_r.set),
+      .i_read_way    (s4_r.way),
+      .i_read_sector (s4_r.sector),
+      .i_read_slot   (s4_r.rob_slot),
+      .o_read_valid  (read_valid),
+      .o_read_data   (read_data),
+      .o_read_single (read_single),
+      .o_read_double (read_double),
+      .o_read_sector (read_sector),
+      .o_read_slot   (read_slot),
+      .o_data_we     (o_data_we),
+      .i_data_flip   (i_data_flip)
+  );
+
+  // Filling bits: set by an allocation, cleared when the fill lands or by an
+  // error-fill tag update
+  always_comb begin
+    for (int set = 0; set < BANK_SETS; set++) begin
+      filling_clr[set] = '0;
+    end
+    for (int half = 0; half < HALVES; half++) begin
+      if (o_landed_valid[half]) begin
+        filling_clr[landed_set[half]][landed_way[half]] = 1'b1;
+      end
+    end
+    if (dec_kind == DEC_TAG) begin
+      filling_clr[s3_op_r.set][s3_op_r.way] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int set = 0; set < BANK_SETS; set++) begin
+        filling_r[set] <= '0;
+      end
+    end else begin
+      for (int set = 0; set < BANK_SETS; set++) begin
+        filling_r[set] <= (filling_r[set] & ~filling_clr[set])
+            | ((int'(s3_op_r.set) == set) ? filling_add : '0);
+      end
+    end
+  end
+
+  // A double error sends the lookup round again as a bypass miss
+  assign hit_push = read_valid;
+  assign hit_push_data.data = read_data;
+  assign hit_push_data.sector = read_sector;
+  assign hit_push_data.rob_slot = read_slot;
+  assign hit_push_data.retry = read_double;
+
+  assign data_event_push = read_valid && read_double;
+  always_comb begin
+    data_event_data = '0;
+    data_event_data.reason = ERR_CACHE_DATA_ECC;
+    data_event_data.index = INDEX_W'(read_sector);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hit_in_s5_r <= 1'b0;
+    end else begin
+      hit_in_s5_r <= hit_in_s4;
+    end
+  end
+
+  // Hit FIFO credit: every hit between decide and the FIFO holds a place
+  assign hit_credit = int'(hit_count) + int'(hit_in_s4) + int'(hit_in_s5_r) + int'(read_valid)
+      < HIT_DEPTH;
+
+  // ECC counts of this cycle
+  assign o_ecc_single = {
+    read_valid && read_single, s4_valid_r && s4_r.lru_single, s4_valid_r && s4_r.tag_single
+  };
+  assign o_ecc_double = {
+    read_valid && read_double, s4_valid_r && s4_r.lru_double, s4_valid_r && s4_r.tag_double
+  };
+
+`ifndef SYNTHESIS
+  a_req_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> i_req.sector[0] == 1'(BANK))
+  else $error("nh_cache_bank: request for the other bank");
+
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid && !o_req_ready |=> i_req_valid && $stable(
+      i_req
+  ))
+  else $error("nh_cache_bank: request changed while waiting");
+
+  a_hit_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hit_valid && !i_hit_ready |=> o_hit_valid && $stable(
+      o_hit
+  ))
+  else $error("nh_cache_bank: hit data changed while waiting");
+
+  a_replay_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      replay_push |-> int'(replay_count) < REPLAY_DEPTH)
+  else $error("nh_cache_bank: replay FIFO overflow");
+
+  a_hit_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_push |-> int'(hit_count) < HIT_DEPTH)
+  else $error("nh_cache_bank: hit FIFO overflow");
+
+  a_event_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tag_event_push |-> int'(tag_event_count) < EVENT_DEPTH)
+      and (data_event_push |-> int'(data_event_count) < EVENT_DEPTH))
+  else $error("nh_cache_bank: error event FIFO overflow");
+
+  for (genvar half = 0; half < HALVES; half++) begin : g_landed_checks
+    a_fill_lands_on_filling :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_landed_valid[half] |-> filling_r[landed_set[half]][landed_way[half]])
+    else $error("nh_cache_bank: a fill landed on a line that was not filling");
+  end
+
+  a_no_lookup_during_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_active_r |-> !in_valid && !s4_valid_r)
+  else $error("nh_cache_bank: pipeline busy during the reset walk");
+`endif
+
+endmodule

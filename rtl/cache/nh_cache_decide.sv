@@ -1,0 +1,251 @@
+// Decide stage of a cache bank. The set's contents are the newest forwarded
+// decision to that set, else the decoded RAM words. A lookup hits, merges into
+// the MSHR of a filling line, allocates a victim way, bypasses, or goes round
+// again; error-fill tag updates and invalidate ops rewrite the set.
+module nh_cache_decide
+  import nh_pkg::*;
+  import nh_cache_pkg::*;
+#(
+    parameter int BANK = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Op and the words it read
+    input logic                      i_valid,
+    input op_t                       i_op,
+    input tag_set_t                  i_tags,
+    input logic     [CACHE_WAYS-1:0] i_tag_single,
+    input logic     [CACHE_WAYS-1:0] i_tag_double,
+    input logic     [     LRU_W-1:0] i_ages,
+    input logic                      i_lru_single,
+    input logic                      i_lru_double,
+    input fwd_t     [ FWD_DEPTH-1:0] i_fwd,
+    input logic     [CACHE_WAYS-1:0] i_filling,
+    input inv_req_t                  i_inv,
+
+    // What the lookup may use
+    input logic              i_alloc_ok,
+    input logic [MSHR_W-1:0] i_alloc_idx,
+    input logic              i_hit_credit,
+    input logic              i_fill_full,
+
+    // Decision
+    output dec_kind_e                  o_kind,
+    output logic      [     WAY_W-1:0] o_way,
+    output logic      [    MSHR_W-1:0] o_mshr,
+    output tag_set_t                   o_tags,
+    output logic      [     LRU_W-1:0] o_ages,
+    output logic                       o_write_tag,
+    output logic                       o_write_lru,
+    output logic      [CACHE_WAYS-1:0] o_filling_add,
+    output logic                       o_alloc_take,
+    output logic                       o_tag_single,
+    output logic                       o_tag_double,
+    output logic                       o_lru_single,
+    output logic                       o_lru_double
+);
+
+  logic                      fwd_found;
+  tag_set_t                  view_tags;
+  logic     [     LRU_W-1:0] view_ages;
+  logic     [     LRU_W-1:0] base_ages;
+  logic     [     TAG_W-1:0] tag;
+  logic     [CACHE_WAYS-1:0] match;
+  logic     [CACHE_WAYS-1:0] usable;
+  logic     [CACHE_WAYS-1:0] empty_ways;
+  logic     [CACHE_WAYS-1:0] victim_onehot;
+  logic                      victim_found;
+  logic     [     WAY_W-1:0] victim;
+  logic                      hit_found;
+  logic     [     WAY_W-1:0] hit_way;
+  logic                      hit_settled;
+  logic     [CACHE_WAYS-1:0] inv_match;
+  logic                      unused_op;
+
+  assign unused_op = ^{i_op.rob_slot, i_op.last};
+
+  // Newest forwarded decision for this set, else the RAM words
+  always_comb begin
+    fwd_found = 1'b0;
+    view_tags = i_tags;
+    view_ages = i_ages;
+    for (int entry = FWD_DEPTH - 1; entry >= 0; entry--) begin
+      if (i_fwd[entry].valid && i_fwd[entry].set == i_op.set) begin
+        fwd_found = 1'b1;
+        view_tags = i_fwd[entry].tags;
+        view_ages = i_fwd[entry].ages;
+      end
+    end
+  end
+
+  // A forwarded set supersedes whatever the RAM read returned
+  assign o_tag_double = i_valid && !fwd_found && |i_tag_double;
+  assign o_tag_single = i_valid && !fwd_found && |i_tag_single;
+  assign o_lru_double = i_valid && !fwd_found && i_lru_double;
+  assign o_lru_single = i_valid && !fwd_found && i_lru_single;
+  assign base_ages = o_lru_double ? '0 : view_ages;
+
+  // Tag compare
+  assign tag = i_op.sector[SECTOR_ADDR_W-1:SET_W];
+
+  always_comb begin
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      match[way] = view_tags[way].valid && view_tags[way].tag == tag
+          && !(o_tag_double && i_tag_double[way]);
+      usable[way] = !i_filling[way];
+      empty_ways[way] = !view_tags[way].valid && !i_filling[way];
+    end
+  end
+
+  nh_find_first #(
+      .N(CACHE_WAYS)
+  ) u_hit_way (
+      .i_vec   (match),
+      .o_found (hit_found),
+      .o_idx   (hit_way),
+      .o_onehot()
+  );
+
+  assign hit_settled   = hit_found && !i_filling[hit_way];
+
+  // Victim: invalid and not filling, else least recent valid and not filling
+  assign victim_onehot = (empty_ways != '0) ? empty_ways : lru_oldest(base_ages, usable);
+
+  nh_find_first #(
+      .N(CACHE_WAYS)
+  ) u_victim (
+      .i_vec   (victim_onehot),
+      .o_found (victim_found),
+      .o_idx   (victim),
+      .o_onehot()
+  );
+
+  // Invalidate range, in sectors, limit exclusive
+  always_comb begin
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      logic [SECTOR_ADDR_W-1:0] sector;
+      sector = {view_tags[way].tag, i_op.set, 1'(BANK)};
+      inv_match[way] = view_tags[way].valid
+          && (i_inv.all || (sector >= i_inv.start && sector < i_inv.limit));
+    end
+  end
+
+  // Decision
+  always_comb begin
+    o_kind = DEC_NONE;
+    o_tags = view_tags;
+    o_ages = base_ages;
+    o_way = '0;
+    o_write_tag = o_tag_single || o_tag_double;
+    o_write_lru = o_lru_single || o_lru_double;
+    o_filling_add = '0;
+    o_alloc_take = 1'b0;
+
+    // Words with a double error are written back invalid
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      if (o_tag_double && i_tag_double[way]) begin
+        o_tags[way] = '0;
+      end
+    end
+
+    if (i_valid) begin
+      unique case (i_op.kind)
+        OP_LOOKUP: begin
+          if (i_op.retry || o_tag_double) begin
+            // The line is dropped and the sector read again on its own MSHR
+            if (i_op.retry && hit_settled) begin
+              o_tags[hit_way] = '0;
+              o_write_tag = 1'b1;
+            end
+            if (i_alloc_ok) begin
+              o_kind = DEC_BYPASS;
+              o_alloc_take = 1'b1;
+            end else begin
+              o_kind = DEC_REPLAY;
+            end
+          end else if (hit_settled) begin
+            if (i_hit_credit && !i_fill_full) begin
+              o_kind = DEC_HIT;
+              o_way = hit_way;
+              o_ages = lru_touch(base_ages, hit_way);
+              o_write_lru = 1'b1;
+            end else begin
+              o_kind = DEC_REPLAY;
+            end
+          end else if (hit_found) begin
+            o_kind = DEC_MERGE;
+            o_way = hit_way;
+            o_ages = lru_touch(base_ages, hit_way);
+            o_write_lru = 1'b1;
+          end else if (!i_alloc_ok) begin
+            o_kind = DEC_REPLAY;
+          end else if (victim_found) begin
+            o_kind = DEC_ALLOC;
+            o_way = victim;
+            o_alloc_take = 1'b1;
+            o_tags[victim] = '{valid: 1'b1, tag: tag, mshr: i_alloc_idx};
+            o_ages = lru_touch(base_ages, victim);
+            o_write_tag = 1'b1;
+            o_write_lru = 1'b1;
+            o_filling_add[victim] = 1'b1;
+          end else begin
+            o_kind = DEC_BYPASS;
+            o_alloc_take = 1'b1;
+          end
+        end
+        OP_TAG: begin
+          o_kind = DEC_TAG;
+          o_way  = i_op.way;
+          if (view_tags[i_op.way].valid && view_tags[i_op.way].mshr == i_op.mshr) begin
+            o_tags[i_op.way] = '0;
+            o_write_tag = 1'b1;
+          end
+        end
+        OP_INV: begin
+          o_kind = DEC_INV;
+          for (int way = 0; way < CACHE_WAYS; way++) begin
+            if (inv_match[way]) begin
+              o_tags[way] = '0;
+              o_write_tag = 1'b1;
+            end
+          end
+        end
+        default: o_kind = DEC_NONE;
+      endcase
+    end
+  end
+
+  // The MSHR a merge goes to, the one an allocation takes, or the tag op's
+  always_comb begin
+    unique case (o_kind)
+      DEC_MERGE: o_mshr = view_tags[o_way].mshr;
+      DEC_TAG:   o_mshr = i_op.mshr;
+      default:   o_mshr = i_alloc_idx;
+    endcase
+  end
+
+`ifndef SYNTHESIS
+  a_victim_not_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_kind == DEC_ALLOC |-> !i_filling[o_way])
+  else $error("nh_cache_decide: a filling way was allocated");
+
+  a_one_line_per_sector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_op.kind == OP_LOOKUP |-> $onehot0(
+      match
+  ))
+  else $error("nh_cache_decide: two valid ways hold one sector");
+
+  a_tag_op_on_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_kind == DEC_TAG |-> i_filling[i_op.way])
+  else $error("nh_cache_decide: error-fill tag update of a line not filling");
+
+  a_take_needs_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_take |-> i_alloc_ok)
+  else $error("nh_cache_decide: MSHR taken without a candidate");
+`endif
+
+endmodule

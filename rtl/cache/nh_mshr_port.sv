@@ -1,0 +1,263 @@
+// One read port of nh_mshr: the AR register, the R skid, and the queue of
+// answers waiting for replay. The head answer sends its fill write or error
+// tag update once, then one waiter a cycle to the ROB, and ends in a cycle
+// with no merge for its MSHR. MSHR state stays in nh_mshr.
+module nh_mshr_port
+  import nh_pkg::*;
+  import nh_cache_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // AR
+    output logic                 o_arvalid,
+    input  logic                 i_arready,
+    output logic [READ_ID_W-1:0] o_arid,
+    output logic [   ADDR_W-1:0] o_araddr,
+    input  logic                 i_pick_found,
+    input  logic [   MSHR_W-1:0] i_pick_mshr,
+    input  logic [READ_ID_W-1:0] i_pick_id,
+    input  logic [   ADDR_W-1:0] i_pick_addr,
+    output logic                 o_ar_load,
+    output logic                 o_ar_accept,
+    output logic [   MSHR_W-1:0] o_ar_mshr,
+
+    // R
+    input  logic                   i_rvalid,
+    output logic                   o_rready,
+    input  logic [  READ_ID_W-1:0] i_rid,
+    input  logic [READ_DATA_W-1:0] i_rdata,
+    input  logic [            1:0] i_rresp,
+    input  logic                   i_rlast,
+
+    // Answer taken off R, timeout record, late response
+    output logic    [READ_ID_W-1:0] o_rx_id,
+    input  logic                    i_rx_match,
+    output logic                    o_rx_accept,
+    output rd_err_e                 o_rx_err,
+    input  logic                    i_timeout_found,
+    input  logic    [   MSHR_W-1:0] i_timeout_mshr,
+    output logic                    o_timeout_push,
+    output logic                    o_rx_late,
+    input  logic                    i_late_grant,
+
+    // Head answer and its MSHR
+    output logic                      o_head_valid,
+    output logic [        MSHR_W-1:0] o_head_mshr,
+    input  logic [WAITER_COUNT_W-1:0] i_head_count,
+    input  logic [    ROB_SLOT_W-1:0] i_head_slot,
+    input  logic                      i_head_bypass,
+    input  logic [         SET_W-1:0] i_head_set,
+    input  logic [         WAY_W-1:0] i_head_way,
+    input  logic                      i_head_tag_done,
+    input  logic                      i_head_landed,
+    input  logic                      i_head_merged,
+    output logic                      o_head_pop,
+    output logic                      o_head_done,
+    output logic                      o_head_to_land,
+
+    // Fill write to the cache and error-fill tag update
+    output logic        o_fill_wr_valid,
+    input  logic        i_fill_wr_ready,
+    output fill_write_t o_fill_wr,
+    output logic        o_tagop_want,
+    input  logic        i_tagop_grant,
+
+    // Replay into the ROB
+    output logic       o_fill_valid,
+    input  logic       i_fill_ready,
+    output rob_write_t o_fill
+);
+
+  typedef struct packed {
+    logic [MSHR_W-1:0] mshr;
+    rd_err_e err;
+    logic [SECTOR_W-1:0] data;
+  } record_t;
+
+  // ---------------------------------------------------------------------------
+  // AR: one read presented at a time, held until accepted
+
+  logic                 ar_valid_r;
+  logic [READ_ID_W-1:0] ar_id_r;
+  logic [   ADDR_W-1:0] ar_addr_r;
+  logic [   MSHR_W-1:0] ar_mshr_r;
+
+  assign o_ar_accept = ar_valid_r && i_arready;
+  assign o_ar_load   = i_pick_found && (!ar_valid_r || i_arready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (o_ar_load) begin
+      ar_valid_r <= 1'b1;
+    end else if (o_ar_accept) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_ar_load) begin
+      ar_mshr_r <= i_pick_mshr;
+      ar_id_r   <= i_pick_id;
+      ar_addr_r <= i_pick_addr;
+    end
+  end
+
+  assign o_arvalid = ar_valid_r;
+  assign o_arid    = ar_id_r;
+  assign o_araddr  = ar_addr_r;
+  assign o_ar_mshr = ar_mshr_r;
+
+  // ---------------------------------------------------------------------------
+  // R into a skid register
+
+  logic                   rx_valid;
+  logic [READ_DATA_W-1:0] rx_data;
+  logic [            1:0] rx_resp;
+  logic                   rx_pop;
+  logic                   unused_rlast;
+
+  assign unused_rlast = i_rlast;
+
+  nh_skid #(
+      .WIDTH(READ_ID_W + READ_DATA_W + 2)
+  ) u_r_skid (
+      .i_clk,
+      .i_rst_n,
+      .i_valid(i_rvalid),
+      .o_ready(o_rready),
+      .i_data ({i_rid, i_rdata, i_rresp}),
+      .o_valid(rx_valid),
+      .i_ready(rx_pop),
+      .o_data ({o_rx_id, rx_data, rx_resp})
+  );
+
+  always_comb begin
+    unique case (rx_resp)
+      AXI_RESP_SLVERR: o_rx_err = RD_SLVERR;
+      AXI_RESP_DECERR: o_rx_err = RD_DECERR;
+      default: o_rx_err = RD_OK;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Answers queue; timeout records go first, they are rare and short
+
+  logic    rec_push;
+  record_t rec_push_data;
+  logic    rec_push_ready;
+  record_t rec_head;
+  logic [1:0] unused_count;
+
+  assign o_timeout_push = i_timeout_found && rec_push_ready;
+  assign o_rx_accept = rx_valid && i_rx_match && rec_push_ready && !i_timeout_found;
+  assign o_rx_late = rx_valid && !i_rx_match;
+  assign rx_pop = o_rx_accept || (o_rx_late && i_late_grant);
+
+  assign rec_push = o_timeout_push || o_rx_accept;
+  assign rec_push_data.mshr = o_timeout_push ? i_timeout_mshr : o_rx_id[MSHR_W-1:0];
+  assign rec_push_data.err = o_timeout_push ? RD_TIMEOUT : o_rx_err;
+  assign rec_push_data.data = o_timeout_push ? '0 : rx_data;
+
+  nh_fifo #(
+      .WIDTH($bits(record_t)),
+      .DEPTH(2)
+  ) u_records (
+      .i_clk,
+      .i_rst_n,
+      .i_push_valid(rec_push),
+      .o_push_ready(rec_push_ready),
+      .i_push_data (rec_push_data),
+      .o_pop_valid (o_head_valid),
+      .i_pop_ready (o_head_done),
+      .o_pop_data  (rec_head),
+      .o_count     (unused_count),
+      .o_empty     (),
+      .o_full      ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Head answer
+
+  logic head_ok;
+  logic fill_sent_r;
+  logic tagop_sent_r;
+  logic fill_wr_done;
+  logic tag_ready;
+
+  assign o_head_mshr = rec_head.mshr;
+  assign head_ok = rec_head.err == RD_OK;
+
+  // Fill write, once
+  assign o_fill_wr_valid = o_head_valid && head_ok && !i_head_bypass && !fill_sent_r;
+  assign o_fill_wr.mshr = rec_head.mshr;
+  assign o_fill_wr.set = i_head_set;
+  assign o_fill_wr.way = i_head_way;
+  assign o_fill_wr.data = rec_head.data;
+  assign fill_wr_done = fill_sent_r || (o_fill_wr_valid && i_fill_wr_ready);
+
+  // Error-fill tag update, once
+  assign o_tagop_want = o_head_valid && !head_ok && !i_head_bypass && !tagop_sent_r;
+  assign tag_ready = head_ok || i_head_bypass || i_head_tag_done;
+
+  // One waiter a cycle
+  assign o_fill_valid = o_head_valid && i_head_count != '0;
+  assign o_fill.slot = i_head_slot;
+  assign o_fill.data = rec_head.data;
+  assign o_fill.err = rec_head.err;
+  assign o_head_pop = o_fill_valid && i_fill_ready;
+
+  // Done once the list is empty with no merge arriving in this cycle
+  assign o_head_done = o_head_valid && !i_head_merged
+      && (i_head_count == (o_head_pop ? WAITER_COUNT_W'(1) : '0))
+      && (head_ok ? (i_head_bypass || fill_wr_done) : tag_ready);
+  assign o_head_to_land = head_ok && !i_head_bypass && !i_head_landed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_sent_r  <= 1'b0;
+      tagop_sent_r <= 1'b0;
+    end else if (o_head_done) begin
+      fill_sent_r  <= 1'b0;
+      tagop_sent_r <= 1'b0;
+    end else begin
+      fill_sent_r  <= fill_wr_done;
+      tagop_sent_r <= tagop_sent_r || i_tagop_grant;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_arvalid && !i_arready |=> o_arvalid && $stable(
+      o_arid
+  ) && $stable(
+      o_araddr
+  ))
+  else $error("nh_mshr_port: AR changed before it was accepted");
+
+  a_r_single_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid |-> i_rlast)
+  else $error("nh_mshr_port: read response of more than one beat");
+
+  a_fill_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(
+      o_fill
+  ))
+  else $error("nh_mshr_port: ROB replay changed before it was taken");
+
+  a_fill_wr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fill_wr_valid && !i_fill_wr_ready |=> o_fill_wr_valid && $stable(
+      o_fill_wr
+  ))
+  else $error("nh_mshr_port: fill write changed before it was taken");
+
+  a_tagop_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tagop_grant |-> o_tagop_want)
+  else $error("nh_mshr_port: tag update granted without a request");
+`endif
+
+endmodule
