@@ -21,7 +21,6 @@ package nh_pkg;
   localparam int CACHE_BANKS = 2;
 
   // Sectors and cache geometry
-  localparam int SECTOR_BYTES = 64;
   localparam int SECTOR_W = 512;
   localparam int SECTOR_OFFSET_W = 6;
   localparam int SECTOR_ADDR_W = ADDR_W - SECTOR_OFFSET_W;
@@ -81,13 +80,8 @@ package nh_pkg;
   localparam int WDOG_DEFAULT = 4096;
   localparam int WDOG_MIN = 64;
 
-  // Memory record sizes in bytes
-  localparam int JOB_DESC_BYTES = 64;
-  localparam int CPL_RECORD_BYTES = 32;
-
   // AXI response codes
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
-  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 

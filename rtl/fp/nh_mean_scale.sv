@@ -24,7 +24,6 @@ module nh_mean_scale
 
   localparam int RECIP_W = 34;
   localparam int RECIP_FRAC_W = 33;
-  localparam int SHIFT_W = 4;
   localparam int SPLIT = 17;
   localparam int PART_W = FP32_SIG_W + SPLIT;
   localparam int PROD_W = FP32_SIG_W + RECIP_W;
