@@ -518,6 +518,8 @@ module nh_cache_bank
     fwd_data_r[0].set  <= s3_op_r.set;
     fwd_data_r[0].tags <= new_tags;
     fwd_data_r[0].ages <= new_ages;
+    // The valid bits live in fwd_valid_r, which is reset
+    fwd_data_r[0].valid <= 1'b0;
     for (int entry = 1; entry < FWD_DEPTH; entry++) begin
       fwd_data_r[entry] <= fwd_data_r[entry-1];
     end

@@ -515,8 +515,10 @@ module nh_regs
   logic [QUEUE_W-1:0] rq;
   logic [5:0] rq_offset;
   logic read_head;
+  logic [3:0] ram_index;
 
   assign raddr = {i_s_axil_araddr[15:2], 2'b00};
+  assign ram_index = (raddr[6:3] < 4'(NUM_RAMS)) ? raddr[6:3] : '0;
   assign rq_hit = (raddr[15:9] == REG_QUEUE[15:9]);
   assign rq = raddr[8:6];
   assign rq_offset = raddr[5:0];
@@ -586,7 +588,7 @@ module nh_regs
         REG_ELOG_HEAD3: read_value = elog_head_valid ? elog_head.index[63:32] : '0;
         [REG_ERR_COUNT : REG_ERR_COUNT + 16'h007C]: read_value = err_count[raddr[6:2]];
         [REG_ECC_COUNT : REG_ECC_COUNT + 16'(8 * NUM_RAMS - 4)]:
-        read_value = raddr[2] ? ecc_double[raddr[6:3]] : ecc_single[raddr[6:3]];
+        read_value = raddr[2] ? ecc_double[ram_index] : ecc_single[ram_index];
         default: read_hit = 1'b0;
       endcase
     end
