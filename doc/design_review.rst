@@ -6,8 +6,9 @@ and had only the requirements and the plan. They worked concrete cases through
 it and reported only faults they could show. A second reading of the plan and
 the requirements added the S cases below. Each row gives the failing case, its
 severity, the fix now in the specification or the design, and the test or run
-that covers it. A test marked *planned* does not exist yet, and *known issue*
-means it exists and is listed in ``dv/known_issues.txt`` because it fails.
+that covers it. A test marked *planned* does not exist yet. A test that exists
+but fails is listed in ``dv/known_issues.txt``, and the README's known issues
+say which.
 
 .. list-table::
    :header-rows: 1
@@ -27,8 +28,9 @@ means it exists and is listed in ``dv/known_issues.txt`` because it fails.
      - Same-set check between tag read and tag write. A pending allocation
        is forwarded (same sector merges, another sector excludes the way, LRU
        updates chain), or the younger lookup waits.
-     - pipeline protocol model; cache bench same-set and same-sector cases;
-       top-level hot-index test (planned)
+     - pipeline protocol model; cache bench ``test_back_to_back_same_set_misses``,
+       ``test_same_set_spacing``, ``test_same_sector_twice``,
+       ``test_hot_sector_64``; top ``test_hot_index``
    * - R2
      - In skip mode a bag whose first index is out of range loses its first
        flag, and its first row adds into the previous bag's leftover sum. A
@@ -38,8 +40,7 @@ means it exists and is listed in ``dv/known_issues.txt`` because it fails.
      - A has-data bit per window slot starts each bag from +0 or its first
        row. A skipped last index becomes a no-row marker. A bag with no rows
        outputs +0 in every mode.
-     - top-level skip test in every mode with out-of-range first, middle,
-       last and all indices (planned)
+     - top ``test_out_of_range``; red bench ``slot_patterns``
    * - R3
      - A job that outputs nothing never gets job done, so its completion is
        never written and, once the four job slots fill, every queue hangs. A
@@ -48,8 +49,8 @@ means it exists and is listed in ``dv/known_issues.txt`` because it fails.
      - Every dispatched job sends one end-of-job token down the token path.
        Completion records are written from a dispatch-order list of job
        slots.
-     - top-level malformed-offsets, zero-bag and unwritten-table tests
-       (planned)
+     - top ``test_malformed_offsets``, ``test_empty_bags_and_zero_bag_jobs``,
+       ``test_dispatch_rejections``
    * - R4
      - An invalidate clears the valid bit of a line whose fill is in flight,
        a new miss takes that way and the old fill then writes stale data under
@@ -57,8 +58,8 @@ means it exists and is listed in ``dv/known_issues.txt`` because it fails.
      - high
      - The victim is invalid and not filling, else the LRU valid way that is
        not filling, else the miss bypasses.
-     - message protocol model; top-level invalidate-under-misses test
-       (planned); assertion in nh_cache (planned)
+     - message protocol model (and its planted victim fault); cache bench
+       ``test_invalidate_during_misses``; top ``test_invalidate``
    * - R5
      - A dropped row read frees its MSHR by timeout while the line stays
        valid and filling. A later lookup merges into the reused MSHR and gets
@@ -67,22 +68,25 @@ means it exists and is listed in ``dv/known_issues.txt`` because it fails.
      - Timeouts and error responses take the error-fill path. The MSHR is
        freed only after the tag update is visible, and a merge checks that
        the MSHR still holds its set and way.
-     - message protocol model; cache bench dropped-response case; top-level
-       late-response test (planned)
+     - message protocol model; cache bench
+       ``test_dropped_then_lookup_and_late_on_reused_id``; top
+       ``test_dropped_and_late_response``
    * - R6
      - Only the read ports had generation-tagged IDs. A late control read
        fills the next job's index buffer, and a late write response is
        credited to the next job.
      - high
      - Generation-tagged IDs on every master port.
-     - top-level control-read and output-write timeout tests (planned)
+     - top ``test_control_read_errors``; output-write timeout test
+       (planned)
    * - R7
      - Tag and LRU RAMs are read before they are ever written. After reset
        the first lookups see garbage as valid lines or double errors.
      - high
      - A reset walk writes every tag invalid and every LRU word. Descriptor
        validity is a flop per table.
-     - top-level run from random initial state (planned)
+     - cache bench ``test_reset_walk_and_first_access``; top
+       ``test_random_initial_state``
    * - R8
      - A watchdog kept as a FIFO in issue order retires a healthy read on a
        reused MSHR, and blocks the port behind one slow read.
@@ -90,7 +94,7 @@ means it exists and is listed in ``dv/known_issues.txt`` because it fails.
      - An issue age per transaction in flops, checked in parallel, the oldest
        expired one retired through a priority encoder. The specification
        gives the retirement window.
-     - cache bench slow-read case (planned)
+     - cache bench ``test_slow_read_among_fast``, ``test_watchdog_window``
    * - R9
      - A mean reciprocal held as fixed point with 32 fraction bits returns
        1 - 2^-18 for n = 49,152 and a sum of 49,152, 64 ulp low.
@@ -98,8 +102,8 @@ means it exists and is listed in ``dv/known_issues.txt`` because it fails.
      - The reciprocal is a normalized Q1.33 significand from a 256-entry
        value and slope table and one Newton-Raphson step, and the exponent of
        n is applied before one rounding.
-     - model sweep of every n against float64; nh_fin bench; top-level bag
-       of 65,535 under mean (planned)
+     - model test ``test_mean``; fin bench ``mean_cases``; top
+       ``test_mean_long_bag``
    * - R10
      - "Exact for power-of-two lengths" cannot hold for a subnormal quotient
        (2^-149 / 2).
@@ -113,7 +117,7 @@ means it exists and is listed in ``dv/known_issues.txt`` because it fails.
      - medium
      - The target is measured with bags of 40, and the specification states
        the 64 x L bytes per cycle bound.
-     - top-level bandwidth measurement (planned)
+     - top ``test_perf_read_bandwidth``
    * - R12
      - Mixed hits and misses at two lookups per cycle overload one-port data
        RAMs and the ROB write ports.
@@ -129,7 +133,8 @@ means it exists and is listed in ``dv/known_issues.txt`` because it fails.
      - A read's age starts when its MSHR is allocated, unissued reads are
        retired too, and a presented AR stays presented under its old
        generation until accepted.
-     - message protocol model; top-level blocked-AR test (planned)
+     - message protocol model (its blocked-AR counterexample); cache bench
+       ``test_blocked_ar``; top ``test_port_blocks_ar``
    * - S2
      - Control reads of one stream share an ID. A lost response lets the next
        response fill the wrong reservation, so a job pools another job's
@@ -137,22 +142,23 @@ means it exists and is listed in ``dv/known_issues.txt`` because it fails.
      - high
      - Every outstanding control transaction has its own ID, {generation,
        transaction slot}.
-     - top-level lost-control-response test (planned)
+     - top ``test_control_read_errors``
    * - S3
      - After a reset in mid-traffic, a response to a read issued before the
        reset matches a new read with the same ID.
      - high
      - ``i_rst_n`` is specified as the AXI reset of every port, so the memory
        path is reset with the engine.
-     - top-level reset test with read latencies far beyond the tag walk
-       (planned)
+     - top ``test_reset_mid_traffic``
    * - S4
      - A 4-bit generation wraps after 16 retirements of one MSHR, and a very
        late response is taken as data.
      - high
      - 8-bit generations, MSHRs and transaction slots allocated in rotation,
        a minimum watchdog limit, and a stated bound on response delay.
-     - top-level late-response test (planned)
+     - cache bench ``test_dropped_then_lookup_and_late_on_reused_id``; top
+       ``test_dropped_and_late_response``; a wrap after 256 retirements is
+       not run (planned)
    * - S5
      - Abort and pause named "the running job" while four jobs can be in
        flight, so software cannot tell which job ends or when the queue is
@@ -161,12 +167,11 @@ means it exists and is listed in ``dv/known_issues.txt`` because it fails.
      - Abort ends the queue's job still issuing rows. Jobs that had issued
        all their rows complete with their own status and record. PAUSED reads
        1 only when none of the queue's jobs is in flight.
-     - top-level abort test with two jobs in flight (planned)
+     - top ``test_abort``
    * - S6
      - No unit had the job, bag and index of a failed row read, and the
        number of records for a read with several waiters was open.
      - medium
      - Row metadata carries the index, each ROB slot keeps its read outcome,
        and nh_deq writes one record per failed row.
-     - top-level row-error test with three rows of two bags on one sector
-       (planned)
+     - top ``test_row_read_errors``
