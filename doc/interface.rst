@@ -984,11 +984,13 @@ commits to it: a row read when its MSHR is allocated, a control read when it
 takes a transaction slot, a write when its slot is taken. A transaction whose
 age reaches its port's limit is retired as an error, whether or not it was
 already presented on its address channel. An address already presented stays
-presented, unchanged, until accepted. Expired transactions are retired one per
-port per cycle, oldest first, so a transaction is retired at an age of at
+presented, unchanged, until accepted, and its MSHR or slot is not given to
+another transaction before that. A transaction is retired at an age of at
 least LIMIT and at most LIMIT + 8 + the number of transactions of that port
-that expired before it. A response that arrives while its transaction is
-younger than LIMIT is always used.
+that expired before it. Row reads are all retired at an age of exactly
+LIMIT + 1. A response that arrives while its transaction is younger than
+LIMIT is always used, and a response that arrives in the cycle its
+transaction would be retired wins.
 
 Retirement advances the generation of the transaction's ID (8 bits). A
 response whose ID does not name a transaction waiting for it is dropped and

@@ -453,8 +453,10 @@ module nh_out
   assign b_match = txn_busy_r[b_slot] && (txn_gen_r[b_slot] == b_gen);
   assign b_error = b_fire && b_match && (i_m_out_bresp[1] == 1'b1);
   assign b_late = b_fire && !b_match;
-  // A response takes the error port first; a timeout waits a cycle
-  assign expire_take = expire_found && err_free && !b_fire;
+  // A response that needs the error port takes it first, and a response for
+  // the expiring burst itself wins over its retirement
+  assign expire_take = expire_found && err_free && !(b_late || b_error)
+      && !(b_fire && b_match && b_slot == expire_idx);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -622,8 +624,9 @@ module nh_out
       o_err_event
   ))
   else $error("error event changed while waiting");
-  assert property (@(posedge i_clk) !i_rst_n && $past(!i_rst_n) |-> !o_m_out_awvalid
-                   && !o_m_out_wvalid && !o_m_axis_tvalid && !o_job_done_valid)
+  assert property (@(posedge i_clk) !i_rst_n && $past(
+      !i_rst_n
+  ) |-> !o_m_out_awvalid && !o_m_out_wvalid && !o_m_axis_tvalid && !o_job_done_valid)
   else $error("output valid in reset");
 `endif
 

@@ -97,12 +97,12 @@ module nh_regs_elog
   assign take = grant_any;
   assign o_err_ready = grant;
   assign event_taken = i_err_event[grant_idx];
-  assign log_write = take && (event_taken.reason != ERR_LATE_RESPONSE)
+  assign log_write = i_rst_n && take && (event_taken.reason != ERR_LATE_RESPONSE)
       && (count_r != 6'(LOG_DEPTH) || pop_fire);
 
   // Log pointers
   assign pop_fire = i_pop && head_valid_r;
-  assign read_start = !head_valid_r && !read_s1_r && !read_s2_r && (count_r != '0);
+  assign read_start = i_rst_n && !head_valid_r && !read_s1_r && !read_s2_r && (count_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
