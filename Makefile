@@ -68,7 +68,8 @@ help:
 	@echo "make check-tools   the version of every tool that CI needs"
 	@echo "make mutants       the mutation test on the benches in MUTANT_BENCHES"
 	@echo "make synth         synthesis and timing of nh_top (outside CI)"
-	@echo "make coverage, formal, pnr: not built yet, so they fail"
+	@echo "make formal        the proofs of formal/, then their properties in the simulator"
+	@echo "make coverage, pnr: not built yet, so they fail"
 	@echo "CI runs: make lint test elab"
 
 check-tools:
@@ -95,11 +96,12 @@ model:
 	@test -x model/run.sh || { echo "$@: model/run.sh is missing or not executable" >&2; exit 1; }
 	model/run.sh
 
-coverage formal:
+coverage:
 	@echo "make $@: not built yet, so this check fails" >&2; exit 1
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/test-sim
+	rm -rf $(BUILD)/test $(BUILD)/test-sim $(BUILD)/formal $(BUILD)/formal-sim
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
+include formal/formal.mk
