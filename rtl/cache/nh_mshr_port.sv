@@ -117,8 +117,12 @@ module nh_mshr_port
   logic [            1:0] rx_resp;
   logic                   rx_pop;
   logic                   unused_rlast;
+  logic                   skid_ready;
 
   assign unused_rlast = i_rlast;
+
+  // The skid buffer is empty, and so ready, in reset; the port must not be
+  assign o_rready = skid_ready && i_rst_n;
 
   nh_skid #(
       .WIDTH(READ_ID_W + READ_DATA_W + 2)
@@ -126,7 +130,7 @@ module nh_mshr_port
       .i_clk,
       .i_rst_n,
       .i_valid(i_rvalid),
-      .o_ready(o_rready),
+      .o_ready(skid_ready),
       .i_data ({i_rid, i_rdata, i_rresp}),
       .o_valid(rx_valid),
       .i_ready(rx_pop),
