@@ -69,7 +69,8 @@ help:
 	@echo "make mutants       the mutation test on the benches in MUTANT_BENCHES"
 	@echo "make synth         synthesis and timing of nh_top (outside CI)"
 	@echo "make formal        the proofs of formal/, then their properties in the simulator"
-	@echo "make coverage, pnr: not built yet, so they fail"
+	@echo "make coverage      line, branch and cover point coverage (needs lcov)"
+	@echo "make pnr: not built yet, so it fails"
 	@echo "CI runs: make lint test elab"
 
 check-tools:
@@ -96,12 +97,11 @@ model:
 	@test -x model/run.sh || { echo "$@: model/run.sh is missing or not executable" >&2; exit 1; }
 	model/run.sh
 
-coverage:
-	@echo "make $@: not built yet, so this check fails" >&2; exit 1
 
 clean:
-	rm -rf $(BUILD)/test $(BUILD)/test-sim $(BUILD)/formal $(BUILD)/formal-sim
+	rm -rf $(BUILD)/test $(BUILD)/test-sim $(BUILD)/formal $(BUILD)/formal-sim $(BUILD)/coverage
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
