@@ -71,7 +71,7 @@ help:
 	@echo "make formal        the proofs of formal/, then their properties in the simulator"
 	@echo "make coverage      line, branch and cover point coverage (needs lcov)"
 	@echo "make pnr: not built yet, so it fails"
-	@echo "CI runs: make lint test elab"
+	@echo "CI runs: make lint test elab mutants"
 
 check-tools:
 	@missing=; for t in $(REQUIRED_TOOLS); do command -v $$t >/dev/null || missing="$$missing $$t"; done; \
