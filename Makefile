@@ -16,7 +16,10 @@ BENCHES ?= common fp red fin cache model top
 SIM_BENCHES ?= fp top
 BENCH_DIR ?= dv/tests
 KNOWN_ISSUES ?= dv/known_issues.txt
-RUN_TESTS = $(PYTHON) dv/run_tests.py --benches $(BENCH_DIR) --known $(KNOWN_ISSUES)
+# The top bench builds for several minutes and its failing tests run to their
+# cycle watchdogs, so a bench gets up to 50 minutes
+BENCH_TIMEOUT ?= 3000
+RUN_TESTS = $(PYTHON) dv/run_tests.py --benches $(BENCH_DIR) --known $(KNOWN_ISSUES) --timeout $(BENCH_TIMEOUT)
 
 # Lint settings
 #
