@@ -138,6 +138,8 @@ module nh_out
   logic [7:0] emit_len;
   logic [3:0] burst_left_r;
   logic mem_room;
+  logic mem_busy;
+  logic switch_wait;
 
   // Write IDs
   logic [NUM_TXN-1:0] txn_busy_r;
@@ -233,6 +235,12 @@ module nh_out
   assign head_needs_flush = (head_offset != '0) && head.beat.last
       && ((head.beat.keep >> (LINE_BYTES - 32'(head_offset))) != '0);
 
+  // Rows leave in job order across the two ports, so a row waits until every
+  // earlier row has left the other port. This costs a drain only where the
+  // destination changes.
+  assign mem_busy = flush_pending_r || o_m_out_awvalid || o_m_out_wvalid;
+  assign switch_wait = (head.dest == DEST_STREAM) ? mem_busy : o_m_axis_tvalid;
+
   always_comb begin
     shifted_data = head.beat.data << (8 * head_offset);
     shifted_strb = head.beat.keep << head_offset;
@@ -263,7 +271,8 @@ module nh_out
       emit_strb  = flush_strb;
       emit_job   = flush_job_r;
       emit_bag   = flush_bag_r;
-    end else if (pipe_valid_r[PIPE-1] && !head.beat.eoj && head.dest == DEST_MEM) begin
+    end else if (pipe_valid_r[PIPE-1] && !head.beat.eoj && head.dest == DEST_MEM
+        && !switch_wait) begin
       mem_emit   = 1'b1;
       emit_addr  = {row_addr_r[ADDR_W-1:OFFSET_W], 6'b0} + (ADDR_W'(head.beat.beat) << 6);
       emit_beat  = ROW_BEATS_W'(head.beat.beat);
@@ -291,6 +300,8 @@ module nh_out
     end else if (pipe_valid_r[PIPE-1]) begin
       if (head.beat.eoj) begin
         head_take = 1'b1;
+      end else if (switch_wait) begin
+        head_take = 1'b0;
       end else if (head.dest == DEST_STREAM) begin
         head_take = axis_push_ready;
       end else begin
@@ -619,6 +630,9 @@ module nh_out
   else $error("burst crosses 4 KiB");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) txn_take |-> !txn_busy_r[txn_alloc])
   else $error("busy write ID taken");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(axis_push && mem_busy) && !(w_push && !flush_pending_r && o_m_axis_tvalid))
+  else $error("row overtook an earlier row on the other port");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_err_valid && !i_err_ready |=> o_err_valid && $stable(
       o_err_event

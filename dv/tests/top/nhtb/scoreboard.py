@@ -3,6 +3,8 @@
 from collections import Counter
 from dataclasses import dataclass, field
 
+from cocotb.utils import get_time_from_sim_steps
+
 from nh_model import CompletionRecord, Status, check_early_end, poison_row, tuser_unpack
 
 BEAT = 64
@@ -132,7 +134,7 @@ class Scoreboard:
         keeps = [sum(bit << k for k, bit in enumerate(frame.tkeep[beat * BEAT:(beat + 1) * BEAT]))
                  for beat in range(len(data) // BEAT)]
         tuser = frame.tuser[0]
-        self.packets[tuser & 7].append(Packet(frame.sim_time_end, tuser, data, keeps, problems))
+        self.packets[tuser & 7].append(Packet(get_time_from_sim_steps(frame.sim_time_end, "ns"), tuser, data, keeps, problems))
 
     # Comparison
 
