@@ -1026,11 +1026,12 @@ Pause, abort and queue reset
 PAUSE stops dispatch from the queue. Jobs already dispatched run on. QSTATUS
 PAUSED reads 1 once PAUSE is set and none of the queue's jobs is in flight.
 
-ABORT sets PAUSE and ends the queue's job that is still issuing rows, if any,
-with status ABORTED (an early end, see `Early end of a job`_). The queue's
-jobs that had issued all their rows complete with their own status. Each job
-gets its own record. Clearing PAUSE resumes the queue from the next
-descriptor.
+ABORT sets PAUSE and ends every job of the queue that has not yet issued all
+its rows with status ABORTED (an early end, see `Early end of a job`_). That
+is the job issuing rows, if any, and a job dispatched behind it whose offsets
+are still being checked. The queue's jobs that had issued all their rows
+complete with their own status. Each job gets its own record. Clearing PAUSE
+resumes the queue from the next descriptor.
 
 RESET aborts as above, waits until none of the queue's jobs is in flight
 (QSTATUS RESETTING reads 1 meanwhile), then drops any descriptor fetched but

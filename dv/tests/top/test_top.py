@@ -604,9 +604,13 @@ async def test_abort(dut):
     done = [job for job in jobs if job.record is not None]
     if len(done) < 2:
         env.fail(f"only {len(done)} records after PAUSED, with two jobs in flight at the abort")
-    aborted = [job for job in done if job.record.status == Status.ABORTED]
-    if len(aborted) > 1:
-        env.fail(f"{len(aborted)} jobs were aborted, at most the one still issuing rows may be")
+    # Only jobs that had not issued all their rows may end ABORTED, and those
+    # are the last of the queue, so no job completes normally after one ends ABORTED
+    statuses = [job.record.status for job in done]
+    if Status.ABORTED in statuses and any(
+        status != Status.ABORTED for status in statuses[statuses.index(Status.ABORTED):]
+    ):
+        env.fail(f"an aborted job is followed by one that ran on: {statuses}")
     if await env.qread(0, regs.QCTRL) & regs.QCTRL_ABORT:
         env.fail("QCTRL.ABORT does not read as zero")
 
