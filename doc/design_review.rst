@@ -164,9 +164,10 @@ say which.
        flight, so software cannot tell which job ends or when the queue is
        quiet.
      - medium
-     - Abort ends the queue's job still issuing rows. Jobs that had issued
-       all their rows complete with their own status and record. PAUSED reads
-       1 only when none of the queue's jobs is in flight.
+     - Abort ends every job of the queue that has not issued all its rows.
+       Jobs that had issued all their rows complete with their own status and
+       record. PAUSED reads 1 only when none of the queue's jobs is in
+       flight.
      - top ``test_abort``
    * - S6
      - No unit had the job, bag and index of a failed row read, and the
