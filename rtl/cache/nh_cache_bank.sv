@@ -68,7 +68,7 @@ module nh_cache_bank
 
   localparam int REPLAY_DEPTH = 16;
   localparam int REPLAY_GATE = 8;
-  localparam int HIT_DEPTH = 8;
+  localparam int HIT_DEPTH = 7;
   localparam int EVENT_DEPTH = 8;
   localparam int LOOKUP_STAGES = 4;
 
