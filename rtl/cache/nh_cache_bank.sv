@@ -161,12 +161,12 @@ module nh_cache_bank
       .o_full      ()
   );
 
-  logic             hit_push;
-  hit_entry_t       hit_push_data;
-  logic             hit_head_valid;
-  logic             hit_pop;
-  hit_entry_t       hit_head;
-  logic       [3:0] hit_count;
+  logic                                 hit_push;
+  hit_entry_t                           hit_push_data;
+  logic                                 hit_head_valid;
+  logic                                 hit_pop;
+  hit_entry_t                           hit_head;
+  logic       [$clog2(HIT_DEPTH+1)-1:0] hit_count;
 
   nh_fifo #(
       .WIDTH($bits(hit_entry_t)),
@@ -515,9 +515,9 @@ module nh_cache_bank
   end
 
   always_ff @(posedge i_clk) begin
-    fwd_data_r[0].set  <= s3_op_r.set;
-    fwd_data_r[0].tags <= new_tags;
-    fwd_data_r[0].ages <= new_ages;
+    fwd_data_r[0].set   <= s3_op_r.set;
+    fwd_data_r[0].tags  <= new_tags;
+    fwd_data_r[0].ages  <= new_ages;
     // The valid bits live in fwd_valid_r, which is reset
     fwd_data_r[0].valid <= 1'b0;
     for (int entry = 1; entry < FWD_DEPTH; entry++) begin
