@@ -28,6 +28,9 @@ set_design_rules -no_loops -same_polarity
 # The mean reciprocal fans out to 32 lanes, about 768 loads a bit; copies of
 # high-fanout registers keep that path inside the cycle
 set_register_copies -max_fanout 64
+# nh_mshr keeps its waiter links (512 x 9 bits) in flops, because both cache
+# banks may append to lists in one cycle, which no one-write macro allows
+set_memory_limit 4608
 read_rtl -top $top $env(SYNTH_SOURCES)
 read_sdc $env(SYNTH_SDC)
 
