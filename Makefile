@@ -57,7 +57,7 @@ build_tops = tops=$$(echo $${top:-$$(slang --ignore-unknown-modules -f $$list | 
 macro_args = $(if $(wildcard $(MACRO_LIST)),-f $(MACRO_LIST))
 
 .DEFAULT_GOAL := help
-.PHONY: help check-tools lint test model coverage formal mutants clean
+.PHONY: help check-tools lint test test-long model coverage formal mutants clean
 
 # Commands that CI needs on PATH (tools/tools.mk adds its own)
 REQUIRED_TOOLS := make g++ $(PYTHON) cocotb-config verilator slang
@@ -65,6 +65,7 @@ REQUIRED_TOOLS := make g++ $(PYTHON) cocotb-config verilator slang
 help:
 	@echo "make lint          Verilator -Wall and slang on every build in CHECK_BUILDS"
 	@echo "make test          every bench in BENCHES on Verilator, assertions on"
+	@echo "make test-long     the long top-level tests, outside CI"
 	@echo "make test-sim      every bench in SIM_BENCHES on the event-driven simulator"
 	@echo "make elab          synthesis elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make model         the Murphi models, outside CI"
@@ -95,6 +96,11 @@ lint:
 
 test:
 	$(RUN_TESTS) --out $(BUILD)/test $(TEST_ARGS) $(BENCHES)
+
+# The long top-level tests (a bag of 65,535 indices, the ECC matrix and the two
+# measured targets), outside CI because they run for tens of minutes
+test-long:
+	$(RUN_TESTS) --out $(BUILD)/test-long $(TEST_ARGS) --set TOP_SET=long top
 
 model:
 	@test -x model/run.sh || { echo "$@: model/run.sh is missing or not executable" >&2; exit 1; }

@@ -30,4 +30,14 @@ COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 COCOTB_RANDOM_SEED ?= $(SEED)
 export COCOTB_RANDOM_SEED
 
+# Tests that run for tens of minutes on Verilator form their own set, which
+# make test-long runs; make test runs the rest. The filter is quoted because
+# cocotb's makefile passes it through the shell.
+TOP_SET ?= main
+ifeq ($(TOP_SET),long)
+COCOTB_TEST_FILTER := '^test_top\.(test_mean_long_bag|test_ecc_matrix|test_perf_)'
+else
+COCOTB_TEST_FILTER := '^test_top\.(?!test_mean_long_bag|test_ecc_matrix|test_perf_)'
+endif
+
 include $(shell cocotb-config --makefiles)/Makefile.sim
