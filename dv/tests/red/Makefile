@@ -22,8 +22,9 @@ SIM_BUILD ?= $(ROOT)/build/fp/sim_red
 # Random start state: every register and memory not reset starts from a seeded value
 SEED ?= 1
 COMPILE_ARGS += --assert --x-assign unique --x-initial unique -Wno-fatal
-COMPILE_ARGS += -j $(shell nproc)
-BUILD_ARGS += -j $(shell nproc)
+BUILD_JOBS ?= $(shell nproc)
+COMPILE_ARGS += -j $(BUILD_JOBS)
+BUILD_ARGS += -j $(BUILD_JOBS)
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 COCOTB_RANDOM_SEED ?= $(SEED)
 export COCOTB_RANDOM_SEED

@@ -24,8 +24,9 @@ COCOTB_RESULTS_FILE ?= $(CURDIR)/results.xml
 # Random start state: every register and memory not reset starts from a seeded value
 SEED ?= 1
 COMPILE_ARGS += --assert --x-assign unique --x-initial unique -Wno-fatal
-COMPILE_ARGS += -j $(shell nproc)
-BUILD_ARGS += -j $(shell nproc)
+BUILD_JOBS ?= $(shell nproc)
+COMPILE_ARGS += -j $(BUILD_JOBS)
+BUILD_ARGS += -j $(BUILD_JOBS)
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 COCOTB_RANDOM_SEED ?= $(SEED)
 export COCOTB_RANDOM_SEED
