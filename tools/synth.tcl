@@ -35,7 +35,16 @@ read_rtl -top $top $env(SYNTH_SOURCES)
 read_sdc $env(SYNTH_SDC)
 
 # Build
-synthesize
+#
+# SYNTH_HINTS=1 keeps the inner stages and the hints that eqcheck needs to
+# prove the netlist of this same run.
+set hints [expr { [info exists env(SYNTH_HINTS)] && $env(SYNTH_HINTS) eq "1" }]
+if { $hints } {
+  synthesize -stages $out/stages
+  write_hints $out/hints
+} else {
+  synthesize
+}
 
 # Reports
 report_results > $out/results.txt

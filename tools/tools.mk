@@ -1,6 +1,6 @@
 # Rules that name gatesyn, laypnr, Poppy or eqcheck, included by the root Makefile
 
-.PHONY: elab test-sim synth pnr
+.PHONY: elab test-sim synth
 
 REQUIRED_TOOLS += gatesyn
 
@@ -50,6 +50,7 @@ SYNTH_LISTS ?= rtl/nh.f
 SYNTH_SDC ?= syn/nh_top.sdc
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_TIMEOUT ?= 3600
+SYNTH_HINTS ?= 0
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
   AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -70,7 +71,7 @@ synth:
 	echo "gatesyn: $(SYNTH_TOP) from $(SYNTH_LISTS), log in $$out/synth.log"; \
 	SYNTH_TOP=$(SYNTH_TOP) SYNTH_SOURCES="$$sources" SYNTH_SDC=$(SYNTH_SDC) \
 	  SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
-	  SYNTH_OUT=$$out SYNTH_THREADS=$(SYNTH_THREADS) \
+	  SYNTH_OUT=$$out SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_HINTS=$(SYNTH_HINTS) \
 	  timeout $(SYNTH_TIMEOUT) gatesyn tools/synth.tcl > $$out/synth.log 2>&1; \
 	status=$$?; if test $$status != 0; then \
 	  grep -m 5 '^ERROR' $$out/synth.log >&2; \
@@ -78,5 +79,5 @@ synth:
 	fi; \
 	$(PYTHON) tools/synth_report.py --json $$out/summary.json $$out
 
-pnr:
-	@echo "make $@: not built yet, so this check fails" >&2; exit 1
+include tools/pnr.mk
+include tools/gates.mk

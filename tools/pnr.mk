@@ -1,0 +1,96 @@
+# Layout and equivalence rules, included by tools/tools.mk
+#
+# Each unit is synthesized by the synth rule with hints for eqcheck, laid out
+# by the stock OpenROAD-flow-scripts flow on laypnr, and its routed netlist is
+# proved against the RTL by eqcheck. The layout settings are in syn/pnr/.
+
+.PHONY: pnr pnr-unit pnr-report
+
+# Small units first, then the large ones
+PNR_UNITS ?= nh_agen nh_qmgr nh_rob nh_regs nh_csr nh_out nh_mshr nh_deq nh_fin nh_red nh_cache
+PNR_CORES ?= 4
+PNR_CONFIG := $(abspath syn/pnr/config.mk)
+PNR_SDC := $(abspath $(SYNTH_SDC))
+PNR_EXE ?= /usr/local/bin/laypnr
+PNR_TIMEOUT ?= 7200
+EQ_BUDGET_S ?= 3600
+pnr_list = rtl/$(subst nh_,,$(if $(filter nh_mshr,$(1)),nh_cache,$(1))).f
+PNR_DIR = $(abspath $(BUILD)/pnr/$(PNR_UNIT))
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
+
+# Every unit in turn; a failed unit does not stop the next, but fails the run
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
+
+pnr-report:
+	$(PYTHON) syn/pnr/report.py $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit))
+
+# One unit: synthesis, the flow from the netlist on, then the proof
+pnr-unit:
+	@test -n "$(PNR_UNIT)" || { echo "$@: PNR_UNIT is empty" >&2; exit 1; }
+	@test -f $(call pnr_list,$(PNR_UNIT)) || { echo "$@: $(call pnr_list,$(PNR_UNIT)) is missing" >&2; exit 1; }
+	@test -x $(PNR_EXE) || { echo "$@: $(PNR_EXE) is missing" >&2; exit 1; }
+	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR)
+	@echo "pnr: $(PNR_UNIT), logs in $(BUILD)/pnr/$(PNR_UNIT)"
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_UNIT) \
+	  SYNTH_LISTS="rtl/common.f rtl/fp.f $(call pnr_list,$(PNR_UNIT))" \
+	  SYNTH_THREADS=$(PNR_CORES) SYNTH_HINTS=1 > $(PNR_DIR)/synth.log 2>&1; \
+	  status=$$?; tail -n 20 $(PNR_DIR)/synth.log; \
+	  test -s $(BUILD)/synth/$(PNR_UNIT)/$(PNR_UNIT).v || { echo "$@: no netlist for $(PNR_UNIT)" >&2; exit 1; }; \
+	  test $$status = 0 || echo "$@: synthesis of $(PNR_UNIT) reported a failure, laid out all the same"
+	@mkdir -p $(PNR_RESULTS)
+	@cp $(BUILD)/synth/$(PNR_UNIT)/$(PNR_UNIT).v $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(PNR_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "laypnr: $(PNR_UNIT) through the flow on $(PNR_CORES) cores"
+	@timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_DIR) \
+	  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(PNR_RESULTS)/1_2_yosys.v PNR_SDC=$(PNR_SDC) \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
+	  finish > $(PNR_DIR)/flow.log 2>&1 || { \
+	  tail -n 30 $(PNR_DIR)/flow.log >&2; echo "$@: the flow failed on $(PNR_UNIT)" >&2; exit 1; }
+	@proved=0; $(MAKE) --no-print-directory pnr-equivalence PNR_UNIT=$(PNR_UNIT) || proved=1; \
+	$(PYTHON) syn/pnr/report.py $(BUILD)/pnr/$(PNR_UNIT) && test $$proved = 0
+
+# Equivalence of the routed netlist and the RTL
+#
+# eqcheck refuses a path through a link and inputs in its working folder, so
+# the reference, the netlist and the hints are copied one folder below it.
+# The flow writes the routed netlist without fill and tap cells. Only exit 0
+# passes; the code goes to equivalence.rpt for the report script.
+.PHONY: pnr-equivalence
+pnr-equivalence:
+	@eq=$(PNR_DIR)/eq; rm -rf $$eq; mkdir -p $$eq/in; \
+	test -s $(PNR_RESULTS)/6_final.v || { echo "$@: $(PNR_RESULTS)/6_final.v is missing" >&2; exit 1; }; \
+	sources=$$($(PYTHON) dv/run_tests.py files rtl/common.f rtl/fp.f $(call pnr_list,$(PNR_UNIT))) || exit 1; \
+	echo "gatesyn ref: $(PNR_UNIT)"; \
+	gatesyn ref --top $(PNR_UNIT) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+	  --findings $$eq/in/ref.findings -o $$eq/in/ref.v $$sources > $$eq/ref.log 2>&1 || { \
+	  tail -n 20 $$eq/ref.log >&2; echo "equivalence reference failed" > $(PNR_DIR)/equivalence.rpt; exit 1; }; \
+	cp $(PNR_RESULTS)/6_final.v $$eq/in/net.v; \
+	cp -r $(BUILD)/synth/$(PNR_UNIT)/stages $(BUILD)/synth/$(PNR_UNIT)/hints $$eq/in/; \
+	libs=; for lib in $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS); do libs="$$libs, '$$lib'"; done; \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(PNR_UNIT)'"; \
+	  echo "verilog_design2_top: '$(PNR_UNIT)'"; \
+	  echo "liberty_files: [$${libs#, }]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['i_clk']"; \
+	  echo "hints: ['in/stages', 'in/hints']"; \
+	  echo "threads: $(PNR_CORES)"; \
+	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+	  echo "report_json: eq.json"; \
+	} > $$eq/job.yaml; \
+	echo "eqcheck: $(PNR_UNIT), log in $$eq/eq.log"; \
+	( cd $$eq && eqcheck --config job.yaml > eq.log 2>&1 ); status=$$?; \
+	echo "equivalence exit $$status" > $(PNR_DIR)/equivalence.rpt; \
+	tail -n 3 $$eq/eq.log; \
+	test $$status = 0 || { echo "$@: $(PNR_UNIT) not proved equal (eqcheck exit $$status)" >&2; exit 1; }
