@@ -74,7 +74,8 @@ help:
 	@echo "make synth         synthesis and timing of nh_top (outside CI)"
 	@echo "make formal        the proofs of formal/, then their properties in the simulator"
 	@echo "make coverage      line, branch and cover point coverage (needs lcov)"
-	@echo "make pnr: not built yet, so it fails"
+	@echo "make pnr           layout of every unit at two corners, with equivalence (outside CI)"
+	@echo "make gates         the nh_top netlist through reset from x and one top test (outside CI)"
 	@echo "CI runs: make lint test elab mutants"
 
 check-tools:
