@@ -11,7 +11,7 @@ GATES_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATES_MODELS = $(sort $(wildcard $(GATES_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(GATES_MODEL_DIR)/empty.v
 GATES_TEST ?= test_fp32_sum_all_queues
 GATES_TIMEOUT ?= 36000
-gates_files = $(abspath rtl/common/nh_pkg.sv $(GATES_NETLIST) $(GATES_MODELS)) \
+gates_files = $(abspath rtl/common/nh_pkg.sv $(GATES_NETLIST) $(GATES_MODELS) syn/gates/nh_gates_reset_window.sv) \
   $$($(PYTHON) dv/run_tests.py files $(MACRO_LIST))
 GATES_RUN = $(PYTHON) dv/run_tests.py --benches $(BENCH_DIR) --known $(KNOWN_ISSUES) \
   --include tools/poppy.mk --goal poppy-results --set SIM=icarus --set SIM_SEED=$(SEED) \
