@@ -14,6 +14,9 @@ PNR_SDC := $(abspath $(SYNTH_SDC))
 PNR_EXE ?= /usr/local/bin/laypnr
 PNR_TIMEOUT ?= 7200
 EQ_BUDGET_S ?= 3600
+# PNR_PROVE=0 leaves the proof out of pnr-unit, so that it can run beside the
+# next layout; pnr-report then fails until pnr-equivalence has run
+PNR_PROVE ?= 1
 pnr_list = rtl/$(subst nh_,,$(if $(filter nh_mshr,$(1)),nh_cache,$(1))).f
 PNR_DIR = $(abspath $(BUILD)/pnr/$(PNR_UNIT))
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
@@ -53,8 +56,12 @@ pnr-unit:
 	  -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
 	  finish > $(PNR_DIR)/flow.log 2>&1 || { \
 	  tail -n 30 $(PNR_DIR)/flow.log >&2; echo "$@: the flow failed on $(PNR_UNIT)" >&2; exit 1; }
+ifeq ($(PNR_PROVE),1)
 	@proved=0; $(MAKE) --no-print-directory pnr-equivalence PNR_UNIT=$(PNR_UNIT) || proved=1; \
 	$(PYTHON) syn/pnr/report.py $(BUILD)/pnr/$(PNR_UNIT) && test $$proved = 0
+else
+	@echo "pnr: $(PNR_UNIT) laid out, the proof is left to make pnr-equivalence PNR_UNIT=$(PNR_UNIT)"
+endif
 
 # Equivalence of the routed netlist and the RTL
 #
