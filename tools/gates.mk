@@ -15,7 +15,7 @@ gates_files = $(abspath rtl/common/nh_pkg.sv $(GATES_NETLIST) $(GATES_MODELS) sy
   $$($(PYTHON) dv/run_tests.py files $(MACRO_LIST))
 GATES_RUN = $(PYTHON) dv/run_tests.py --benches $(BENCH_DIR) --known $(KNOWN_ISSUES) \
   --include tools/poppy.mk --goal poppy-results --set SIM=icarus --set SIM_SEED=$(SEED) \
-  --set COCOTB_RANDOM_SEED=$(SEED) --set POPPY_ARGS=-nospecify
+  --set COCOTB_RANDOM_SEED=$(SEED)
 
 gates: gates-reset gates-top
 
@@ -27,11 +27,15 @@ gates-netlist:
 gates-reset: gates-netlist
 	@files="$(gates_files)" || exit 1; \
 	$(GATES_RUN) --timeout $(GATES_TIMEOUT) --out $(BUILD)/gates-reset \
+	  --set POPPY_ARGS=-nospecify \
 	  --set DESIGN_FILES="$$files" --set COCOTB_TEST_MODULES=test_reset_x --set COCOTB_TEST_FILTER=test_reset_from_x \
 	  --set PYTHONPATH=$(abspath syn/gates):$(abspath $(BENCH_DIR)/top):$(abspath dv/model) top
 
-# The FP32 sum on all queues, which passes through every unit
+# The FP32 sum on all queues, which passes through every unit. As in the
+# Verilator runs, the netlist starts from a seeded random state: the AXI
+# models of the bench read the outputs at the first edge, before reset.
 gates-top: gates-netlist
 	@files="$(gates_files)" || exit 1; \
 	$(GATES_RUN) --timeout $(GATES_TIMEOUT) --out $(BUILD)/gates-top \
+	  --set POPPY_ARGS="-nospecify --two-state=random:$(SEED) --two-state-module nh_top" \
 	  --set DESIGN_FILES="$$files" --set COCOTB_TEST_FILTER=$(GATES_TEST) top
