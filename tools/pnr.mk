@@ -67,8 +67,11 @@ endif
 #
 # eqcheck refuses a path through a link and inputs in its working folder, so
 # the reference, the netlist and the hints are copied one folder below it.
-# The flow writes the routed netlist without fill and tap cells. Only exit 0
-# passes; the code goes to equivalence.rpt for the report script.
+# The flow writes the routed netlist without fill and tap cells. The reset is
+# named, because without it no relation between the registers of nh_regs
+# was found (exit 2): a register that the RTL resets may power up in a state
+# that the RTL never reaches. Only exit 0 passes; the code goes to
+# equivalence.rpt for the report script.
 .PHONY: pnr-equivalence
 pnr-equivalence:
 	@eq=$(PNR_DIR)/eq; rm -rf $$eq; mkdir -p $$eq/in; \
@@ -91,6 +94,8 @@ pnr-equivalence:
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
+	  echo "reset: {i_rst_n: 0}"; \
+	  echo "reset_cycles: 2"; \
 	  echo "hints: ['in/stages', 'in/hints']"; \
 	  echo "threads: $(PNR_CORES)"; \
 	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
