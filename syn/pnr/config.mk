@@ -17,7 +17,11 @@ PNR_MACROS = $(sort $(basename $(notdir $(wildcard \
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# The register files put some 200 signal pins on M4 along one short edge,
+# between the ends of their M4 power pins. With a halo of 2 um (nh_rob, 3,476
+# violations) or 6 um (nh_csr, 1,545) the router could not reach them in the
+# channels between macros, so we keep the platform's 10 um.
+export MACRO_PLACE_HALO = 10 10
 
 # Corners
 #
@@ -32,6 +36,15 @@ export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+
+# Pins
+#
+# Units such as nh_qmgr have over 5,000 ports, more than every second track
+# of M4 and M5 holds around a die of their size, so pins take every track on
+# two layers each way.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Hold is repaired with a small margin at both corners
 export HOLD_SLACK_MARGIN = 10
