@@ -60,7 +60,7 @@ def count_drc(path):
     for line in read(path).splitlines():
         if line.startswith("violation type:"):
             count += 1
-        elif line.strip() and not re.match(r"^\s+(srcs|bbox|comment):", line):
+        elif line.strip() and not re.match(r"^\s+(srcs:|bbox =|comment:)", line):
             raise ReportError(f"{path}: cannot read the line '{line}'")
     return count
 
@@ -108,8 +108,16 @@ def main():
         try:
             figures = unit_figures(folder)
         except ReportError as error:
-            rows.append([folder.name] + ["-"] * (len(header) - 2) + ["fails"])
-            print(f"{folder.name}: {error}", file=sys.stderr)
+            # A layout that the router left with faults stops before sign-off,
+            # so its DRC count is all that can be shown
+            row = [folder.name] + ["-"] * (len(header) - 2) + ["fails"]
+            try:
+                row[header.index("DRC")] = str(count_drc(folder / "reports" / "asap7" / folder.name / "base"
+                                                         / "5_route_drc.rpt"))
+            except ReportError:
+                pass
+            rows.append(row)
+            print(f"{folder.name}: {error}")
             failed = True
             continue
         row = [folder.name, f"{figures['cells']:,}", f"{figures['area']:,.0f}", str(figures["macros"])]
