@@ -1,0 +1,237 @@
+"""Constrained-random jobs on all eight queues, every mode and format, against the reference model."""
+
+import cocotb
+
+from nh_model import Fmt, OutFmt, Pool, Reason, TableDesc
+from nhtb import regs
+from nhtb.env import Env
+from nhtb.hbm import DECERR, SLVERR
+
+# Row read watchdog. The floor is 64, and the limit must stay well above the
+# slowest answer of the memory model under backpressure, or an answered read
+# could time out where the model expects data.
+ROW_WATCHDOG = 1024
+SLOWEST_ANSWER = 900
+
+LATENCY = (10, 100)
+TABLES = 10
+BATCHES = 3
+# Error records per batch, below the 32 the log holds, so none is dropped
+RECORD_BUDGET = 28
+
+FP32_SPECIALS = [0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFF800001, 0x00000001, 0x807FFFFF,
+                 0x7F7FFFFF, 0x3F800000]
+HALF_SPECIALS = {Fmt.FP16: [0x0000, 0x8000, 0x7C00, 0xFC00, 0x7E01, 0x0001, 0x83FF, 0x7BFF],
+                 Fmt.BF16: [0x0000, 0x8000, 0x7F80, 0xFF80, 0x7FC1, 0x0001, 0x807F, 0x7F7F]}
+WEIGHT_SPECIALS = [0x00000000, 0x80000000, 0x3F800000, 0xBF800000, 0x00000001]
+
+
+def watch_answers(hbm):
+    """Note the cycle each read port response is taken, to check the watchdog margin."""
+    step = hbm._step_port
+
+    def step_and_note(number, port, cycle):
+        if port.valid_driven and port.current is not None and port.rready.value:
+            port.current.answered = cycle
+        step(number, port, cycle)
+
+    hbm._step_port = step_and_note
+
+
+def special_row(env, fmt, dim):
+    """A random row with a few special values among its elements."""
+    data = bytearray(env.random_row(fmt, dim))
+    rng = env.rng
+    if fmt == Fmt.FP32:
+        for k in range(dim):
+            if rng.random() < 0.02:
+                data[4 * k:4 * k + 4] = rng.choice(FP32_SPECIALS).to_bytes(4, "little")
+    elif fmt in HALF_SPECIALS:
+        for k in range(dim):
+            if rng.random() < 0.02:
+                data[2 * k:2 * k + 2] = rng.choice(HALF_SPECIALS[fmt]).to_bytes(2, "little")
+    return bytes(data)
+
+
+def deck(rng, values):
+    """Endless draws that go through every value before any repeats."""
+    while True:
+        order = list(values)
+        rng.shuffle(order)
+        yield from order
+
+
+async def random_tables(env):
+    """Two tables of each row format, one with D = 4 and one with D = 512; returns their faulty rows by reason."""
+    rng = env.rng
+    formats = [Fmt.FP32, Fmt.FP16, Fmt.BF16, Fmt.INT8, Fmt.INT4] * 2
+    rng.shuffle(formats)
+    dims = [4, 512] + [4 * rng.randint(1, 128) for _ in range(TABLES - 2)]
+    faulty = {}
+    for number, (fmt, dim) in enumerate(zip(formats, dims)):
+        size = TableDesc(fmt=fmt, dim=dim).row_size
+        stride = size + 4 * rng.choice([0, 0, 1, 3, 16])
+        rows = rng.randint(24, 48)
+        table = env.new_table(rows, dim, fmt, stride=stride, fill=lambda row, f=fmt, d=dim: special_row(env, f, d))
+        await env.write_table(number, table)
+
+        # One sector answers SLVERR or DECERR, and in every other table another is never answered
+        error_row = rng.randrange(rows)
+        first, last = table.row_address(error_row) // 64, (table.row_address(error_row) + size - 1) // 64
+        sector = rng.randint(first, last)
+        kind = SLVERR if number % 4 < 2 else DECERR
+        env.hbm.errors[sector] = kind
+        env.model.row_faults[sector] = Reason.ROW_SLVERR if kind == SLVERR else Reason.ROW_DECERR
+        if number % 2 == 0:
+            for _ in range(8):
+                lost = table.row_address(rng.randrange(rows)) // 64
+                if lost not in env.model.row_faults:
+                    env.hbm.drops[lost] = 1 << 30
+                    env.model.row_faults[lost] = Reason.ROW_TIMEOUT
+                    break
+        faulty[number] = {}
+        for row in range(rows):
+            reason = env.model.row_fault(table, row)
+            if reason is not None:
+                faulty[number].setdefault(reason, []).append(row)
+    return faulty
+
+
+def out_of_range(rng, table, idx64):
+    last = table.last_row
+    values = [-1, last + 1, last + rng.randint(2, 1000), (1 << 31) - 1, -(1 << 31), -rng.randint(2, 1 << 20)]
+    if idx64:
+        values += [1 << 32, (1 << 32) + rng.randrange(last + 1), (1 << 63) - 1, -(1 << 63), -(1 << 40)]
+    return rng.choice(values)
+
+
+def random_bags(env, table, faulty, idx64, fault_rate, forced):
+    """Bags of healthy rows, with out-of-range indices and faulty rows at fault_rate and where forced."""
+    rng = env.rng
+    bad_rows = [row for rows in faulty.values() for row in rows]
+    healthy = [row for row in range(table.last_row + 1) if row not in bad_rows]
+    bags = []
+    for _ in range(rng.randint(1, 5)):
+        if rng.random() < 0.1:
+            bags.append([])
+            continue
+        bag = [rng.choice(healthy) for _ in range(rng.randint(1, 6))]
+        if forced in ("poison", "skip") or rng.random() < fault_rate:
+            bag[rng.randrange(len(bag))] = out_of_range(rng, table, idx64)
+            forced = None
+        rows = faulty.get(forced, bad_rows)
+        if rows and (forced or rng.random() < fault_rate):
+            bag.insert(rng.randrange(len(bag) + 1), rng.choice(rows))
+            forced = None
+        bags.append(bag)
+    if forced:
+        bags.append([rng.choice(faulty[forced]) if forced in faulty else out_of_range(rng, table, idx64)])
+    return bags
+
+
+def random_weights(rng, count):
+    return [rng.choice(WEIGHT_SPECIALS) if rng.random() < 0.05 else
+            ((rng.getrandbits(1) << 31) | (rng.randint(118, 130) << 23) | rng.getrandbits(23))
+            for _ in range(count)]
+
+
+class JobMaker:
+    """Draws jobs so that every choice comes round within a few jobs."""
+
+    def __init__(self, env, faulty):
+        self.env = env
+        self.faulty = faulty
+        rng = env.rng
+        self.tables = deck(rng, range(TABLES))
+        self.pools = deck(rng, list(Pool))
+        self.outs = deck(rng, list(OutFmt))
+        self.dests = deck(rng, [0, 1])
+        self.widths = deck(rng, [0, 1, 0, 1, 1])
+        self.skips = deck(rng, [0, 1])
+        # Faults every run must see, placed in the first jobs
+        self.forced = ["poison", Reason.ROW_SLVERR, "skip", Reason.ROW_DECERR, Reason.ROW_TIMEOUT]
+
+    def job(self, tag, fault_rate):
+        env, rng = self.env, self.env.rng
+        pool, idx64, skip = next(self.pools), next(self.widths), next(self.skips)
+        forced = self.forced[0] if self.forced and fault_rate else None
+        if forced in ("poison", "skip"):
+            skip = int(forced == "skip")
+        number = next(self.tables)
+        if forced not in (None, "poison", "skip"):
+            number = rng.choice([n for n in range(TABLES) if forced in self.faulty[n]])
+        table = env.tables[number]
+        bags = random_bags(env, table, self.faulty[number], idx64, fault_rate, forced)
+        weights = None
+        if pool == Pool.WSUM or rng.random() < 0.25:
+            weights = random_weights(rng, sum(len(bag) for bag in bags))
+        desc = env.make_job(number, bags, tag, pool=pool, out_fmt=next(self.outs), dest=next(self.dests),
+                            idx64=idx64, skip=skip, weights=weights)
+        return desc, forced
+
+    def used(self, forced):
+        if forced is not None and self.forced and self.forced[0] == forced:
+            self.forced.pop(0)
+
+
+async def run_seed(dut, seed, backpressure):
+    env = await Env.create(dut, seed=seed, max_cycles=40_000, backpressure=backpressure)
+    rng = env.rng
+    env.hbm.set_latency(*LATENCY)
+    watch_answers(env.hbm)
+    await env.write(regs.WDOG_RD0, ROW_WATCHDOG)
+    await env.write(regs.WDOG_RD1, ROW_WATCHDOG)
+    logs = [rng.choice([1, 2, 3, 5]) for _ in range(8)]
+    for queue in range(8):
+        await env.setup_queue(queue, logs[queue], weight=rng.choice([0, 1, 2, 3, 8]))
+    maker = JobMaker(env, await random_tables(env))
+
+    tag = rng.randrange(1 << 16)
+    seen = {name: set() for name in ("pool", "fmt", "out_fmt", "dest", "idx64", "skip", "has_weights", "dim")}
+    jobs = 0
+    for _ in range(BATCHES):
+        records = 0
+        for queue in range(8):
+            for _ in range(rng.randint(1, min(2, 1 << logs[queue]))):
+                tag = (tag + 1) & 0xFFFF
+                # Draw again without faults while the batch would overflow the error log
+                for fault_rate in (0.15, 0.15, 0.0):
+                    desc, forced = maker.job(tag, fault_rate)
+                    result = env.expect_result(queue, desc)
+                    if records + len(result.errors) <= RECORD_BUDGET:
+                        break
+                maker.used(forced)
+                records += len(result.errors)
+                await env.submit(queue, desc, results=[result], ring=False)
+                table = env.tables[desc.table]
+                for name in seen:
+                    seen[name].add(int(getattr(table if name in ("fmt", "dim") else desc, name)))
+                jobs += 1
+        await env.ring_doorbells()
+        await env.check(max_cycles=20_000)
+
+        slowest = max(getattr(read, "answered", 0) - read.accepted for read in env.hbm.log)
+        if slowest > SLOWEST_ANSWER:
+            env.fail(f"the memory model answered a read {slowest} cycles after its address, too close to the "
+                     f"row watchdog of {ROW_WATCHDOG} for the check to hold")
+    await env.finish()
+
+    counts = env.counters
+    dut._log.info(f"seed {seed}: {jobs} jobs, {len(env.hbm.log)} row reads (slowest answer {slowest} cycles), "
+                  f"{env.cycle} cycles, events "
+                  + ", ".join(f"{reason.name} {counts[reason]}" for reason in Reason if counts[reason]))
+    wanted = {"pool": 4, "fmt": 5, "out_fmt": 3, "dest": 2, "idx64": 2, "skip": 2, "has_weights": 2}
+    missing = [name for name, count in wanted.items() if len(seen[name]) < count]
+    if not {4, 512} <= seen["dim"]:
+        missing.append("dimensions 4 and 512")
+    missing += [reason.name for reason in (Reason.INDEX_OOR, Reason.INDEX_SKIPPED, Reason.ROW_SLVERR,
+                                           Reason.ROW_DECERR, Reason.ROW_TIMEOUT) if not counts[reason]]
+    if missing:
+        env.fail(f"seed {seed} left out {missing}, so the run does not cover what it should")
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+@cocotb.parametrize(seed=[1, 2, 3])
+async def test_random(dut, seed):
+    """Random jobs of every format, mode, output and destination on eight queues, with faults and stalls."""
+    await run_seed(dut, seed, backpressure={1: 0.1, 2: 0.2, 3: 0.3}[seed])
