@@ -228,6 +228,8 @@ async def run_seed(dut, seed, backpressure):
                                            Reason.ROW_DECERR, Reason.ROW_TIMEOUT) if not counts[reason]]
     if missing:
         env.fail(f"seed {seed} left out {missing}, so the run does not cover what it should")
+    if env.dropped_total:
+        env.fail(f"the error log dropped {env.dropped_total} records, so they were only counted, not compared")
 
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")
