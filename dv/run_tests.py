@@ -2,15 +2,22 @@
 """Run the cocotb testbenches and tally their results.xml files."""
 
 import argparse
+import ast
 import os
+import re
 import signal
 import subprocess
 import sys
+import tempfile
+import threading
 import time
 import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+
+TIME_UNITS = {"fs": 1e-6, "ps": 1e-3, "ns": 1.0, "us": 1e3, "ms": 1e6, "sec": 1e9, "s": 1e9, "step": 1e-3}
 
 
 def list_files(path, out):
@@ -35,20 +42,115 @@ def list_files(path, out):
     return out
 
 
-def load_known(path):
-    known = {}
-    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
-        line = line.split("#")[0].strip()
-        if not line:
+# Tests of a bench that runs one simulator process per test
+
+def _is_test(decorator):
+    target = decorator.func if isinstance(decorator, ast.Call) else decorator
+    name = target.attr if isinstance(target, ast.Attribute) else getattr(target, "id", "")
+    return name == "test"
+
+
+def list_tests(paths, pattern):
+    """module.test for every cocotb test in the files, the longest time limit first."""
+    tests = []
+    for order, path in enumerate(sorted(paths)):
+        module = Path(path).stem
+        try:
+            tree = ast.parse(Path(path).read_text(), filename=str(path))
+        except SyntaxError as error:
+            sys.exit(f"{path}: {error}")
+        for node in tree.body:
+            if not isinstance(node, (ast.AsyncFunctionDef, ast.FunctionDef)):
+                continue
+            for decorator in node.decorator_list:
+                if not _is_test(decorator):
+                    continue
+                limit = 0.0
+                if isinstance(decorator, ast.Call):
+                    keywords = {k.arg: k.value for k in decorator.keywords}
+                    try:
+                        value = ast.literal_eval(keywords["timeout_time"]) if "timeout_time" in keywords else 0
+                        unit = ast.literal_eval(keywords["timeout_unit"]) if "timeout_unit" in keywords else "step"
+                        limit = float(value) * TIME_UNITS.get(unit, 1.0)
+                    except ValueError:
+                        limit = 0.0
+                name = f"{module}.{node.name}"
+                if re.search(pattern, name):
+                    tests.append((-limit, order, len(tests), name))
+                break
+    return [name for *_, name in sorted(tests)]
+
+
+def merge_results(out, inputs):
+    """Merge one results file per test into one; a test without results fails."""
+    root = ET.Element("testsuites")
+    suite = ET.SubElement(root, "testsuite", name="all")
+    failed = 0
+    for name in inputs:
+        path = Path(name)
+        test = path.name[:-len(".xml")]
+        code_file = path.with_suffix(".rc")
+        code = code_file.read_text().strip() if code_file.is_file() else "unknown"
+        cases = []
+        problem = None
+        if path.is_file():
+            try:
+                cases = list(ET.parse(path).getroot().iter("testcase"))
+            except ET.ParseError as error:
+                problem = f"results file unreadable: {error}"
+        if not cases and problem is None:
+            problem = f"no results, simulator exited {code}"
+        if problem:
+            module, _, function = test.rpartition(".")
+            case = ET.SubElement(suite, "testcase", name=function, classname=module)
+            ET.SubElement(case, "error", message=f"{problem}, log in {path.with_suffix('.log')}")
+            failed += 1
             continue
-        fields = line.split(None, 2)
-        if len(fields) < 3:
-            sys.exit(f"{path}:{number}: expected 'bench test reason'")
-        known[(fields[0], fields[1])] = fields[2]
-    return known
+        for case in cases:
+            if case.find("failure") is not None or case.find("error") is not None:
+                failed += 1
+            elif code != "0" and case.find("skipped") is None:
+                ET.SubElement(case, "error", message=f"simulator exited {code} after the test passed, "
+                              f"log in {path.with_suffix('.log')}")
+                failed += 1
+            suite.append(case)
+    suite.set("tests", str(len(suite)))
+    suite.set("failures", str(failed))
+    ET.ElementTree(root).write(out, encoding="unicode", xml_declaration=True)
+    print(f"{len(suite)} tests in {out}, {failed} failed")
+    return 1 if failed else 0
 
 
-def run_bench(bench, args):
+# Bench runs
+
+class JobServer:
+    """A make jobserver shared by every bench, so that the benches and the
+    tests inside them together run at most `jobs` processes."""
+
+    def __init__(self, jobs):
+        self.folder = tempfile.TemporaryDirectory(prefix="run_tests.")
+        self.path = os.path.join(self.folder.name, "jobserver")
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR)
+        os.write(self.fd, b"+" * max(jobs - 1, 0))
+        self.flags = f"-j{jobs} --jobserver-auth=fifo:{self.path}"
+
+    def close(self):
+        os.close(self.fd)
+        self.folder.cleanup()
+
+
+def bench_env(jobserver):
+    # Variables of an outer make reach the benches through MAKEFLAGS, and only
+    # the shared jobserver is passed on
+    env = {name: value for name, value in os.environ.items()
+           if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL")}
+    if jobserver:
+        env["MAKEFLAGS"] = jobserver.flags
+    return env
+
+
+def run_bench(bench, args, timeout, env):
     """Build and run one bench; return (test, status, detail) for each test."""
     bench_dir = args.benches / bench
     out = (args.out / bench).resolve()
@@ -56,14 +158,14 @@ def run_bench(bench, args):
     results = out / "results.xml"
     results.unlink(missing_ok=True)
     if not (bench_dir / "Makefile").is_file():
-        return [("(bench)", "fail", f"{bench_dir}/Makefile is missing")]
+        return [("(bench)", "fail", f"{bench_dir}/Makefile is missing")], f"{bench}: no Makefile"
 
     # A bench builds the goal (by default the results file named here) and
     # leaves JUnit XML there. The extra makefile is read after the bench's own,
     # so the bench's settings are kept.
     extra = out / "extra.mk"
     extra.write_text("".join("{} += {}\n".format(*v.split("=", 1)) for v in args.append))
-    command = ["make", f"-j{os.cpu_count()}", "-C", str(bench_dir), "-f", "Makefile", "-f", str(extra)]
+    command = ["make", "-C", str(bench_dir), "-f", "Makefile", "-f", str(extra)]
     for include in args.include:
         command += ["-f", str(Path(include).resolve())]
     command += [f"SIM_BUILD={out}/sim_build", f"COCOTB_RESULTS_FILE={results}"] + args.variables
@@ -71,24 +173,25 @@ def run_bench(bench, args):
 
     start = time.monotonic()
     with open(out / "log.txt", "w") as handle:
-        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
+                                   env=env)
         try:
-            code = process.wait(timeout=args.timeout)
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             code = None
     ended = "timed out" if code is None else f"exited {code}"
-    print(f"{bench}: make {ended} after {time.monotonic() - start:.1f} s, log in {out}/log.txt")
+    line = f"{bench}: make {ended} after {time.monotonic() - start:.1f} s, log in {out}/log.txt"
 
     if code is None:
-        return [("(bench)", "fail", f"timed out after {args.timeout:.0f} s")]
+        return [("(bench)", "fail", f"timed out after {timeout:.0f} s")], line
     if not results.is_file():
-        return [("(bench)", "fail", f"no results.xml, make exited {code}")]
+        return [("(bench)", "fail", f"no results.xml, make exited {code}")], line
     try:
         cases = list(ET.parse(results).getroot().iter("testcase"))
     except ET.ParseError as error:
-        return [("(bench)", "fail", f"results.xml unreadable: {error}")]
+        return [("(bench)", "fail", f"results.xml unreadable: {error}")], line
     outcomes = []
     for case in cases:
         problem = case.find("failure")
@@ -105,32 +208,90 @@ def run_bench(bench, args):
         outcomes.append(("(bench)", "fail", "results.xml lists no test"))
     elif code != 0 and all(status != "fail" for _, status, _ in outcomes):
         outcomes.append(("(bench)", "fail", f"make exited {code} although no test failed"))
-    return outcomes
+    return outcomes, line
+
+
+def load_known(path):
+    known = {}
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        line = line.split("#")[0].strip()
+        if not line:
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3:
+            sys.exit(f"{path}:{number}: expected 'bench test reason'")
+        known[(fields[0], fields[1])] = fields[2]
+    return known
+
+
+def parse_timeouts(values):
+    """'SECONDS' for every bench, or 'BENCH=SECONDS' for one."""
+    default, per_bench = 900.0, {}
+    for value in values:
+        for word in value.split():
+            bench, _, seconds = word.rpartition("=")
+            if bench:
+                per_bench[bench] = float(seconds)
+            else:
+                default = float(seconds)
+    return default, per_bench
 
 
 def main():
     if sys.argv[1:2] == ["files"]:
         print(" ".join(sum((list_files(name, []) for name in sys.argv[2:]), [])))
         return 0
+    if sys.argv[1:2] == ["tests"]:
+        parser = argparse.ArgumentParser(prog="run_tests.py tests")
+        parser.add_argument("--filter", default="")
+        parser.add_argument("files", nargs="*")
+        args = parser.parse_args(sys.argv[2:])
+        print(" ".join(list_tests(args.files, args.filter)))
+        return 0
+    if sys.argv[1:2] == ["merge"]:
+        return merge_results(sys.argv[2], sys.argv[3:])
 
     parser = argparse.ArgumentParser()
     parser.add_argument("benches_to_run", nargs="*", metavar="BENCH")
     parser.add_argument("--benches", type=Path, default=ROOT / "dv/tests", help="folder of the benches")
     parser.add_argument("--out", type=Path, default=ROOT / "build/test")
     parser.add_argument("--known", type=Path, default=ROOT / "dv/known_issues.txt")
-    parser.add_argument("--timeout", type=float, default=900, help="seconds per bench")
+    parser.add_argument("--timeout", action="append", default=[], metavar="[BENCH=]SECONDS",
+                        help="wall-clock limit of a bench, for every bench or one (default 900)")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count(),
+                        help="processes for all benches together (benches and their tests run at once)")
     parser.add_argument("--append", action="append", default=[], metavar="VAR=VALUE")
     parser.add_argument("--include", action="append", default=[], metavar="MAKEFILE")
     parser.add_argument("--goal", help="make goal (default: the results file)")
     parser.add_argument("--set", dest="variables", action="append", default=[], metavar="VAR=VALUE")
     args = parser.parse_args()
+    default_timeout, timeouts = parse_timeouts(args.timeout)
 
     known = load_known(args.known)
+    jobserver = JobServer(args.jobs) if args.jobs > 1 else None
+    env = bench_env(jobserver)
+    start = time.monotonic()
+    lock = threading.Lock()
+
+    def one(bench):
+        outcomes, line = run_bench(bench, args, timeouts.get(bench, default_timeout), env)
+        with lock:
+            print(line, flush=True)
+        return outcomes
+
+    try:
+        with ThreadPoolExecutor(max_workers=max(len(args.benches_to_run), 1)) as pool:
+            runs = list(pool.map(one, args.benches_to_run))
+    finally:
+        if jobserver:
+            jobserver.close()
+    print(f"benches took {time.monotonic() - start:.1f} s")
+
     counts = {"pass": 0, "fail": 0, "skip": 0, "known": 0}
     notes = []
     seen = set()
-    for bench in args.benches_to_run:
-        for test, status, detail in run_bench(bench, args):
+    for bench, outcomes in zip(args.benches_to_run, runs):
+        for test, status, detail in outcomes:
             seen.add((bench, test))
             reason = known.get((bench, test))
             if status == "fail" and reason:
