@@ -61,39 +61,23 @@ module nh_tb_top
     input  logic [            1:0] m_ctrl_rresp,
     input  logic                   m_ctrl_rlast,
 
-    // Read port 0
-    output logic                   m_rd0_arvalid,
-    input  logic                   m_rd0_arready,
-    output logic [  READ_ID_W-1:0] m_rd0_arid,
-    output logic [     ADDR_W-1:0] m_rd0_araddr,
-    output logic [            7:0] m_rd0_arlen,
-    output logic [            2:0] m_rd0_arsize,
-    output logic [            1:0] m_rd0_arburst,
-    output logic [            3:0] m_rd0_arcache,
-    output logic [            2:0] m_rd0_arprot,
-    input  logic                   m_rd0_rvalid,
-    output logic                   m_rd0_rready,
-    input  logic [  READ_ID_W-1:0] m_rd0_rid,
-    input  logic [READ_DATA_W-1:0] m_rd0_rdata,
-    input  logic [            1:0] m_rd0_rresp,
-    input  logic                   m_rd0_rlast,
-
-    // Read port 1
-    output logic                   m_rd1_arvalid,
-    input  logic                   m_rd1_arready,
-    output logic [  READ_ID_W-1:0] m_rd1_arid,
-    output logic [     ADDR_W-1:0] m_rd1_araddr,
-    output logic [            7:0] m_rd1_arlen,
-    output logic [            2:0] m_rd1_arsize,
-    output logic [            1:0] m_rd1_arburst,
-    output logic [            3:0] m_rd1_arcache,
-    output logic [            2:0] m_rd1_arprot,
-    input  logic                   m_rd1_rvalid,
-    output logic                   m_rd1_rready,
-    input  logic [  READ_ID_W-1:0] m_rd1_rid,
-    input  logic [READ_DATA_W-1:0] m_rd1_rdata,
-    input  logic [            1:0] m_rd1_rresp,
-    input  logic                   m_rd1_rlast,
+    // Row memory model: settings and answers from the test, one set per read port
+    input  logic [                                  16:0] rd0_ready_chance,
+    input  logic [                                  16:0] rd0_valid_chance,
+    input  logic                                          rd0_block,
+    input  logic [                                  31:0] rd0_block_at,
+    input  logic                                          rd0_in_order,
+    output logic [              32+READ_ID_W+ADDR_W-1:0] rd0_accept,
+    input  logic [READ_DATA_W+64+READ_ID_W+2+1+32-1:0] rd0_answer,
+    output logic [                                  31:0] rd0_outstanding,
+    input  logic [                                  16:0] rd1_ready_chance,
+    input  logic [                                  16:0] rd1_valid_chance,
+    input  logic                                          rd1_block,
+    input  logic [                                  31:0] rd1_block_at,
+    input  logic                                          rd1_in_order,
+    output logic [              32+READ_ID_W+ADDR_W-1:0] rd1_accept,
+    input  logic [READ_DATA_W+64+READ_ID_W+2+1+32-1:0] rd1_answer,
+    output logic [                                  31:0] rd1_outstanding,
 
     // Output write master
     output logic                  m_out_awvalid,
@@ -125,9 +109,52 @@ module nh_tb_top
 
     output logic [NUM_QUEUES-1:0] irq,
 
+    // Cycles since the test held cycle_start for one edge, and the watchdog
+    input  logic        cycle_start,
+    output logic [63:0] cycle,
+    input  logic [63:0] watchdog_at,
+    output logic        watchdog,
+
+    // Control read IDs that the test ends without a response, as {number, id}
+    input  logic [32+CTRL_ID_W-1:0] ctrl_ar_release,
+    // {count, address} of the last output write response
+    output logic [   32+ADDR_W-1:0] out_b_ended,
+
     // Protocol violations seen by the checks below
     output int protocol_errors
 );
+
+  // Read ports, answered by the memory model below
+  logic                   m_rd0_arvalid;
+  logic                   m_rd0_arready;
+  logic [  READ_ID_W-1:0] m_rd0_arid;
+  logic [     ADDR_W-1:0] m_rd0_araddr;
+  logic [            7:0] m_rd0_arlen;
+  logic [            2:0] m_rd0_arsize;
+  logic [            1:0] m_rd0_arburst;
+  logic [            3:0] m_rd0_arcache;
+  logic [            2:0] m_rd0_arprot;
+  logic                   m_rd0_rvalid;
+  logic                   m_rd0_rready;
+  logic [  READ_ID_W-1:0] m_rd0_rid;
+  logic [READ_DATA_W-1:0] m_rd0_rdata;
+  logic [            1:0] m_rd0_rresp;
+  logic                   m_rd0_rlast;
+  logic                   m_rd1_arvalid;
+  logic                   m_rd1_arready;
+  logic [  READ_ID_W-1:0] m_rd1_arid;
+  logic [     ADDR_W-1:0] m_rd1_araddr;
+  logic [            7:0] m_rd1_arlen;
+  logic [            2:0] m_rd1_arsize;
+  logic [            1:0] m_rd1_arburst;
+  logic [            3:0] m_rd1_arcache;
+  logic [            2:0] m_rd1_arprot;
+  logic                   m_rd1_rvalid;
+  logic                   m_rd1_rready;
+  logic [  READ_ID_W-1:0] m_rd1_rid;
+  logic [READ_DATA_W-1:0] m_rd1_rdata;
+  logic [            1:0] m_rd1_rresp;
+  logic                   m_rd1_rlast;
 
   nh_top u_top (
       .i_clk           (clk),
@@ -518,10 +545,204 @@ module nh_tb_top
     $display("PROTOCOL m_axis: tkeep %h with tlast %b at %0t", m_axis_tkeep, m_axis_tlast, $time);
   end
 
+  // Cycle count and watchdog
+  logic [63:0] edge_cycle;
+
+  assign edge_cycle = cycle + 1'b1;
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle_start ? 64'd1 : edge_cycle;
+    watchdog <= !cycle_start && edge_cycle > watchdog_at;
+  end
+
+  // Row memory model
+  int read_port_errors[2];
+
+  nh_tb_read_port #(
+      .NAME("m_rd0")
+  ) u_read_port0 (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cycle       (edge_cycle),
+      .i_arvalid     (m_rd0_arvalid),
+      .o_arready     (m_rd0_arready),
+      .i_arid        (m_rd0_arid),
+      .i_araddr      (m_rd0_araddr),
+      .o_rvalid      (m_rd0_rvalid),
+      .i_rready      (m_rd0_rready),
+      .o_rid         (m_rd0_rid),
+      .o_rdata       (m_rd0_rdata),
+      .o_rresp       (m_rd0_rresp),
+      .o_rlast       (m_rd0_rlast),
+      .i_ready_chance(rd0_ready_chance),
+      .i_valid_chance(rd0_valid_chance),
+      .i_block       (rd0_block),
+      .i_block_at    (rd0_block_at),
+      .i_in_order    (rd0_in_order),
+      .o_accept      (rd0_accept),
+      .i_answer      (rd0_answer),
+      .o_outstanding (rd0_outstanding),
+      .o_errors      (read_port_errors[0])
+  );
+
+  nh_tb_read_port #(
+      .NAME("m_rd1")
+  ) u_read_port1 (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cycle       (edge_cycle),
+      .i_arvalid     (m_rd1_arvalid),
+      .o_arready     (m_rd1_arready),
+      .i_arid        (m_rd1_arid),
+      .i_araddr      (m_rd1_araddr),
+      .o_rvalid      (m_rd1_rvalid),
+      .i_rready      (m_rd1_rready),
+      .o_rid         (m_rd1_rid),
+      .o_rdata       (m_rd1_rdata),
+      .o_rresp       (m_rd1_rresp),
+      .o_rlast       (m_rd1_rlast),
+      .i_ready_chance(rd1_ready_chance),
+      .i_valid_chance(rd1_valid_chance),
+      .i_block       (rd1_block),
+      .i_block_at    (rd1_block_at),
+      .i_in_order    (rd1_in_order),
+      .o_accept      (rd1_accept),
+      .i_answer      (rd1_answer),
+      .o_outstanding (rd1_outstanding),
+      .o_errors      (read_port_errors[1])
+  );
+
+  // IDs outstanding on the control and output masters
+  int id_errors[3];
+  logic [32+ADDR_W-1:0] ctrl_ar_ended;
+  logic [32+ADDR_W-1:0] ctrl_aw_ended;
+
+  nh_tb_id_check #(
+      .ID_W  (CTRL_ID_W),
+      .ADDR_W(ADDR_W),
+      .NAME  ("m_ctrl read")
+  ) u_ids_ctrl_ar (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_issue        (m_ctrl_arvalid && m_ctrl_arready),
+      .i_issue_id     (m_ctrl_arid),
+      .i_issue_address(m_ctrl_araddr),
+      .i_end          (m_ctrl_rvalid && m_ctrl_rready && m_ctrl_rlast),
+      .i_end_id       (m_ctrl_rid),
+      .i_release      (ctrl_ar_release),
+      .o_ended        (ctrl_ar_ended),
+      .o_errors       (id_errors[0])
+  );
+
+  nh_tb_id_check #(
+      .ID_W  (CTRL_ID_W),
+      .ADDR_W(ADDR_W),
+      .NAME  ("m_ctrl write")
+  ) u_ids_ctrl_aw (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_issue        (m_ctrl_awvalid && m_ctrl_awready),
+      .i_issue_id     (m_ctrl_awid),
+      .i_issue_address(m_ctrl_awaddr),
+      .i_end          (m_ctrl_bvalid && m_ctrl_bready),
+      .i_end_id       (m_ctrl_bid),
+      .i_release      ('0),
+      .o_ended        (ctrl_aw_ended),
+      .o_errors       (id_errors[1])
+  );
+
+  nh_tb_id_check #(
+      .ID_W  (OUT_ID_W),
+      .ADDR_W(ADDR_W),
+      .NAME  ("m_out write")
+  ) u_ids_out_aw (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_issue        (m_out_awvalid && m_out_awready),
+      .i_issue_id     (m_out_awid),
+      .i_issue_address(m_out_awaddr),
+      .i_end          (m_out_bvalid && m_out_bready),
+      .i_end_id       (m_out_bid),
+      .i_release      ('0),
+      .o_ended        (out_b_ended),
+      .o_errors       (id_errors[2])
+  );
+
+  // Unit boundaries inside nh_top, for the throughput tests. The order of the
+  // channels is the order of STALL_CHANNELS in nhtb/perf.py.
+  localparam int STALL_CHANNELS = 26;
+
+  logic [STALL_CHANNELS-1:0] stall_valid;
+  logic [STALL_CHANNELS-1:0] stall_ready;
+  logic [32*STALL_CHANNELS-1:0] stall_transfers;
+  logic [32*STALL_CHANNELS-1:0] stall_stalls;
+  logic [63:0] lanes_busy;
+
+  assign stall_valid = {
+    u_top.u_csr.i_dispatch_valid,
+    u_top.u_csr.o_ctrl_rd_req_valid,
+    u_top.u_csr.o_token_valid,
+    u_top.u_agen.o_req_valid,
+    u_top.u_agen.o_meta_valid,
+    u_top.u_cache.o_hit_valid,
+    u_top.u_mshr.o_tagop_valid,
+    u_top.u_mshr.o_m_rd_arvalid,
+    u_top.u_mshr.o_fill_valid,
+    u_top.u_mshr.o_fill_wr_valid,
+    u_top.u_rob.i_wr_valid,
+    u_top.u_deq.i_meta_valid,
+    u_top.u_deq.o_beat_valid,
+    u_top.u_red.o_final_valid,
+    u_top.u_fin.o_out_valid,
+    m_out_wvalid,
+    m_axis_tvalid
+  };
+  assign stall_ready = {
+    u_top.u_csr.o_dispatch_ready,
+    u_top.u_csr.i_ctrl_rd_req_ready,
+    u_top.u_csr.i_token_ready,
+    u_top.u_agen.i_req_ready,
+    u_top.u_agen.i_meta_ready,
+    u_top.u_cache.i_hit_ready,
+    u_top.u_mshr.i_tagop_ready,
+    u_top.u_mshr.i_m_rd_arready,
+    u_top.u_mshr.i_fill_ready,
+    u_top.u_mshr.i_fill_wr_ready,
+    u_top.u_rob.o_wr_ready,
+    u_top.u_deq.o_meta_ready,
+    u_top.u_deq.i_beat_ready,
+    u_top.u_red.i_final_ready,
+    u_top.u_fin.i_out_ready,
+    m_out_wready,
+    m_axis_tready
+  };
+
+  nh_tb_stall_count #(
+      .CHANNELS(STALL_CHANNELS)
+  ) u_stall_count (
+      .i_clk      (clk),
+      .i_valid    (stall_valid),
+      .i_ready    (stall_ready),
+      .o_transfers(stall_transfers),
+      .o_stalls   (stall_stalls)
+  );
+
+  // Lanes carrying data into the reducer
+  initial lanes_busy = '0;
+
+  always @(posedge clk) begin
+    if (u_top.u_deq.o_beat_valid && u_top.u_deq.i_beat_ready) begin
+      lanes_busy <= lanes_busy + 64'($countones(u_top.u_deq.o_beat.lane_valid));
+    end
+  end
+
   always_comb begin
-    protocol_errors = format_errors;
+    protocol_errors = format_errors + read_port_errors[0] + read_port_errors[1];
     for (int i = 0; i < 12; i++) begin
       protocol_errors += handshake_errors[i];
+    end
+    for (int i = 0; i < 3; i++) begin
+      protocol_errors += id_errors[i];
     end
   end
 

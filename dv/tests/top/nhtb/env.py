@@ -1,6 +1,5 @@
 """Testbench environment: clock, reset, the four slaves, the stream sink, the host and the checks."""
 
-import itertools
 import logging
 import random
 from collections import Counter
@@ -9,7 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge, with_timeout
 from cocotb.utils import get_sim_time
-from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink, AxiWriteBus
+from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiWriteBus
 
 from nh_model import ErrorRecord, JobDesc, JobModel, Reason, SparseMemory, TableDesc
 
@@ -17,8 +16,11 @@ from . import regs
 from .ctrl import CtrlReadSlave, LoggedTarget, write_slave
 from .hbm import Hbm
 from .scoreboard import Scoreboard
+from .stream import StreamSink
 
 PERIOD_PS = 2500
+ADDR_W = 48
+CTRL_ID_W = 12
 REG_TIMEOUT_CYCLES = 2000
 CACHE_READY_CYCLES = 2000
 LOGGED_REASONS = [r for r in Reason if r not in (Reason.NONE, Reason.LATE_RESPONSE)]
@@ -32,13 +34,6 @@ def ns_to_cycles(time_ns):
     return time_ns * 1000 / PERIOD_PS
 
 
-def random_pauses(rng, probability):
-    """Pause generator: True pauses the channel for one cycle."""
-    if probability <= 0:
-        return None
-    return (rng.random() < probability for _ in itertools.count())
-
-
 class Env:
     def __init__(self, dut, seed, max_cycles):
         self.dut = dut
@@ -46,7 +41,6 @@ class Env:
         self.rng = random.Random(seed)
         self.mem = SparseMemory()
         self.model = JobModel(self.mem)
-        self.cycle = 0
         self.max_cycles = max_cycles
         self.failures = []
 
@@ -73,6 +67,10 @@ class Env:
 
         cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start())
         dut.rst_n.value = 0
+        # The bench counts cycles from the first edge after this
+        dut.cycle_start.value = 1
+        dut.watchdog_at.value = max_cycles
+        cocotb.start_soon(self._start_count())
 
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk)
         ctrl_bus = AxiBus.from_prefix(dut, "m_ctrl")
@@ -83,15 +81,18 @@ class Env:
         self.out_target = LoggedTarget(self, "output", lambda *a: self.scoreboard.on_out_write(*a))
         self.out_write = write_slave(self, AxiWriteBus.from_prefix(dut, "m_out"), dut.clk, dut.rst_n,
                                      self.out_target)
-        self.axis = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk, dut.rst_n,
+        self.axis = StreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
         self.hbm = Hbm(self, dut)
         for name in ("s_axil", "m_ctrl", "m_out", "m_axis"):
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
 
-        # Handshakes watched every cycle for IDs and write responses
-        self._ids = {"m_ctrl ar": set(), "m_ctrl aw": set(), "m_out aw": {}}
-        cocotb.start_soon(self._edge_loop())
+        self._pause_task = None
+        self._ctrl_releases = []
+        self._ctrl_released = int(dut.ctrl_ar_release.value) >> CTRL_ID_W
+        cocotb.start_soon(self._watchdog_loop())
+        cocotb.start_soon(self._protocol_loop())
+        cocotb.start_soon(self._write_response_loop())
         cocotb.start_soon(self._stream_loop())
 
     @classmethod
@@ -108,57 +109,62 @@ class Env:
         self.dut._log.error(message)
         raise TbError(message)
 
-    # Clock edge work
+    # Bench events
 
-    async def _edge_loop(self):
-        dut = self.dut
-        edge = RisingEdge(dut.clk)
-        ctrl_ids = self._ids["m_ctrl ar"]
-        ctrl_aw_ids = self._ids["m_ctrl aw"]
-        out_ids = self._ids["m_out aw"]
+    @property
+    def cycle(self):
+        """Clock edges since the environment was made."""
+        return int(self.dut.cycle.value)
+
+    async def _start_count(self):
+        # Held for two edges, because the clock may start with an edge that
+        # comes before the bench sees cycle_start
+        await ClockCycles(self.dut.clk, 2)
+        self.dut.cycle_start.value = 0
+
+    async def _watchdog_loop(self):
+        # The watchdog counts once the bench has seen cycle_start
+        await ClockCycles(self.dut.clk, 3)
+        if not int(self.dut.watchdog.value):
+            await RisingEdge(self.dut.watchdog)
+        self.fail(f"watchdog: test still running after {self.max_cycles} cycles")
+
+    async def _protocol_loop(self):
+        # The counts start at zero once the bench's initial blocks have run
+        await RisingEdge(self.dut.clk)
+        errors = self.dut.protocol_errors
+        while not int(errors.value):
+            await errors.value_change
+        self.fail(f"{int(errors.value)} protocol violations (see the simulator log)")
+
+    async def _write_response_loop(self):
+        """Output write responses, with the address of the burst that each ends."""
+        ended = self.dut.out_b_ended
+        count = 0
+        await RisingEdge(self.dut.clk)
         while True:
-            await edge
-            self.cycle += 1
-            if self.cycle > self.max_cycles:
-                self.fail(f"watchdog: test still running after {self.max_cycles} cycles")
-            if not dut.rst_n.value:
-                self.hbm.reset()
-                ctrl_ids.clear()
-                ctrl_aw_ids.clear()
-                out_ids.clear()
+            await ended.value_change
+            value = int(ended.value)
+            if value >> ADDR_W in (0, count):
+                count = value >> ADDR_W
                 continue
-            self.hbm.step(self.cycle)
-
-            # IDs outstanding on the control and output masters
-            if dut.m_ctrl_arvalid.value and dut.m_ctrl_arready.value:
-                rid = int(dut.m_ctrl_arid.value)
-                if rid in ctrl_ids:
-                    self.fail(f"m_ctrl: read ID {rid:#x} reused while outstanding")
-                ctrl_ids.add(rid)
-            if dut.m_ctrl_rvalid.value and dut.m_ctrl_rready.value and dut.m_ctrl_rlast.value:
-                ctrl_ids.discard(int(dut.m_ctrl_rid.value))
-            if dut.m_ctrl_awvalid.value and dut.m_ctrl_awready.value:
-                wid = int(dut.m_ctrl_awid.value)
-                if wid in ctrl_aw_ids:
-                    self.fail(f"m_ctrl: write ID {wid:#x} reused while outstanding")
-                ctrl_aw_ids.add(wid)
-            if dut.m_ctrl_bvalid.value and dut.m_ctrl_bready.value:
-                ctrl_aw_ids.discard(int(dut.m_ctrl_bid.value))
-            if dut.m_out_awvalid.value and dut.m_out_awready.value:
-                wid = int(dut.m_out_awid.value)
-                if wid in out_ids:
-                    self.fail(f"m_out: write ID {wid:#x} reused while outstanding")
-                out_ids[wid] = int(dut.m_out_awaddr.value)
-            if dut.m_out_bvalid.value and dut.m_out_bready.value:
-                address = out_ids.pop(int(dut.m_out_bid.value), None)
-                if address is not None:
-                    self.scoreboard.on_out_bresp(get_sim_time("ns"), address)
-
-            if self.cycle % 512 == 0 and int(dut.protocol_errors.value):
-                self.fail(f"{int(dut.protocol_errors.value)} protocol violations (see the simulator log)")
+            if value >> ADDR_W != count + 1:
+                self.fail("more than one output write response in one cycle")
+            count = value >> ADDR_W
+            self.scoreboard.on_out_bresp(get_sim_time("ns"), value & ((1 << ADDR_W) - 1))
 
     def release_ctrl_id(self, rid):
-        self._ids["m_ctrl ar"].discard(rid)
+        """End a control read that is answered with nothing, one a cycle."""
+        self._ctrl_releases.append(rid)
+        if len(self._ctrl_releases) == 1:
+            cocotb.start_soon(self._release_loop())
+
+    async def _release_loop(self):
+        while self._ctrl_releases:
+            self._ctrl_released = (self._ctrl_released + 1) & 0xFFFF_FFFF
+            self.dut.ctrl_ar_release.value = (self._ctrl_released << CTRL_ID_W) | self._ctrl_releases[0]
+            await RisingEdge(self.dut.clk)
+            self._ctrl_releases.pop(0)
 
     async def _stream_loop(self):
         while True:
@@ -169,14 +175,28 @@ class Env:
 
     def set_backpressure(self, probability):
         """Random stalls on every channel the testbench drives."""
-        rng = self.rng
-        for channel in (self.ctrl_read.ar_channel, self.ctrl_read.r_channel, self.ctrl_write.aw_channel,
-                        self.ctrl_write.w_channel, self.ctrl_write.b_channel, self.out_write.aw_channel,
-                        self.out_write.w_channel, self.out_write.b_channel):
-            channel.set_pause_generator(random_pauses(rng, probability))
-        self.axis.set_pause_generator(random_pauses(rng, probability))
+        channels = (self.ctrl_read.ar_channel, self.ctrl_read.r_channel, self.ctrl_write.aw_channel,
+                    self.ctrl_write.w_channel, self.ctrl_write.b_channel, self.out_write.aw_channel,
+                    self.out_write.w_channel, self.out_write.b_channel, self.axis)
+        # One task draws every channel's pause each cycle, where a pause
+        # generator per channel would cost a task switch each
+        if self._pause_task is not None:
+            self._pause_task.cancel()
+            self._pause_task = None
+        for channel in channels:
+            channel.pause = False
+        if probability > 0:
+            self._pause_task = cocotb.start_soon(self._pause_loop(channels, probability))
         self.hbm.set_backpressure(1 - probability, 1 - probability)
         self.ctrl_latency = (0, 8) if probability > 0 else (0, 0)
+
+    async def _pause_loop(self, channels, probability):
+        rng = self.rng
+        edge = RisingEdge(self.dut.clk)
+        while True:
+            for channel in channels:
+                channel.pause = rng.random() < probability
+            await edge
 
     def ctrl_read_action(self, address, beats):
         for fault in self.ctrl_faults:
@@ -219,12 +239,13 @@ class Env:
         return int.from_bytes(response.data, "little")
 
     async def write(self, address, value, expect_resp=0):
+        # A doorbell counts from the cycle its write starts
+        if address >= 0x1000 and (address - 0x1000) % 0x40 == regs.RING_TAIL:
+            self.doorbell_cycles.append(self.cycle)
         response = await self._with_timeout(self.axil.write(address, (value & 0xFFFFFFFF).to_bytes(4, "little")),
                                             f"write {address:#06x}")
         if int(response.resp) != expect_resp:
             self.fail(f"register write {address:#06x} gave BRESP {int(response.resp)}, expected {expect_resp}")
-        if address >= 0x1000 and (address - 0x1000) % 0x40 == regs.RING_TAIL:
-            self.doorbell_cycles.append(self.cycle)
 
     async def qread(self, queue, offset):
         return await self.read(regs.queue_reg(queue, offset))

@@ -1,9 +1,20 @@
-"""Memory model of the two row read ports: one 64-byte sector per read."""
+"""Memory model of the two row read ports: one 64-byte sector per read.
+
+The ports themselves are nh_tb_read_port in the bench top. Python sees each
+accepted read once, decides its data, response and latency, and hands it back.
+"""
 
 from dataclasses import dataclass
 
+import cocotb
+from cocotb.triggers import RisingEdge
+
 SLVERR = 2
 DECERR = 3
+
+ADDR_W = 48
+ID_W = 16
+CHANCE_ONE = 1 << 16
 
 
 @dataclass
@@ -17,34 +28,27 @@ class Read:
     data: int = 0
 
 
-class HbmPort:
-    def __init__(self, dut, prefix):
-        self.arvalid = getattr(dut, f"{prefix}_arvalid")
-        self.arready = getattr(dut, f"{prefix}_arready")
-        self.arid = getattr(dut, f"{prefix}_arid")
-        self.araddr = getattr(dut, f"{prefix}_araddr")
-        self.rvalid = getattr(dut, f"{prefix}_rvalid")
-        self.rready = getattr(dut, f"{prefix}_rready")
-        self.rid = getattr(dut, f"{prefix}_rid")
-        self.rdata = getattr(dut, f"{prefix}_rdata")
-        self.rresp = getattr(dut, f"{prefix}_rresp")
-        self.rlast = getattr(dut, f"{prefix}_rlast")
-        self.name = prefix
-        self.ready_driven = 0
-        self.valid_driven = 0
-        self.pending = []
-        self.current = None
-        self.accepted = 0
-        self.block_after = None
-        self.ready_probability = 1.0
-        self.valid_probability = 1.0
+def chance(probability):
+    return max(0, min(CHANCE_ONE, round(probability * CHANCE_ONE)))
 
-    def drive_idle(self):
-        self.arready.value = 0
-        self.rvalid.value = 0
-        self.rlast.value = 1
-        self.ready_driven = 0
-        self.valid_driven = 0
+
+class HbmPort:
+    def __init__(self, dut, number):
+        prefix = f"rd{number}"
+        self.number = number
+        self.name = f"m_{prefix}"
+        self.accept = getattr(dut, f"{prefix}_accept")
+        self.answer = getattr(dut, f"{prefix}_answer")
+        self.ready_chance = getattr(dut, f"{prefix}_ready_chance")
+        self.valid_chance = getattr(dut, f"{prefix}_valid_chance")
+        self.block = getattr(dut, f"{prefix}_block")
+        self.block_at = getattr(dut, f"{prefix}_block_at")
+        self.in_order = getattr(dut, f"{prefix}_in_order")
+        self.outstanding = getattr(dut, f"{prefix}_outstanding")
+        # The accepted count restarts at each reset, the answer number runs on
+        self.accepted = 0
+        self.answered = int(self.answer.value) & 0xFFFF_FFFF
+        self.block.value = 0
 
 
 class Hbm:
@@ -57,7 +61,7 @@ class Hbm:
     def __init__(self, env, dut):
         self.env = env
         self.rng = env.rng
-        self.ports = [HbmPort(dut, "m_rd0"), HbmPort(dut, "m_rd1")]
+        self.ports = [HbmPort(dut, 0), HbmPort(dut, 1)]
         self.min_latency = 20
         self.max_latency = 120
         self.fixed_latency = None
@@ -70,8 +74,10 @@ class Hbm:
         self.log = []
         self.dropped = []
         self.late_allowed = set()
+        self.set_backpressure(1.0, 1.0)
+        self._set_order()
         for port in self.ports:
-            port.drive_idle()
+            cocotb.start_soon(self._accept_loop(port))
 
     # Settings
 
@@ -79,82 +85,69 @@ class Hbm:
         self.fixed_latency = None
         self.min_latency = low
         self.max_latency = low if high is None else high
+        self._set_order()
 
     def set_fixed_latency(self, cycles):
         self.fixed_latency = cycles
+        self._set_order()
+
+    def _set_order(self):
+        # With a fixed latency the due reads go out oldest first
+        for port in self.ports:
+            port.in_order.value = int(self.fixed_latency is not None)
 
     def set_backpressure(self, ready_probability, valid_probability):
         for port in self.ports:
-            port.ready_probability = ready_probability
-            port.valid_probability = valid_probability
+            port.ready_chance.value = chance(ready_probability)
+            port.valid_chance.value = chance(valid_probability)
 
     def block_after(self, port, count):
         """Hold ARREADY low on a port after it has accepted count more reads (None releases it)."""
-        self.ports[port].block_after = None if count is None else self.ports[port].accepted + count
+        port = self.ports[port]
+        if count is None:
+            port.block.value = 0
+        else:
+            port.block_at.value = port.accepted + count
+            port.block.value = 1
 
     def outstanding(self):
-        return sum(len(port.pending) + (port.current is not None) for port in self.ports)
+        return sum(int(port.outstanding.value) for port in self.ports)
 
-    # One clock edge
-
-    def reset(self):
-        for port in self.ports:
-            port.pending.clear()
-            port.current = None
-            port.drive_idle()
-
-    def step(self, cycle):
-        for number, port in enumerate(self.ports):
-            self._step_port(number, port, cycle)
+    # Accepted reads
 
     def _latency(self):
         if self.fixed_latency is not None:
             return self.fixed_latency
         return self.rng.randint(self.min_latency, self.max_latency)
 
-    def _step_port(self, number, port, cycle):
-        # Address accepted at this edge
-        if port.ready_driven and port.arvalid.value:
-            rid = int(port.arid.value)
-            address = int(port.araddr.value)
-            port.accepted += 1
+    async def _accept_loop(self, port):
+        env = self.env
+        accept = port.accept
+        # Values before the first edge are the bench's random start
+        await RisingEdge(env.dut.clk)
+        while True:
+            await accept.value_change
+            value = int(accept.value)
+            count = value >> (ID_W + ADDR_W)
+            if count == 0 or count == port.accepted:
+                port.accepted = count
+                continue
+            if count != port.accepted + 1:
+                env.fail(f"{port.name}: {count - port.accepted} reads accepted in one cycle")
+            port.accepted = count
+            rid = (value >> ADDR_W) & ((1 << ID_W) - 1)
+            address = value & ((1 << ADDR_W) - 1)
+            cycle = env.cycle
             sector = address // 64
-            if any(read.rid == rid for read in port.pending) or (port.current and port.current.rid == rid):
-                self.env.fail(f"{port.name}: read ID {rid:#x} issued while a read with that ID is outstanding")
-            read = Read(number, rid, address, cycle, cycle + self._latency() + self.delays.pop(sector, 0),
+            read = Read(port.number, rid, address, cycle, cycle + self._latency() + self.delays.pop(sector, 0),
                         self.errors.get(sector, 0))
             # Data is taken when the address is accepted, as a memory that serves reads in order would
-            read.data = int.from_bytes(self.env.mem.read(address, 64), "little")
+            read.data = int.from_bytes(env.mem.read(address, 64), "little")
             self.log.append(read)
-            if self.drops.get(sector, 0) > 0:
+            drop = self.drops.get(sector, 0) > 0
+            if drop:
                 self.drops[sector] -= 1
                 self.dropped.append(read)
-            else:
-                port.pending.append(read)
-
-        # Response taken at this edge
-        if port.valid_driven and port.rready.value:
-            port.current = None
-
-        # Next address handshake
-        blocked = port.block_after is not None and port.accepted >= port.block_after
-        ready = int(not blocked and (port.ready_probability >= 1 or self.rng.random() < port.ready_probability))
-        if ready != port.ready_driven:
-            port.arready.value = ready
-            port.ready_driven = ready
-
-        # Next response: the current one holds, else any that is due
-        if port.current is None and port.pending and (
-                port.valid_probability >= 1 or self.rng.random() < port.valid_probability):
-            due = [read for read in port.pending if read.due <= cycle]
-            if due:
-                read = due[0] if self.fixed_latency is not None else self.rng.choice(due)
-                port.pending.remove(read)
-                port.current = read
-                port.rid.value = read.rid
-                port.rdata.value = read.data
-                port.rresp.value = read.resp
-        valid = int(port.current is not None)
-        if valid != port.valid_driven:
-            port.rvalid.value = valid
-            port.valid_driven = valid
+            port.answered = (port.answered + 1) & 0xFFFF_FFFF
+            port.answer.value = (port.answered | (int(drop) << 32) | (read.resp << 33) | (rid << 35) | (read.due << 51)
+                                 | (read.data << 115))

@@ -21,6 +21,7 @@ class Expect:
     last_bag: int = None
     record: CompletionRecord = None
     record_time: float = None
+    record_cycle: int = None
     record_raw: bytes = b""
     packets: list = field(default_factory=list)
     writes: list = field(default_factory=list)
@@ -109,6 +110,7 @@ class Scoreboard:
         job.record = CompletionRecord.decode(data)
         job.record_raw = data
         job.record_time = time
+        job.record_cycle = self.env.cycle
 
     def on_out_write(self, time, address, data):
         for start, end, job in self.regions:

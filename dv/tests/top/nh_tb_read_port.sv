@@ -1,0 +1,157 @@
+// Memory model of one row read port: one 64-byte sector per read
+//
+// The test answers every accepted read through i_answer with its data, its
+// response and the cycle it is due, or drops it. We hold the answered reads
+// here and present one that is due whenever the R channel is free, so the
+// test does no work in the cycles between reads.
+module nh_tb_read_port
+  import nh_pkg::*;
+#(
+    parameter string NAME = "read port"
+) (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic [63:0] i_cycle,
+
+    // Read port of the engine
+    input  logic                   i_arvalid,
+    output logic                   o_arready,
+    input  logic [  READ_ID_W-1:0] i_arid,
+    input  logic [     ADDR_W-1:0] i_araddr,
+    output logic                   o_rvalid,
+    input  logic                   i_rready,
+    output logic [  READ_ID_W-1:0] o_rid,
+    output logic [READ_DATA_W-1:0] o_rdata,
+    output logic [            1:0] o_rresp,
+    output logic                   o_rlast,
+
+    // Settings: chances out of 65,536 per cycle, and the accepted count at
+    // which ARREADY is held low
+    input logic [16:0] i_ready_chance,
+    input logic [16:0] i_valid_chance,
+    input logic        i_block,
+    input logic [31:0] i_block_at,
+    input logic        i_in_order,
+
+    // {accepted count, id, address} of the last accepted read; the count
+    // starts from zero at reset
+    output logic [32+READ_ID_W+ADDR_W-1:0] o_accept,
+    // {data, due, id, resp, drop, number}
+    input  logic [ READ_DATA_W+64+READ_ID_W+2+1+32-1:0] i_answer,
+    output logic [                                31:0] o_outstanding,
+    output int                                          o_errors
+);
+
+  typedef struct packed {
+    logic [READ_DATA_W-1:0] data;
+    logic [63:0]            due;
+    logic [READ_ID_W-1:0]   id;
+    logic [1:0]             resp;
+  } read_t;
+
+  typedef struct packed {
+    read_t       read;
+    logic        drop;
+    logic [31:0] number;
+  } answer_t;
+
+  answer_t answer;
+  read_t pending[$];
+  bit busy[2**READ_ID_W];
+  logic [31:0] accepted;
+  logic [31:0] answered;
+  logic [READ_ID_W-1:0] accept_id;
+  logic [ADDR_W-1:0] accept_address;
+  int errors;
+
+  assign answer = i_answer;
+  assign o_accept = {accepted, accept_id, accept_address};
+  assign o_rlast = 1'b1;
+  assign o_errors = errors;
+
+  function automatic bit chance(logic [16:0] out_of_65536);
+    return ($urandom & 32'hFFFF) < 32'(out_of_65536);
+  endfunction
+
+  initial errors = 0;
+
+  always @(posedge i_clk) begin
+    if (answer.number != answered) begin
+      answered <= answer.number;
+    end
+
+    if (!i_rst_n) begin
+      accepted <= '0;
+      pending.delete();
+      foreach (busy[id]) busy[id] = 1'b0;
+      o_arready <= 1'b0;
+      o_rvalid <= 1'b0;
+      o_outstanding <= '0;
+    end else begin
+      automatic logic [31:0] accepted_next = accepted;
+      automatic logic [31:0] outstanding = o_outstanding;
+      automatic logic        holding = o_rvalid;
+
+      // Address accepted at this edge
+      if (i_arvalid && o_arready) begin
+        if (busy[i_arid]) begin
+          errors++;
+          $display("PROTOCOL %s: read ID %h issued while a read with that ID is outstanding at %0t", NAME,
+                   i_arid, $time);
+        end
+        busy[i_arid] = 1'b1;
+        accepted_next++;
+        outstanding++;
+        accept_id <= i_arid;
+        accept_address <= i_araddr;
+      end
+      accepted <= accepted_next;
+
+      // Answer from the test
+      if (answer.number != answered) begin
+        if (answer.drop) begin
+          busy[answer.read.id] = 1'b0;
+          outstanding--;
+        end else begin
+          pending.push_back(answer.read);
+        end
+      end
+
+      // Response taken at this edge
+      if (o_rvalid && i_rready) begin
+        busy[o_rid] = 1'b0;
+        outstanding--;
+        holding = 1'b0;
+      end
+
+      o_arready <= !(i_block && accepted_next >= i_block_at) && chance(i_ready_chance);
+
+      // Next response: the one presented holds, else a due one, the oldest or at random
+      if (!holding && pending.size() != 0 && chance(i_valid_chance)) begin
+        automatic int due = 0;
+        foreach (pending[k]) begin
+          if (pending[k].due <= i_cycle) due++;
+        end
+        if (due != 0) begin
+          automatic int pick = i_in_order ? 0 : int'($urandom_range(due - 1));
+          foreach (pending[k]) begin
+            if (pending[k].due <= i_cycle) begin
+              if (pick == 0) begin
+                o_rid <= pending[k].id;
+                o_rdata <= pending[k].data;
+                o_rresp <= pending[k].resp;
+                pending.delete(k);
+                holding = 1'b1;
+                break;
+              end
+              pick--;
+            end
+          end
+        end
+      end
+      o_rvalid <= holding;
+      o_outstanding <= outstanding;
+    end
+  end
+
+endmodule
