@@ -4,8 +4,8 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from nh_model import ErrorRecord, Fmt, JobDesc, OutFmt, Pool, Ram, Reason, Status, TableDesc, poison_row
-from nhtb import regs
-from nhtb.env import Env, ns_to_cycles
+from nhtb import perf, regs
+from nhtb.env import Env
 from nhtb.scoreboard import Scoreboard
 
 ALL_ONES_64 = (1 << 64) - 1
@@ -848,18 +848,26 @@ async def test_perf_lane_occupancy(dut):
     bags = [[env.rng.randrange(400) for _ in range(40)] for _ in range(200)]
     tags = tag_counter()
 
-    # Warm the cache, then measure the same job
+    # Warm the cache, then measure the same job from its doorbell to its completion record
     await env.submit(0, env.make_job(0, bags, next(tags), dest=1))
     await env.check(max_cycles=200_000)
     reads = len(env.hbm.log)
     env.doorbell_cycles.clear()
+    start = perf.Snapshot(env)
     job = await env.submit(0, env.make_job(0, bags, next(tags), dest=1))
-    await env.check(max_cycles=200_000)
-    cycles = ns_to_cycles(job.record_time) - env.doorbell_cycles[0]
-    lane_cycles = 200 * 40 * 128 / 32
-    occupancy = lane_cycles / cycles
-    dut._log.info(f"PERF lane occupancy: {100 * occupancy:.1f}% ({lane_cycles:.0f} lane beats in {cycles:.0f} "
-                  f"cycles, {len(env.hbm.log) - reads} reads in the measured run), target 85%")
+    await env.wait_jobs(max_cycles=200_000)
+    end = perf.Snapshot(env)
+    cycles = job.record_cycle - env.doorbell_cycles[0]
+
+    # Each row of 128 elements takes four beats of all 32 lanes
+    beats = sum(len(bag) for bag in bags) * 128 // 32
+    occupancy = beats / cycles
+    counted = (end.lanes_busy - start.lanes_busy) / 32 / cycles
+    dut._log.info(perf.perf_line(
+        "lane_occupancy", occupancy, 0.85,
+        f"{beats} beats of 32 lanes in {cycles} cycles from the first doorbell to the last completion, "
+        f"{100 * counted:.1f}% counted at the reducer input, test_perf_lane_occupancy"))
+    perf.report(env, start, end)
     await env.finish()
     if len(env.hbm.log) != reads:
         env.fail(f"the measured run was not all hits: {len(env.hbm.log) - reads} reads")
@@ -879,15 +887,20 @@ async def test_perf_read_bandwidth(dut):
     env.rng.shuffle(rows)
     bags = [rows[40 * k:40 * (k + 1)] for k in range(200)]
     env.doorbell_cycles.clear()
+    start = perf.Snapshot(env)
     job = await env.submit(0, env.make_job(0, bags, 0x0B0B))
-    await env.check(max_cycles=300_000)
-    cycles = ns_to_cycles(job.record_time) - env.doorbell_cycles[0]
+    await env.wait_jobs(max_cycles=300_000)
+    end = perf.Snapshot(env)
+    cycles = job.record_cycle - env.doorbell_cycles[0]
+
+    # Every row is read once, as four sectors
     data = 64 * len(env.hbm.log)
-    first, last = env.hbm.log[0].accepted, max(read.due for read in env.hbm.log)
     bandwidth = data / cycles / 128
-    dut._log.info(f"PERF read bandwidth: {100 * bandwidth:.1f}% of 128 B/cycle ({data} bytes in {cycles:.0f} "
-                  f"cycles from doorbell to record; {100 * data / (last - first) / 128:.1f}% from first read to "
-                  f"last response), target 55%")
+    dut._log.info(perf.perf_line(
+        "read_bandwidth", bandwidth, 0.55,
+        f"{data} bytes in {cycles} cycles from the first doorbell to the last completion, "
+        f"test_perf_read_bandwidth"))
+    perf.report(env, start, end)
     await env.finish()
     if data != 8000 * 256:
         env.fail(f"{data} bytes read for 8000 rows of 256 bytes, all misses")
