@@ -141,12 +141,17 @@ class JobServer:
 
 
 def bench_env(jobserver):
-    # Variables of an outer make reach the benches through MAKEFLAGS, and only
-    # the shared jobserver is passed on
+    # The variables given to an outer make reach the benches through MAKEFLAGS,
+    # whose jobserver is replaced by the shared one
     env = {name: value for name, value in os.environ.items()
-           if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL")}
-    if jobserver:
-        env["MAKEFLAGS"] = jobserver.flags
+           if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    flags = os.environ.get("MAKEFLAGS", "")
+    variables = flags.split("-- ", 1)[1] if flags.startswith("-- ") or " -- " in flags else ""
+    flags = [jobserver.flags] if jobserver else []
+    if variables:
+        flags += ["--", variables]
+    if flags:
+        env["MAKEFLAGS"] = " ".join(flags)
     return env
 
 
