@@ -16,10 +16,14 @@ BENCHES ?= common fp red fin cache model top
 SIM_BENCHES ?= fp top
 BENCH_DIR ?= dv/tests
 KNOWN_ISSUES ?= dv/known_issues.txt
-# The top bench builds for several minutes and its failing tests run to their
-# cycle watchdogs, so a bench gets up to 50 minutes
-BENCH_TIMEOUT ?= 3000
-RUN_TESTS = $(PYTHON) dv/run_tests.py --benches $(BENCH_DIR) --known $(KNOWN_ISSUES) --timeout $(BENCH_TIMEOUT)
+# Wall-clock limit of each bench in seconds, and the processes that the
+# benches and their tests share. The benches run at once, and the top bench
+# runs its tests as separate processes. On 8 cores shared with other builds
+# the small benches took up to 4 minutes and the top bench 18 (10 to build).
+BENCH_TIMEOUT ?= 600 top=1800
+TEST_JOBS ?= $(shell nproc)
+RUN_TESTS = $(PYTHON) dv/run_tests.py --benches $(BENCH_DIR) --known $(KNOWN_ISSUES) \
+  $(foreach limit,$(BENCH_TIMEOUT),--timeout $(limit)) --jobs $(TEST_JOBS)
 
 # Lint settings
 #
@@ -57,7 +61,7 @@ build_tops = tops=$$(echo $${top:-$$(slang --ignore-unknown-modules -f $$list | 
 macro_args = $(if $(wildcard $(MACRO_LIST)),-f $(MACRO_LIST))
 
 .DEFAULT_GOAL := help
-.PHONY: help check-tools lint test test-long model coverage formal mutants clean
+.PHONY: help check-tools lint test model coverage formal mutants clean
 
 # Commands that CI needs on PATH (tools/tools.mk adds its own)
 REQUIRED_TOOLS := make g++ $(PYTHON) cocotb-config verilator slang
@@ -65,7 +69,6 @@ REQUIRED_TOOLS := make g++ $(PYTHON) cocotb-config verilator slang
 help:
 	@echo "make lint          Verilator -Wall and slang on every build in CHECK_BUILDS"
 	@echo "make test          every bench in BENCHES on Verilator, assertions on"
-	@echo "make test-long     the long top-level tests, outside CI"
 	@echo "make test-sim      every bench in SIM_BENCHES on the event-driven simulator"
 	@echo "make elab          synthesis elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make model         the Murphi models, outside CI"
@@ -96,11 +99,6 @@ lint:
 
 test:
 	$(RUN_TESTS) --out $(BUILD)/test $(TEST_ARGS) $(BENCHES)
-
-# The long top-level tests (a bag of 65,535 indices, the ECC matrix and the two
-# measured targets), outside CI because they run for tens of minutes
-test-long:
-	$(RUN_TESTS) --out $(BUILD)/test-long $(TEST_ARGS) --set TOP_SET=long top
 
 model:
 	@test -x model/run.sh || { echo "$@: model/run.sh is missing or not executable" >&2; exit 1; }

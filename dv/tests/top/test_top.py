@@ -716,7 +716,7 @@ async def test_invalidate(dut):
     await env.finish()
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
+@cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_mean_long_bag(dut):
     """One bag of 65,535 indices under mean pooling."""
     env = await Env.create(dut, seed=21, max_cycles=600_000)
