@@ -627,15 +627,15 @@ An error record holds REASON, QUEUE, JOB_TAG, BAG, TABLE and INDEX.
    * - Reasons
      - Fields
    * - INDEX_OOR, INDEX_SKIPPED, ROW_SLVERR, ROW_DECERR, ROW_TIMEOUT,
-       ROB_ECC, META_ECC
+       ROB_ECC
      - every field, INDEX the index value of the row
-   * - ACC_ECC
+   * - ACC_ECC, META_ECC
      - QUEUE, JOB_TAG, BAG and TABLE; INDEX zero
    * - OFFSET_RANGE, OFFSET_ORDER, BAG_TOO_LONG
      - QUEUE, JOB_TAG, TABLE; INDEX the offset position; BAG zero
    * - CSR_READ, CSR_TIMEOUT, CSR_ECC
-     - QUEUE, JOB_TAG, TABLE; INDEX the array position of an element of the
-       failed read, at most 512 bytes before the failing element; BAG zero
+     - QUEUE, JOB_TAG, TABLE; INDEX the array position p given in `Early end
+       of a job`_; BAG zero
    * - BAD_FIELD, NO_WEIGHTS, TABLE_INVALID, TABLE_ECC, ABORTED, OUT_WRITE,
        OUT_TIMEOUT
      - QUEUE, JOB_TAG, TABLE (BAG for the output errors); INDEX zero
@@ -909,13 +909,13 @@ errors increment ECC_SINGLE of their RAM and write no record.
      - job REJECTED before any output; the next job runs
    * - offset, index or weight read SLVERR or DECERR
      - CSR_READ
-     - job REJECTED
-   * - control read timeout
+     - job REJECTED (see `Early end of a job`_)
+   * - offset, index or weight read retired by the watchdog
      - CSR_TIMEOUT
-     - job REJECTED
-   * - uncorrectable index or weight buffer word
+     - job REJECTED (see `Early end of a job`_)
+   * - uncorrectable offset, index or weight buffer word
      - CSR_ECC
-     - job REJECTED
+     - job REJECTED (see `Early end of a job`_)
    * - out-of-range index, SKIP clear
      - INDEX_OOR
      - bag poisoned
@@ -931,10 +931,10 @@ errors increment ECC_SINGLE of their RAM and write no record.
      - the row's bag poisoned, one record per row
    * - uncorrectable row metadata word
      - META_ECC
-     - the row's bag poisoned, one record per row
+     - the bag of the row poisoned, one record per word; the job runs on
    * - uncorrectable accumulator word
      - ACC_ECC
-     - that bag poisoned, one record per uncorrectable word
+     - that bag poisoned, one record per uncorrectable word; the job runs on
    * - uncorrectable cache tag or data word
      - CACHE_TAG_ECC, CACHE_DATA_ECC
      - line invalidated, sector read again; no output changes
@@ -966,15 +966,145 @@ read that corrected a word. Weights are read only under weighted sum,
 whatever HAS_WEIGHTS says. After an invalidate has completed, every lookup in
 its range reads memory again.
 
+The row metadata RAM holds the index, weight, start offset and poison state
+of each row the engine issues, and of each marker it issues in place of a row
+(for an empty bag or a poisoned one). Its word is written when the row is issued and read when
+the row's data is pooled. An uncorrectable word loses the index and the
+weight, so the row is left out of its bag and the bag is poisoned with
+META_ECC. The job goes on and completes ERROR, unless another cause rejects
+or aborts it. The first error of the job follows the rule of `Completion
+record`_, with the row standing at its own place in the bag's index order. The
+record holds REASON META_ECC, QUEUE, JOB_TAG, BAG (the row's bag) and TABLE,
+with INDEX zero. When META_ECC is the job's first error, the completion record
+has INDEX zero and BAG the bag. Each job also writes one word for its end,
+which carries no row. An uncorrectable end word is counted in ECC_DOUBLE and
+has no other effect.
+
+An uncorrectable accumulator word poisons its bag with ACC_ECC, and the job
+goes on as for META_ECC. The word holds the running result of every row of
+the bag pooled so far, so no index names the error. The record holds REASON
+ACC_ECC, QUEUE, JOB_TAG, BAG and TABLE, with INDEX zero, and when ACC_ECC is
+the job's first error the completion record has INDEX zero and BAG the bag.
+
 Early end of a job
 ~~~~~~~~~~~~~~~~~~
 
-A job rejected after its first row was requested (an index or weight read
-error or timeout, or an uncorrectable index buffer word) or aborted ends early.
-Bags whose rows had all been issued are output as usual. Bags that were open
-are output poisoned. No later bag is output. So the outputs of such a job are
-bags 0 to k-1 for some k, each either correct or poisoned, and BAGS_OUT is k.
-Which bags were open depends on timing.
+The engine reads a job's offsets twice. The first pass checks all of them, and
+no bag of the job opens before it has finished. The second pass opens the bags
+into a window, in bag order, and the window prefetches each open bag's indices
+and weights and issues its rows. A bag closes when its last row has been
+issued, and bags close in bag order. The window holds at most 16 open bags, of
+one job or of several.
+
+A job that fails during the first pass (a failed or retired offsets read, an
+uncorrectable offsets buffer word or malformed offsets) has opened no bag. It
+is REJECTED and outputs nothing, so BAGS_OUT, BAGS_POISONED and SKIPPED are
+zero. An abort during the first pass gives the same outcome with status
+ABORTED.
+
+A job that fails once its bags have started to open ends early. The causes
+are:
+
+* an index or weight read answered with SLVERR or DECERR (CSR_READ), or
+  retired by the watchdog (CSR_TIMEOUT);
+* an uncorrectable word read from the index or weight buffer (CSR_ECC);
+* a failure of the second offsets pass: a failed or retired read, an
+  uncorrectable offsets buffer word, or offsets that no longer pass the checks
+  of `Offsets and indices`_ because memory changed between the passes (the
+  reason is then the check's own);
+* an abort (ABORTED), which counts only while a bag of the job has not yet
+  closed.
+
+At the early end, every bag of the job that has already closed is output as
+usual, correct or poisoned by its own rows. Every bag of the job that is open
+is output poisoned, and no later bag opens. So the outputs are bags 0 to k-1,
+where bags 0 to j-1 are as in a full run and bags j to k-1 are poisoned. Here
+j is the first bag that had not closed and k the first bag that had not
+opened, with 0 <= j <= k <= B and k - j <= 16. Rows already issued for the
+poisoned bags are still read, and their own errors (an out-of-range index, a
+failed row read and so on) are recorded as usual. Control reads of the job
+that are still outstanding are waited for, and every buffer entry and window
+slot of the job is freed before its completion record is written. The other
+queues, and the next job of the same queue, run normally.
+
+A job ends early once. A later failed control read or uncorrectable buffer
+word of the same job writes no record and is not counted in ERR_COUNT.
+
+Which bags were open depends on memory timing, but the error record narrows
+it down. Its INDEX holds a position p in the job's arrays, where position k is
+offset o[k], index k or the weight of index k. For a failed index or weight
+read, the read was made for one bag F, and p is the position of the read's
+first element that belongs to F. That is o[F] for the first read of the bag,
+and the position of the first element of the read's first beat for a later
+read (each read covers whole 32-byte beats). So o[F] <= p < o[F+1], and F is
+found from p. The outputs allowed for each cause are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 40 24
+
+   * - Cause
+     - INDEX of the record (p)
+     - Outputs allowed
+   * - index or weight read error or timeout
+     - the first position of the read in its bag F, as above
+     - j <= F < k
+   * - uncorrectable index or weight buffer word
+     - the position of the first row of bag F that was read from the word
+     - j <= F < k
+   * - second offsets pass: failed or retired read
+     - the position of the first offset of the read
+     - k <= max(p - 1, 0)
+   * - second offsets pass: uncorrectable offsets word
+     - the position of the word's first offset in the array
+     - k <= max(p - 1, 0)
+   * - second offsets pass: malformed offsets
+     - the offending position, as in `Offsets and indices`_
+     - k <= max(p - 1, 0)
+   * - abort
+     - zero
+     - j < B
+
+Every outcome that meets these bounds is allowed, and no other. For example,
+take 32-bit indices and bags of 10 indices each, so that bag 49 holds indices
+490 to 499 and bag 50 holds 500 to 509. A lost read that starts at the beat of
+indices 496 to 503 was either a later read of bag 49 (p = 496, F = 49) or the
+first read of bag 50 (p = 500, F = 50). With p = 500 the job records
+CSR_TIMEOUT, bags 0 to j-1 are correct for some j of at most 50, and the job
+outputs k bags with 51 <= k <= j + 16, the ones from j on poisoned.
+
+The completion record of a job ended early holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - STATUS
+     - REJECTED, or ABORTED for an abort
+   * - OPCODE, JOB_TAG
+     - those of the descriptor
+   * - REASON
+     - the cause: CSR_READ, CSR_TIMEOUT, CSR_ECC, an offsets check reason, or
+       ABORTED
+   * - BAGS_OUT
+     - k
+   * - BAGS_POISONED
+     - the poisoned bags among 0 to k-1, both those poisoned by their own rows
+       and those poisoned by the early end
+   * - SKIPPED
+     - the indices skipped among the rows issued, at most the full job's count
+   * - INDEX
+     - p, as in the error record (zero for an abort)
+   * - BAG
+     - zero
+
+The job's one error record for the cause holds REASON, QUEUE, JOB_TAG and
+TABLE of the job, INDEX p (zero for an abort) and BAG zero. A rejection in the
+first pass is recorded the same way, with p the position of the first offset
+of the failed read, the first offset of the uncorrectable word, or the
+offending position.
 
 Watchdogs and late responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
