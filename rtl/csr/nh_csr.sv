@@ -57,7 +57,6 @@ module nh_csr
   logic         [          NUM_JOB_SLOTS-1:0]                    ending_r;
   err_reason_e  [          NUM_JOB_SLOTS-1:0]                    end_reason_r;
   logic         [          NUM_JOB_SLOTS-1:0][        POS_W-1:0] end_pos_r;
-  logic         [          NUM_JOB_SLOTS-1:0][        BAG_W-1:0] end_bag_r;
   logic         [          NUM_JOB_SLOTS-1:0]                    record_r;
   logic         [          NUM_JOB_SLOTS-1:0][OUTSTANDING_W-1:0] outstanding_r;
   logic         [          NUM_JOB_SLOTS-1:0][          BAG_W:0] closed_r;
@@ -401,7 +400,6 @@ module nh_csr
         tag_r[tag_idx].win   <= chosen.win;
         tag_r[tag_idx].entry <= chosen.entry;
         tag_r[tag_idx].pos   <= chosen.pos;
-        tag_r[tag_idx].bag   <= chosen.bag;
       end
     end
   end
@@ -473,7 +471,6 @@ module nh_csr
     end_req[1].job = rsp_tag.job;
     end_req[1].reason = (rsp_r.err == RD_TIMEOUT) ? ERR_CSR_TIMEOUT : ERR_CSR_READ;
     end_req[1].pos = rsp_tag.pos;
-    end_req[1].bag = rsp_tag.bag;
   end
 
   // Offset buffer, shared by both passes. The second pass reads first because
@@ -557,7 +554,6 @@ module nh_csr
       ending_r <= '0;
       end_reason_r <= {NUM_JOB_SLOTS{ERR_NONE}};
       end_pos_r <= '0;
-      end_bag_r <= '0;
       record_r <= '0;
       outstanding_r <= '0;
       closed_r <= '0;
@@ -568,7 +564,6 @@ module nh_csr
           ending_r[job] <= 1'b1;
           end_reason_r[job] <= end_sel[job].reason;
           end_pos_r[job] <= end_sel[job].pos;
-          end_bag_r[job] <= end_sel[job].bag;
           record_r[job] <= 1'b1;
         end
 
@@ -605,7 +600,6 @@ module nh_csr
           ending_r[job] <= i_dispatch.reject;
           end_reason_r[job] <= i_dispatch.reject ? i_dispatch.reason : ERR_NONE;
           end_pos_r[job] <= '0;
-          end_bag_r[job] <= '0;
           record_r[job] <= 1'b0;
           closed_r[job] <= '0;
         end
@@ -643,7 +637,7 @@ module nh_csr
         err_event_r.reason <= end_reason_r[record_job];
         err_event_r.queue <= i_job_ctx[record_job].queue;
         err_event_r.job_tag <= i_job_ctx[record_job].tag;
-        err_event_r.bag <= end_bag_r[record_job];
+        err_event_r.bag <= '0;
         err_event_r.table_id <= i_job_ctx[record_job].table_id;
         err_event_r.index <= INDEX_W'(end_pos_r[record_job]);
       end else if (i_err_ready) begin
@@ -728,6 +722,28 @@ module nh_csr
   a_no_read_after_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> active_r[chosen.job])
   else $error("nh_csr: read for a job that is not running");
+
+  // Tags and the job that owns each
+  for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_tag_checks
+    a_tag_owner_active :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !tag_free_r[tag] |-> active_r[tag_r[tag].job])
+    else $error("nh_csr: tag %0d held for a job that has ended", tag);
+
+    a_eoj_tag_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        eoj && !tag_free_r[tag] |-> tag_r[tag].job != eoj_job)
+    else $error("nh_csr: job ended with tag %0d still held", tag);
+  end
+
+  a_one_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      err_load |-> ending_r[record_job])
+  else $error("nh_csr: error record for a job that has not ended");
+
+  a_record_bag_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> o_err_event.bag == '0)
+  else $error("nh_csr: job-level error record with a bag number");
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_dispatch_ready && !o_ctrl_rd_req_valid

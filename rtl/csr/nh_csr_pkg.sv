@@ -60,7 +60,6 @@ package nh_csr_pkg;
     logic [WINDOW_W-1:0] win;
     logic [OFF_ENTRY_W-1:0] entry;
     logic [POS_W-1:0] pos;
-    logic [BAG_W-1:0] bag;
   } read_req_t;
 
   // One outstanding burst and the entry its next beat lands in
@@ -70,7 +69,6 @@ package nh_csr_pkg;
     logic [WINDOW_W-1:0] win;
     logic [OFF_ENTRY_W-1:0] entry;
     logic [POS_W-1:0] pos;
-    logic [BAG_W-1:0] bag;
   } tag_entry_t;
 
   // One beat landing in a buffer
@@ -141,7 +139,6 @@ package nh_csr_pkg;
     logic [JOB_SLOT_W-1:0] job;
     err_reason_e reason;
     logic [POS_W-1:0] pos;
-    logic [BAG_W-1:0] bag;
   } end_req_t;
 
 endpackage

@@ -343,6 +343,11 @@ module nh_csr_stream
       && int'(o_req.addr[PAGE_BEAT_W-1:0]) + int'(o_req.beats) <= PAGE_BEATS)
   else $error("nh_csr_stream: burst empty, too long or across 4 KiB");
 
+  a_idle_ring_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !busy_r |-> used_r == '0 && outstanding_r == '0 && landed_r == '0 && out_empty)
+  else $error("nh_csr_stream: entries still reserved after the pass");
+
   a_drained_on_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stopping && o_beat_valid |-> i_beat_ready)
   else $error("nh_csr_stream: consumer kept a beat of a stopped job");

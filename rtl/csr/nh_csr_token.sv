@@ -37,6 +37,7 @@ module nh_csr_token
 
   localparam int TOKEN_DEPTH = 4;
   localparam int TOKEN_COUNT_W = $clog2(TOKEN_DEPTH + 1);
+  localparam int KILL_STAGES = 2;
 
   logic                       read_idx;
   logic                       read_wgt;
@@ -57,6 +58,9 @@ module nh_csr_token
   logic   [              2:0] unused_idx_single_count;
   logic   [              2:0] unused_wgt_single_count;
   logic                       token_bad;
+  logic   [  KILL_STAGES-1:0] kill_valid_r;
+  logic   [  KILL_STAGES-1:0][JOB_SLOT_W-1:0] kill_job_r;
+  logic                       token_killed;
   token_t                     token_out;
   logic                       token_push_ready;
   logic   [TOKEN_COUNT_W-1:0] token_count;
@@ -144,6 +148,28 @@ module nh_csr_token
   // A token read from an uncorrectable word carries no row and poisons its bag
   assign token_bad = t2_valid_r && ((t2_r.read_idx && idx_double) || (t2_r.read_wgt && wgt_double));
 
+  // The job's end takes effect three cycles after the bad token was picked, and
+  // the two tokens of the job picked in between are poisoned as well. A bag
+  // that closes behind the bad token is then poisoned like every bag still
+  // open at the end.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_valid_r <= '0;
+      kill_job_r   <= '0;
+    end else begin
+      kill_valid_r <= {kill_valid_r[0], token_bad};
+      kill_job_r   <= {kill_job_r[0], t2_r.token.job_slot};
+    end
+  end
+
+  always_comb begin
+    token_killed = 1'b0;
+    for (int stage = 0; stage < KILL_STAGES; stage++) begin
+      token_killed |= kill_valid_r[stage] && kill_job_r[stage] == t2_r.token.job_slot;
+    end
+    token_killed = token_killed && t2_valid_r && !t2_r.token.eoj;
+  end
+
   always_comb begin
     token_out = t2_r.token;
     if (t2_r.read_idx) begin
@@ -153,7 +179,7 @@ module nh_csr_token
     if (t2_r.read_wgt) begin
       token_out.weight = wgt_word[t2_r.wgt_lane*32+:32];
     end
-    if (token_bad) begin
+    if (token_bad || token_killed) begin
       token_out.index  = '0;
       token_out.weight = '0;
       token_out.no_row = 1'b1;
@@ -168,7 +194,6 @@ module nh_csr_token
     o_end.job = t2_r.token.job_slot;
     o_end.reason = ERR_CSR_ECC;
     o_end.pos = t2_r.pos;
-    o_end.bag = t2_r.token.bag;
   end
 
   // Each buffer word is counted once, at its first read

@@ -127,6 +127,7 @@ module nh_csr_window
 
   // Picking
   logic                                                               item_take;
+  logic                                                               item_drop;
   logic                                                               item_bag;
   logic      [ WINDOW_SLOTS-1:0]                                      slot_last;
   logic      [ WINDOW_SLOTS-1:0]                                      slot_ready;
@@ -157,12 +158,15 @@ module nh_csr_window
   logic      [   BUF_ADDR_W-1:0]                                      land_addr;
   logic                                                               land_kind;
 
-  // Bags in
-  assign item_bag = !i_item.eoj;
-  assign o_item_ready = close_push_ready && (i_item.eoj || queue_count_r[seq_r] != 2'd2);
+  // Bags in. A bag of a job that has already ended is taken and dropped, so
+  // that no bag opens after the end.
+  assign item_drop = !i_item.eoj && i_ending[i_item.bag.job];
+  assign item_bag = !i_item.eoj && !item_drop;
+  assign o_item_ready = item_drop
+      || (close_push_ready && (i_item.eoj || queue_count_r[seq_r] != 2'd2));
   assign item_take = i_item_valid && o_item_ready;
 
-  assign close_push = item_take;
+  assign close_push = item_take && !item_drop;
   always_comb begin
     close_in = '0;
     close_in.eoj = i_item.eoj;
@@ -342,7 +346,6 @@ module nh_csr_window
     o_req.job = take_bag.job;
     o_req.win = slot;
     o_req.entry = OFF_ENTRY_W'(write_ptr_r[kind][slot]);
-    o_req.bag = take_bag.bag;
     o_req.pos = take_bag.pos;
     if (take_done != '0) begin
       o_req.pos = take_bag.pos + (POS_W'(take_done) << (take_wide ? 2 : 3))
@@ -606,6 +609,29 @@ module nh_csr_window
           used_r[kind][slot] <= SLOT_USED_W'(SLOT_BEATS)
           && SLOT_ENTRY_W'(used_r[kind][slot]) == write_ptr_r[kind][slot] - read_ptr_r[kind][slot])
       else $error("nh_csr_window: ring of slot %0d disagrees with its pointers", slot);
+    end
+  end
+
+  a_no_open_after_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      item_take && item_bag |-> !i_ending[i_item.bag.job])
+  else $error("nh_csr_window: bag opened for a job that has ended");
+
+  // A slot without bags holds no entry once it has drained, and no slot holds
+  // a bag of a job past that job's end
+  for (genvar slot = 0; slot < WINDOW_SLOTS; slot++) begin : g_free_checks
+    a_empty_slot_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_count_r[slot] == '0 && !drain_r[slot] |-> outstanding_r[slot] == '0
+        && used_r[KIND_IDX][slot] == '0 && used_r[KIND_WGT][slot] == '0
+        && landed_r[KIND_IDX][slot] == '0 && landed_r[KIND_WGT][slot] == '0)
+    else $error("nh_csr_window: empty slot %0d still holds buffer entries", slot);
+
+    for (genvar entry = 0; entry < 2; entry++) begin : g_entry
+      a_eoj_no_bag :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          o_eoj && queue_count_r[slot] > 2'(entry) |-> queue_r[slot][entry].job != o_eoj_job)
+      else $error("nh_csr_window: job ended with a bag still in slot %0d", slot);
     end
   end
 
