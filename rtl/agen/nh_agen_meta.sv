@@ -80,6 +80,7 @@ module nh_agen_meta
 
   logic       [          ROB_SLOT_W-1:0] slot_r;
   logic                                  pop;
+  logic                                  bad_row;
   logic                                  err_ready;
   err_event_t                            err_in;
   logic       [ $clog2(ERR_DEPTH+1)-1:0] unused_err_count;
@@ -237,8 +238,10 @@ module nh_agen_meta
   end
 
   // Join the halves. A row from an uncorrectable word leaves poisoned, and
-  // waits until its record can be queued.
-  assign o_pop_valid = ctrl_valid && ahead_valid && (!ahead_head.bad || err_ready);
+  // waits until its record can be queued. The end-of-job word carries no row,
+  // so its decode is not used at all.
+  assign bad_row = ahead_head.bad && !head_ctrl.eoj;
+  assign o_pop_valid = ctrl_valid && ahead_valid && (!bad_row || err_ready);
   assign pop = o_pop_valid && i_pop_ready;
   assign ctrl_pop = pop;
 
@@ -255,7 +258,9 @@ module nh_agen_meta
       o_pop.rob_slot = slot_r;
       o_pop.sectors  = head_ctrl.sectors;
     end
-    if (ahead_head.bad) begin
+    if (head_ctrl.eoj) begin
+      o_pop.poison = 1'b0;
+    end else if (ahead_head.bad) begin
       o_pop.poison = 1'b1;
       o_pop.reason = ERR_META_ECC;
     end else begin
@@ -295,7 +300,7 @@ module nh_agen_meta
   ) u_err (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(pop && ahead_head.bad),
+      .i_push_valid(pop && bad_row),
       .o_push_ready(err_ready),
       .i_push_data (err_in),
       .o_pop_valid (o_err_valid),
