@@ -966,20 +966,20 @@ read that corrected a word. Weights are read only under weighted sum,
 whatever HAS_WEIGHTS says. After an invalidate has completed, every lookup in
 its range reads memory again.
 
-The row metadata RAM holds the index, weight and poison state of
-each row the engine issues, and of each marker it issues in place of a row (for
-an empty bag or a poisoned one). Its word is written when the row is issued and
-read when the row's data is pooled. An uncorrectable word loses the index and
-the weight, so the row is left out of its bag and the bag is poisoned with
-META_ECC. The job goes on and completes ERROR, unless another cause rejects or
-aborts it. The first error of the job follows the rule of `Completion record`_,
-with the row standing at its own place in the bag's index order. The record
-holds REASON META_ECC, QUEUE, JOB_TAG, BAG (the row's bag) and TABLE, with
-INDEX zero. When META_ECC is the job's first error, the completion record has
-INDEX zero and BAG the bag. The row's sectors are still read, and a failed read
-of them writes its row error record with INDEX zero as well. Each job also
-writes one word for its end, which carries no row. An uncorrectable end word is
-counted in ECC_DOUBLE and has no other effect.
+The row metadata RAM holds the index, weight and poison state of each row the
+engine issues, and of each marker it issues in place of a row (for an empty bag
+or a poisoned one). Its word is written when the row is issued and read when
+the row's data is pooled. An uncorrectable word loses the index and the weight,
+so the row is left out of its bag and the bag is poisoned with META_ECC. The
+job goes on and completes ERROR, unless another cause rejects or aborts it. The
+first error of the job follows the rule of `Completion record`_, with the row
+standing at its own place in the bag's index order. The record holds REASON
+META_ECC, QUEUE, JOB_TAG, BAG (the row's bag) and TABLE, with INDEX zero. When
+META_ECC is the job's first error, the completion record has INDEX zero and BAG
+the bag. The row's sectors are still read, and a failed read of them writes its
+row error record with INDEX zero as well. Each job also writes one word for its
+end, which carries no row. An uncorrectable end word is counted in ECC_DOUBLE
+and has no other effect.
 
 An uncorrectable accumulator word poisons its bag with ACC_ECC, and the job
 goes on as for META_ECC. The word holds the running result of every row of
@@ -1019,14 +1019,13 @@ are:
 At the early end, every bag of the job that has already closed is output as
 usual, correct or poisoned by its own rows. Every bag of the job that is open
 is output poisoned, and no later bag opens. So the outputs are bags 0 to k-1,
-where bags 0 to j-1 are as in a full run and bags j to k-1 are poisoned. Here
-j is the first bag that had not closed and k the first bag that had not
-opened, with 0 <= j <= k <= B and k - j <= 16. Rows already issued for the
-poisoned bags are still read, and their own errors (an out-of-range index, a
-failed row read and so on) are recorded as usual. Control reads of the job
-that are still outstanding are waited for, and every buffer entry and window
-slot of the job is freed before its completion record is written. The other
-queues, and the next job of the same queue, run normally.
+where bags 0 to j-1 are as in a full run and bags j to k-1 are poisoned. Here j
+is the first bag that had not closed and k the first bag that had not opened,
+with 0 <= j <= k <= B and k - j <= 16. Rows already issued for the poisoned
+bags are still read, and their own errors (an out-of-range index, a failed row
+read and so on) are recorded as usual. The completion record is written only
+after every control read of the job has ended, with data, an error or
+retirement. The other queues, and the next job of the same queue, run normally.
 
 A job ends early once. A later failed control read or uncorrectable buffer
 word of the same job writes no record and is not counted in ERR_COUNT.
