@@ -1,8 +1,9 @@
 // Row metadata queue, 128 rows deep. The fields that steer the ROB and name
-// the bag (job, window slot, bag, sector count and flags) stay in a flop FIFO,
-// and index, weight, start offset and poison go through a SECDED RAM that is
+// the bag (job, window slot, bag, sector count, start offset and flags) stay
+// in a flop FIFO, and index, weight and poison go through a SECDED RAM that is
 // read ahead into a four-entry queue. An uncorrectable RAM word therefore
-// only poisons its own row, and nh_deq still frees the right ROB slots.
+// only poisons its own row, and nh_deq still walks and frees the right ROB
+// slots.
 // ROB slots are allocated in metadata order, so each row's first slot is
 // counted here instead of stored.
 module nh_agen_meta
@@ -94,6 +95,7 @@ module nh_agen_meta
     push_ctrl.win_slot = i_push.win_slot;
     push_ctrl.bag = i_push.bag;
     push_ctrl.sectors = i_push.sectors;
+    push_ctrl.start = i_push.start;
     push_ctrl.first = i_push.first;
     push_ctrl.last = i_push.last;
     push_ctrl.no_row = i_push.no_row;
@@ -101,7 +103,6 @@ module nh_agen_meta
     push_data = '0;
     push_data.index_low = i_push.index[HALF_INDEX_W-1:0];
     push_data.shared = i_push.no_row ? i_push.index[INDEX_W-1:HALF_INDEX_W] : i_push.weight;
-    push_data.start = i_push.start;
     push_data.poison = i_push.poison;
     push_data.reason = i_push.reason;
   end
@@ -257,6 +258,7 @@ module nh_agen_meta
     if (!head_ctrl.no_row) begin
       o_pop.rob_slot = slot_r;
       o_pop.sectors  = head_ctrl.sectors;
+      o_pop.start    = head_ctrl.start;
     end
     if (head_ctrl.eoj) begin
       o_pop.poison = 1'b0;
@@ -264,7 +266,6 @@ module nh_agen_meta
       o_pop.poison = 1'b1;
       o_pop.reason = ERR_META_ECC;
     end else begin
-      o_pop.start  = ahead_head.data.start;
       o_pop.poison = ahead_head.data.poison;
       o_pop.reason = ahead_head.data.reason;
       if (head_ctrl.no_row) begin

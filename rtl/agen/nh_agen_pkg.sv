@@ -6,12 +6,15 @@ package nh_agen_pkg;
   localparam int BANK_DEPTH = 4;
   localparam int HALF_INDEX_W = INDEX_W / 2;
 
-  // Metadata fields that steer the ROB and name the bag, kept in flops
+  // Metadata fields that steer the ROB and name the bag, kept in flops. The
+  // start offset is here too, so that a row from an uncorrectable RAM word is
+  // still walked over exactly its own ROB slots.
   typedef struct packed {
     logic [JOB_SLOT_W-1:0] job_slot;
     logic [WINDOW_W-1:0] win_slot;
     logic [BAG_W-1:0] bag;
     logic [ROW_SECTORS_W-1:0] sectors;
+    logic [SECTOR_OFFSET_W-1:0] start;
     logic first;
     logic last;
     logic no_row;
@@ -25,7 +28,6 @@ package nh_agen_pkg;
   typedef struct packed {
     logic [HALF_INDEX_W-1:0] index_low;
     logic [HALF_INDEX_W-1:0] shared;
-    logic [SECTOR_OFFSET_W-1:0] start;
     logic poison;
     err_reason_e reason;
   } meta_data_t;
