@@ -76,9 +76,14 @@ say which.
        fills the next job's index buffer, and a late write response is
        credited to the next job.
      - high
-     - Generation-tagged IDs on every master port.
-     - top ``test_control_read_errors``; output-write timeout test
-       (planned)
+     - Generation-tagged IDs on every master port. A job whose control read
+       fails or is retired ends early by the rule of the specification. Its
+       read tags are free before its end-of-job token, and each window slot
+       it held is emptied once the reads in flight in that slot are back
+       (assertions in nh_csr).
+     - top ``test_control_read_errors`` (listed in ``dv/known_issues.txt``
+       until its expectations follow the early-end rule); output-write
+       timeout test (planned)
    * - R7
      - Tag and LRU RAMs are read before they are ever written. After reset
        the first lookups see garbage as valid lines or double errors.
@@ -142,7 +147,8 @@ say which.
      - high
      - Every outstanding control transaction has its own ID, {generation,
        transaction slot}.
-     - top ``test_control_read_errors``
+     - top ``test_control_read_errors`` (listed in ``dv/known_issues.txt``
+       until its expectations follow the early-end rule)
    * - S3
      - After a reset in mid-traffic, a response to a read issued before the
        reset matches a new read with the same ID.
