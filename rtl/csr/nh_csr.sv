@@ -737,8 +737,7 @@ module nh_csr
   end
 
   a_one_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      err_load |-> ending_r[record_job])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_load |-> ending_r[record_job])
   else $error("nh_csr: error record for a job that has not ended");
 
   a_record_bag_zero :
