@@ -249,14 +249,21 @@ module nh_qmgr
           && (hold_desc_r[queue].opcode == OP_INV_RANGE || hold_desc_r[queue].opcode == OP_INV_ALL);
       reset_done[queue] = resetting_r[queue] && !i_queue_reset[queue] && jobs_r[queue] == '0
           && !cmd_busy_r[queue] && hold_state_r[queue] != HOLD_FETCHING;
-      fetched[queue] = fetch_load && int'(fetch_grant_idx) == queue;
-      taken[queue] = take && int'(grant_queue) == queue;
-      retired[queue] = (job_retire || cmd_retire) && int'(retire_queue) == queue;
       fetch_req[queue] = fetch_ok_r[queue] && hold_state_r[queue] == HOLD_EMPTY
           && !resetting_r[queue];
       disp_req[queue] = hold_state_r[queue] == HOLD_FULL && i_queue_cfg[queue].enable
           && !pause_eff[queue] && !resetting_r[queue] && !cmd_busy_r[queue]
           && (!hold_is_cmd[queue] || (jobs_r[queue] == '0 && inv_state_r == INV_IDLE));
+    end
+  end
+
+  // Kept apart from the requests above, which feed the arbiters that these
+  // decode. In one block the simulator sees a combinational loop.
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      fetched[queue] = fetch_load && int'(fetch_grant_idx) == queue;
+      taken[queue]   = take && int'(grant_queue) == queue;
+      retired[queue] = (job_retire || cmd_retire) && int'(retire_queue) == queue;
     end
   end
 
