@@ -515,16 +515,25 @@ module nh_regs
   logic [QUEUE_W-1:0] rq;
   logic [5:0] rq_offset;
   logic read_head;
-  logic [3:0] ram_index;
+  logic [31:0] ecc_read;
 
   assign raddr = {i_s_axil_araddr[15:2], 2'b00};
-  assign ram_index = (raddr[6:3] < 4'(NUM_RAMS)) ? raddr[6:3] : '0;
   assign rq_hit = (raddr[15:9] == REG_QUEUE[15:9]);
   assign rq = raddr[8:6];
   assign rq_offset = raddr[5:0];
   assign read_head = !rq_hit && (raddr >= REG_ELOG_HEAD0) && (raddr <= REG_ELOG_HEAD3);
   assign o_s_axil_arready = i_rst_n && !rvalid_r && !(read_head && elog_head_pending);
   assign read_fire = i_s_axil_arvalid && o_s_axil_arready;
+
+  // ECC counter select. An index past the last RAM reads zero.
+  always_comb begin
+    ecc_read = '0;
+    for (int ram = 0; ram < NUM_RAMS; ram++) begin
+      if (int'(raddr[6:3]) == ram) begin
+        ecc_read = raddr[2] ? ecc_double[ram] : ecc_single[ram];
+      end
+    end
+  end
 
   always_comb begin
     read_hit   = 1'b1;
@@ -587,8 +596,7 @@ module nh_regs
         REG_ELOG_HEAD2: read_value = elog_head_valid ? elog_head.index[31:0] : '0;
         REG_ELOG_HEAD3: read_value = elog_head_valid ? elog_head.index[63:32] : '0;
         [REG_ERR_COUNT : REG_ERR_COUNT + 16'h007C]: read_value = err_count[raddr[6:2]];
-        [REG_ECC_COUNT : REG_ECC_COUNT + 16'(8 * NUM_RAMS - 4)]:
-        read_value = raddr[2] ? ecc_double[ram_index] : ecc_single[ram_index];
+        [REG_ECC_COUNT : REG_ECC_COUNT + 16'(8 * NUM_RAMS - 4)]: read_value = ecc_read;
         default: read_hit = 1'b0;
       endcase
     end
