@@ -36,27 +36,6 @@ module nh_fp32_dequant
   // Exponent of the window's top bit, biased less one, is es + PROD_EXP_OFFSET
   localparam int PROD_EXP_OFFSET = WINDOW_W - 1 - PROD_LSB - FP32_FRAC_W - 1;
 
-  typedef struct packed {
-    logic                 prod_sign;
-    logic                 addend_sign;
-    logic [PROD_W-1:0]    product;
-    logic [WINDOW_W-1:0]  addend;
-    logic [RND_EXP_W-1:0] exponent;
-    logic                 special;
-    logic [FP32_W-1:0]    special_value;
-  } align_stage_t;
-
-  typedef struct packed {
-    logic [WINDOW_W-1:0]  forward;
-    logic [WINDOW_W-1:0]  backward;
-    logic                 use_backward;
-    logic                 prod_sign;
-    logic                 addend_sign;
-    logic [RND_EXP_W-1:0] exponent;
-    logic                 special;
-    logic [FP32_W-1:0]    special_value;
-  } add_stage_t;
-
   // Stage 1: special cases, product, alignment of the bias
   fp32_t scale;
   fp32_t bias;
@@ -69,7 +48,11 @@ module nh_fp32_dequant
   logic addend_on_top;
   logic [WINDOW_W-1:0] addend_top;
   logic [WINDOW_W-1:0] addend_lost;
-  align_stage_t align_nxt;
+  logic [PROD_W-1:0] product;
+  logic [WINDOW_W-1:0] addend;
+  logic [RND_EXP_W-1:0] exponent;
+  logic special;
+  logic [FP32_W-1:0] special_value;
 
   always_comb begin
     scale = i_scale;
@@ -80,20 +63,20 @@ module nh_fp32_dequant
     invalid = scale_class.is_nan | bias_class.is_nan | (scale_class.is_inf & q_zero)
             | (scale_class.is_inf & bias_class.is_inf & (scale.sign != bias.sign));
 
-    align_nxt.special = 1'b1;
+    special = 1'b1;
     if (invalid) begin
-      align_nxt.special_value = FP32_QNAN;
+      special_value = FP32_QNAN;
     end else if (scale_class.is_inf) begin
-      align_nxt.special_value = scale;
+      special_value = scale;
     end else if (bias_class.is_inf) begin
-      align_nxt.special_value = bias;
+      special_value = bias;
     end else if ((scale_class.is_zero || q_zero) && bias_class.is_zero) begin
-      align_nxt.special_value = {scale.sign & bias.sign, {(FP32_W - 1) {1'b0}}};
+      special_value = {scale.sign & bias.sign, {(FP32_W - 1) {1'b0}}};
     end else if (scale_class.is_zero || q_zero) begin
-      align_nxt.special_value = bias;
+      special_value = bias;
     end else begin
-      align_nxt.special = 1'b0;
-      align_nxt.special_value = bias;
+      special = 1'b0;
+      special_value = bias;
     end
 
     shift_raw = $signed(EXP_DIFF_W'(fp32_exponent(scale))) -
@@ -101,94 +84,36 @@ module nh_fp32_dequant
     addend_on_top = shift_raw < 0;
     if (addend_on_top) begin
       shift = '0;
-      align_nxt.exponent = RND_EXP_W'(fp32_exponent(bias));
+      exponent = RND_EXP_W'(fp32_exponent(bias));
     end else begin
       shift = (shift_raw > $signed(EXP_DIFF_W'(SHIFT_MAX))) ? SHIFT_W'(SHIFT_MAX) :
           SHIFT_W'(shift_raw);
-      align_nxt.exponent = RND_EXP_W'(fp32_exponent(scale)) + RND_EXP_W'(PROD_EXP_OFFSET);
+      exponent = RND_EXP_W'(fp32_exponent(scale)) + RND_EXP_W'(PROD_EXP_OFFSET);
     end
 
     addend_top = WINDOW_W'(fp32_significand(bias)) << ADDEND_TOP_LSB;
     addend_lost = addend_top & ~(WINDOW_W'('1) << shift);
-    align_nxt.addend = (addend_top >> shift) | WINDOW_W'(addend_lost != '0);
-    align_nxt.product = PROD_W'(fp32_significand(scale)) * PROD_W'(i_q);
-    align_nxt.prod_sign = scale.sign;
-    align_nxt.addend_sign = bias.sign;
+    addend = (addend_top >> shift) | WINDOW_W'(addend_lost != '0);
+    product = PROD_W'(fp32_significand(scale)) * PROD_W'(i_q);
   end
 
-  align_stage_t align_r;
-  logic         align_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      align_valid_r <= 1'b0;
-    end else if (!i_hold) begin
-      align_valid_r <= i_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_hold) begin
-      align_r <= align_nxt;
-    end
-  end
-
-  // Stage 2: add, and subtract both ways
-  logic       [WINDOW_W-1:0] product_placed;
-  logic       [WINDOW_W-1:0] sum;
-  logic       [  WINDOW_W:0] prod_minus_addend;
-  logic       [WINDOW_W-1:0] addend_minus_prod;
-  logic                      subtract;
-  add_stage_t                add_nxt;
-
-  always_comb begin
-    product_placed = WINDOW_W'(align_r.product) << PROD_LSB;
-    subtract = align_r.prod_sign ^ align_r.addend_sign;
-    sum = product_placed + align_r.addend;
-    prod_minus_addend = {1'b0, product_placed} - {1'b0, align_r.addend};
-    addend_minus_prod = align_r.addend - product_placed;
-
-    // The borrow picks the difference in the next stage, off this one's adders
-    add_nxt.forward = subtract ? prod_minus_addend[WINDOW_W-1:0] : sum;
-    add_nxt.backward = addend_minus_prod;
-    add_nxt.use_backward = subtract && prod_minus_addend[WINDOW_W];
-    add_nxt.prod_sign = align_r.prod_sign;
-    add_nxt.addend_sign = align_r.addend_sign;
-    add_nxt.exponent = align_r.exponent;
-    add_nxt.special = align_r.special;
-    add_nxt.special_value = align_r.special_value;
-  end
-
-  add_stage_t add_r;
-  logic       add_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      add_valid_r <= 1'b0;
-    end else if (!i_hold) begin
-      add_valid_r <= align_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_hold) begin
-      add_r <= add_nxt;
-    end
-  end
-
-  // Stages 3 and 4: normalize and round
-  nh_fp32_round #(
-      .WIDTH(WINDOW_W)
-  ) u_round (
+  // Stage 2 adds, stages 3 and 4 normalize and round
+  nh_fp32_add_stage #(
+      .PROD_W  (PROD_W),
+      .PROD_LSB(PROD_LSB),
+      .WINDOW_W(WINDOW_W)
+  ) u_add (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_hold         (i_hold),
-      .i_valid        (add_valid_r),
-      .i_magnitude    (add_r.use_backward ? add_r.backward : add_r.forward),
-      .i_exponent     (add_r.exponent),
-      .i_sign         (add_r.use_backward ? add_r.addend_sign : add_r.prod_sign),
-      .i_special      (add_r.special),
-      .i_special_value(add_r.special_value),
+      .i_valid        (i_valid),
+      .i_prod_sign    (scale.sign),
+      .i_addend_sign  (bias.sign),
+      .i_product      (product),
+      .i_addend       (addend),
+      .i_exponent     (exponent),
+      .i_special      (special),
+      .i_special_value(special_value),
       .o_valid        (o_valid),
       .o_result       (o_result)
   );

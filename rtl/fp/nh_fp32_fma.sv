@@ -53,27 +53,6 @@ module nh_fp32_fma
     logic [FP32_W-1:0]     special_value;
   } mul_stage_t;
 
-  typedef struct packed {
-    logic                 prod_sign;
-    logic                 addend_sign;
-    logic [PROD_W-1:0]    product;
-    logic [WINDOW_W-1:0]  addend;
-    logic [RND_EXP_W-1:0] exponent;
-    logic                 special;
-    logic [FP32_W-1:0]    special_value;
-  } align_stage_t;
-
-  typedef struct packed {
-    logic [WINDOW_W-1:0]  forward;
-    logic [WINDOW_W-1:0]  backward;
-    logic                 use_backward;
-    logic                 prod_sign;
-    logic                 addend_sign;
-    logic [RND_EXP_W-1:0] exponent;
-    logic                 special;
-    logic [FP32_W-1:0]    special_value;
-  } add_stage_t;
-
   // Stage 1: unpack, special cases, partial products, shift amount
   fp32_t a;
   fp32_t b;
@@ -176,95 +155,35 @@ module nh_fp32_fma
   logic [WINDOW_W-1:0] addend_top;
   logic [WINDOW_W-1:0] addend_shifted;
   logic [WINDOW_W-1:0] addend_lost;
-  align_stage_t align_nxt;
+  logic [  PROD_W-1:0] product;
+  logic [WINDOW_W-1:0] addend;
 
   always_comb begin
     addend_top = WINDOW_W'(mul_r.addend) << ADDEND_TOP_LSB;
     addend_shifted = addend_top >> mul_r.shift;
     addend_lost = addend_top & ~(WINDOW_W'('1) << mul_r.shift);
 
-    align_nxt.product = PROD_W'(mul_r.partial_low) + (PROD_W'(mul_r.partial_high) << SPLIT);
-    align_nxt.addend = addend_shifted | WINDOW_W'(addend_lost != '0);
-    align_nxt.prod_sign = mul_r.prod_sign;
-    align_nxt.addend_sign = mul_r.addend_sign;
-    align_nxt.exponent = mul_r.exponent;
-    align_nxt.special = mul_r.special;
-    align_nxt.special_value = mul_r.special_value;
+    product = PROD_W'(mul_r.partial_low) + (PROD_W'(mul_r.partial_high) << SPLIT);
+    addend = addend_shifted | WINDOW_W'(addend_lost != '0);
   end
 
-  align_stage_t align_r;
-  logic         align_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      align_valid_r <= 1'b0;
-    end else if (!i_hold) begin
-      align_valid_r <= mul_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_hold) begin
-      align_r <= align_nxt;
-    end
-  end
-
-  // Stage 3: add, and subtract both ways
-  logic       [WINDOW_W-1:0] product_placed;
-  logic       [WINDOW_W-1:0] sum;
-  logic       [  WINDOW_W:0] prod_minus_addend;
-  logic       [WINDOW_W-1:0] addend_minus_prod;
-  logic                      subtract;
-  add_stage_t                add_nxt;
-
-  always_comb begin
-    product_placed = WINDOW_W'(align_r.product) << PROD_LSB;
-    subtract = align_r.prod_sign ^ align_r.addend_sign;
-    sum = product_placed + align_r.addend;
-    prod_minus_addend = {1'b0, product_placed} - {1'b0, align_r.addend};
-    addend_minus_prod = align_r.addend - product_placed;
-
-    // The borrow picks the difference in the next stage, off this one's adders
-    add_nxt.forward = subtract ? prod_minus_addend[WINDOW_W-1:0] : sum;
-    add_nxt.backward = addend_minus_prod;
-    add_nxt.use_backward = subtract && prod_minus_addend[WINDOW_W];
-    add_nxt.prod_sign = align_r.prod_sign;
-    add_nxt.addend_sign = align_r.addend_sign;
-    add_nxt.exponent = align_r.exponent;
-    add_nxt.special = align_r.special;
-    add_nxt.special_value = align_r.special_value;
-  end
-
-  add_stage_t add_r;
-  logic       add_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      add_valid_r <= 1'b0;
-    end else if (!i_hold) begin
-      add_valid_r <= align_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_hold) begin
-      add_r <= add_nxt;
-    end
-  end
-
-  // Stages 4 and 5: normalize and round
-  nh_fp32_round #(
-      .WIDTH(WINDOW_W)
-  ) u_round (
+  // Stage 3 adds, stages 4 and 5 normalize and round
+  nh_fp32_add_stage #(
+      .PROD_W  (PROD_W),
+      .PROD_LSB(PROD_LSB),
+      .WINDOW_W(WINDOW_W)
+  ) u_add (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_hold         (i_hold),
-      .i_valid        (add_valid_r),
-      .i_magnitude    (add_r.use_backward ? add_r.backward : add_r.forward),
-      .i_exponent     (add_r.exponent),
-      .i_sign         (add_r.use_backward ? add_r.addend_sign : add_r.prod_sign),
-      .i_special      (add_r.special),
-      .i_special_value(add_r.special_value),
+      .i_valid        (mul_valid_r),
+      .i_prod_sign    (mul_r.prod_sign),
+      .i_addend_sign  (mul_r.addend_sign),
+      .i_product      (product),
+      .i_addend       (addend),
+      .i_exponent     (mul_r.exponent),
+      .i_special      (mul_r.special),
+      .i_special_value(mul_r.special_value),
       .o_valid        (o_valid),
       .o_result       (o_result)
   );
@@ -273,12 +192,6 @@ module nh_fp32_fma
   initial begin
     if (LATENCY != 5) $error("nh_fp32_fma has a fixed latency of 5");
   end
-
-  // The sum never carries out of the window
-  a_sum_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (align_valid_r && !align_r.special && !(align_r.prod_sign ^ align_r.addend_sign))
-    |-> ({1'b0, product_placed} + {1'b0, align_r.addend}) < (WINDOW_W + 1)'(1) << WINDOW_W);
 
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
