@@ -13,6 +13,7 @@ rtl/common/nh_secded_dec_wide.sv
 rtl/common/nh_ecc_inject.sv
 rtl/common/nh_ram_macro_1rw.sv
 rtl/common/nh_ram_macro_1r1w.sv
+rtl/common/nh_ram_read.sv
 rtl/common/nh_ram_1rw.sv
 rtl/common/nh_ram_1r1w.sv
 rtl/common/nh_fifo.sv

@@ -8,6 +8,7 @@ rtl/common/nh_secded_enc.sv
 rtl/common/nh_secded_dec.sv
 rtl/common/nh_ecc_inject.sv
 rtl/common/nh_ram_macro_1r1w.sv
+rtl/common/nh_ram_read.sv
 rtl/common/nh_ram_1r1w.sv
 rtl/common/nh_rr_arb.sv
 rtl/regs/nh_regs_elog.sv

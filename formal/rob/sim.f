@@ -12,6 +12,7 @@ rtl/common/nh_secded_enc_wide.sv
 rtl/common/nh_secded_dec_wide.sv
 rtl/common/nh_ecc_inject.sv
 rtl/common/nh_ram_macro_1r1w.sv
+rtl/common/nh_ram_read.sv
 rtl/common/nh_ram_1r1w.sv
 rtl/common/nh_rr_arb.sv
 rtl/rob/nh_rob.sv

@@ -51,18 +51,15 @@ module nh_ram_1r1w
     logic [TILE_ADDR_W-1:0]            write_tile_addr;
     logic [       ROWS-1:0]            read_row_hit;
     logic [       ROWS-1:0]            write_row_hit;
-    logic [       ROWS-1:0]            row_read_r;
     logic [       ROWS-1:0][PAD_W-1:0] row_rdata;
-    logic [      PAD_W-1:0]            rdata;
 
     assign wdata = PAD_W'(i_wdata);
     assign read_tile_addr = TILE_ADDR_W'(i_raddr);
     assign write_tile_addr = TILE_ADDR_W'(i_waddr);
 
-    // Row decode
+    // Write row decode
     always_comb begin
       for (int row = 0; row < ROWS; row++) begin
-        read_row_hit[row]  = (int'(i_raddr) >> TILE_ADDR_W) == row;
         write_row_hit[row] = (int'(i_waddr) >> TILE_ADDR_W) == row;
       end
     end
@@ -90,42 +87,22 @@ module nh_ram_1r1w
       end
     end
 
-    // Read row select, kept from the read to the next one
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        row_read_r <= read_row_hit;
-      end
-    end
-
-    always_comb begin
-      rdata = '0;
-      for (int row = 0; row < ROWS; row++) begin
-        rdata |= row_rdata[row] & {PAD_W{row_read_r[row]}};
-      end
-    end
-
-    if (PAD_W > WIDTH) begin : g_pad
-      logic [PAD_W-WIDTH-1:0] unused_pad;
-      assign unused_pad = rdata[PAD_W-1:WIDTH];
-    end
-
-    // read_r and the hold register are not reset, because o_rdata means
-    // nothing before the first read and both are defined from then on.
-    if (HOLD_RDATA) begin : g_hold
-      logic             read_r;
-      logic [WIDTH-1:0] hold_r;
-
-      always_ff @(posedge i_clk) begin
-        read_r <= i_re;
-        if (read_r) begin
-          hold_r <= rdata[WIDTH-1:0];
-        end
-      end
-
-      assign o_rdata = read_r ? rdata[WIDTH-1:0] : hold_r;
-    end else begin : g_no_hold
-      assign o_rdata = rdata[WIDTH-1:0];
-    end
+    // Read row decode and read data
+    nh_ram_read #(
+        .ROWS       (ROWS),
+        .TILE_ADDR_W(TILE_ADDR_W),
+        .ADDR_W     (ADDR_W),
+        .PAD_W      (PAD_W),
+        .WIDTH      (WIDTH),
+        .HOLD_RDATA (HOLD_RDATA)
+    ) u_read (
+        .i_clk      (i_clk),
+        .i_addr     (i_raddr),
+        .o_row_hit  (read_row_hit),
+        .i_read     (i_re),
+        .i_row_rdata(row_rdata),
+        .o_rdata    (o_rdata)
+    );
   end
 
 `ifndef SYNTHESIS

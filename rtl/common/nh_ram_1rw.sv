@@ -1,7 +1,7 @@
 // Single-port RAM wrapper. Arrays up to FLOP_MAX_BITS are a flop array, and
 // larger ones are tiled onto ASAP7 fakeram macros by nh_ram_pkg::ram_plan, in
-// rows by depth and columns by width. The macros define their output only in
-// the cycle after a read, so with HOLD_RDATA we keep the last read word in flops.
+// rows by depth and columns by width. nh_ram_read selects the row on a read,
+// and with HOLD_RDATA keeps the last read word in flops.
 module nh_ram_1rw
   import nh_ram_pkg::*;
 #(
@@ -53,19 +53,10 @@ module nh_ram_1rw
     logic [      PAD_W-1:0]            wdata;
     logic [TILE_ADDR_W-1:0]            tile_addr;
     logic [       ROWS-1:0]            row_hit;
-    logic [       ROWS-1:0]            row_read_r;
     logic [       ROWS-1:0][PAD_W-1:0] row_rdata;
-    logic [      PAD_W-1:0]            rdata;
 
     assign wdata = PAD_W'(i_wdata);
     assign tile_addr = TILE_ADDR_W'(i_addr);
-
-    // Row decode
-    always_comb begin
-      for (int row = 0; row < ROWS; row++) begin
-        row_hit[row] = (int'(i_addr) >> TILE_ADDR_W) == row;
-      end
-    end
 
     // Tiles
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -89,42 +80,22 @@ module nh_ram_1rw
       end
     end
 
-    // Read row select, kept from the read to the next one
-    always_ff @(posedge i_clk) begin
-      if (read) begin
-        row_read_r <= row_hit;
-      end
-    end
-
-    always_comb begin
-      rdata = '0;
-      for (int row = 0; row < ROWS; row++) begin
-        rdata |= row_rdata[row] & {PAD_W{row_read_r[row]}};
-      end
-    end
-
-    if (PAD_W > WIDTH) begin : g_pad
-      logic [PAD_W-WIDTH-1:0] unused_pad;
-      assign unused_pad = rdata[PAD_W-1:WIDTH];
-    end
-
-    // read_r and the hold register are not reset, because o_rdata means
-    // nothing before the first read and both are defined from then on.
-    if (HOLD_RDATA) begin : g_hold
-      logic             read_r;
-      logic [WIDTH-1:0] hold_r;
-
-      always_ff @(posedge i_clk) begin
-        read_r <= read;
-        if (read_r) begin
-          hold_r <= rdata[WIDTH-1:0];
-        end
-      end
-
-      assign o_rdata = read_r ? rdata[WIDTH-1:0] : hold_r;
-    end else begin : g_no_hold
-      assign o_rdata = rdata[WIDTH-1:0];
-    end
+    // Row decode and read data
+    nh_ram_read #(
+        .ROWS       (ROWS),
+        .TILE_ADDR_W(TILE_ADDR_W),
+        .ADDR_W     (ADDR_W),
+        .PAD_W      (PAD_W),
+        .WIDTH      (WIDTH),
+        .HOLD_RDATA (HOLD_RDATA)
+    ) u_read (
+        .i_clk      (i_clk),
+        .i_addr     (i_addr),
+        .o_row_hit  (row_hit),
+        .i_read     (read),
+        .i_row_rdata(row_rdata),
+        .o_rdata    (o_rdata)
+    );
   end
 
 `ifndef SYNTHESIS
