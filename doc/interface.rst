@@ -1006,6 +1006,49 @@ Retired control reads reject their job (CSR_TIMEOUT or RING_TIMEOUT). A retired
 output write completes its job with ERROR (OUT_TIMEOUT). A retired completion
 write counts as written (CPL_WRITE).
 
+Read ports and a blocked AR channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A row read is given a read port when its MSHR is allocated and stays on that
+port until it is answered or retired. Normally it goes to the port with fewer
+row reads outstanding (MSHRs not free, counted one cycle late), ties to port
+0, and two reads allocated in one cycle take one port each.
+
+A port is marked blocked when its AR channel has held ARVALID high and ARREADY
+low for 32 cycles in a row. Counting from the first such cycle S, the mark is
+set from cycle S + 32 and clears in the cycle after the port's next AR
+handshake. A read allocated while exactly one port is marked goes to the other
+port, and so do both reads of a cycle that allocates two. While both ports are
+marked, the normal rule applies. We use a fixed 32 cycles, half of the
+smallest limit (64), so that a port is marked before any read waiting behind
+its AR can be retired, whatever the limits are. Moving reads to the other port
+during a long but healthy stall costs only balance, whereas every cycle of the
+bound can give the stalled port two more reads that will fail, so the bound is
+short and does not scale with LIMIT.
+
+Reads already given to a port stay there when it is marked. Those its AR has
+not accepted are retired at an age of exactly LIMIT + 1 (ROW_TIMEOUT) like
+any other row read, whether the read is the one presented on AR or still
+queued behind it, and the presented address stays presented. So every row
+read, accepted by AR or not, is answered or retired by an age of LIMIT + 1.
+When the AR accepts again, the port is used as before, and the response to the
+address that was presented during the block is a late response.
+
+When the AR of one port stops accepting from cycle S on while the other port
+works, the row reads that can end in ROW_TIMEOUT because of it are exactly the
+reads given to that port before cycle S + 32 that its AR had not accepted:
+those waiting for its AR at cycle S (the presented read included) and at most
+64 more, two per cycle, allocated from S to S + 31. Which of them are given to
+the stalled port depends on timing, so a test must accept any subset of them,
+and no other failure. Every read allocated from S + 32 on goes to the working
+port. Each failed read poisons the bags with a row in its sector and writes
+one record per failed row, as in `Errors`_.
+
+When both ports stop accepting, every row read allocated meanwhile is given to
+one of them and retired at LIMIT + 1, so every job with a row read in that time
+completes with ERROR and ROW_TIMEOUT records, and no job hangs. Reads allocated
+after either AR accepts again follow the rules above.
+
 Error injection
 ~~~~~~~~~~~~~~~
 
