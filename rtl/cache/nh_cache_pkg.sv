@@ -33,6 +33,11 @@ package nh_cache_pkg;
   // decisions made since are forwarded
   localparam int FWD_DEPTH = 4;
 
+  // A read port whose AR has waited this many cycles takes no new reads. Half
+  // the smallest watchdog limit, so the mark comes before any retirement.
+  localparam int AR_BLOCK_CYCLES = 32;
+  localparam int AR_WAIT_W = $clog2(AR_BLOCK_CYCLES + 1);
+
   // Ops in a bank's lookup pipeline
   typedef enum logic [1:0] {
     OP_LOOKUP,

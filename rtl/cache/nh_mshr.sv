@@ -1,7 +1,8 @@
 // 256 MSHRs for the row cache. Each holds one sector read: its line (or
 // bypass), the waiters linked through their ROB slots, its port, generation
-// and age. Reads issue on the read port with fewer reads outstanding, and
-// answers (data, error or watchdog retirement) are replayed to every waiter.
+// and age. Reads issue on the read port with fewer reads outstanding, or on
+// the other one while a port's AR is stuck, and answers (data, error or
+// watchdog retirement) are replayed to every waiter.
 // State is in flops so that every MSHR ages and retires in parallel.
 module nh_mshr
   import nh_pkg::*;
@@ -256,14 +257,18 @@ module nh_mshr
     end
   end
 
-  // Port choice: fewer reads outstanding, ties to port 0. Two allocations in
-  // one cycle take one port each.
+  // Port choice: fewer reads outstanding, ties to port 0, and two allocations
+  // in one cycle take one port each. While one port alone is marked blocked,
+  // every new read goes to the other.
   logic [CACHE_BANKS-1:0] alloc_port;
   logic                   fewer_port;
+  logic [      PORTS-1:0] ar_blocked;
+  logic                   steer;
 
   assign fewer_port = outstanding_r[1] < outstanding_r[0];
-  assign alloc_port[0] = fewer_port;
-  assign alloc_port[1] = i_alloc_valid[0] ? !fewer_port : fewer_port;
+  assign steer = ar_blocked[0] != ar_blocked[1];
+  assign alloc_port[0] = steer ? ar_blocked[0] : fewer_port;
+  assign alloc_port[1] = steer ? ar_blocked[0] : (i_alloc_valid[0] ? !fewer_port : fewer_port);
 
   // ---------------------------------------------------------------------------
   // Merges: accepted while the MSHR still waits for, or holds, its data and
@@ -407,6 +412,7 @@ module nh_mshr
         .o_ar_load      (ar_load[port]),
         .o_ar_accept    (ar_accept[port]),
         .o_ar_mshr      (ar_mshr_r[port]),
+        .o_ar_blocked   (ar_blocked[port]),
         .i_rvalid       (i_m_rd_rvalid[port]),
         .o_rready       (o_m_rd_rready[port]),
         .i_rid          (i_m_rd_rid[port]),
@@ -705,6 +711,11 @@ module nh_mshr
         cand_idx_r[bank]
     ))
     else $error("nh_mshr: a taken candidate was not allocated in the next cycle");
+
+    a_no_read_to_blocked_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_alloc_valid[bank] && steer |-> !ar_blocked[alloc_port[bank]])
+    else $error("nh_mshr: new read given to a read port marked blocked");
 
     a_landed_from_land :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

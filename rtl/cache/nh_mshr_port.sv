@@ -21,6 +21,7 @@ module nh_mshr_port
     output logic                 o_ar_load,
     output logic                 o_ar_accept,
     output logic [   MSHR_W-1:0] o_ar_mshr,
+    output logic                 o_ar_blocked,
 
     // R
     input  logic                   i_rvalid,
@@ -108,6 +109,21 @@ module nh_mshr_port
   assign o_arid    = ar_id_r;
   assign o_araddr  = ar_addr_r;
   assign o_ar_mshr = ar_mshr_r;
+
+  // Blocked mark: AR held unaccepted for AR_BLOCK_CYCLES in a row
+  logic [AR_WAIT_W-1:0] ar_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_wait_r <= '0;
+    end else if (!ar_valid_r || i_arready) begin
+      ar_wait_r <= '0;
+    end else if (int'(ar_wait_r) < AR_BLOCK_CYCLES) begin
+      ar_wait_r <= ar_wait_r + 1'b1;
+    end
+  end
+
+  assign o_ar_blocked = int'(ar_wait_r) == AR_BLOCK_CYCLES;
 
   // ---------------------------------------------------------------------------
   // R into a skid register
@@ -240,6 +256,14 @@ module nh_mshr_port
       o_araddr
   ))
   else $error("nh_mshr_port: AR changed before it was accepted");
+
+  a_blocked_presents :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ar_blocked |-> o_arvalid)
+  else $error("nh_mshr_port: port marked blocked with nothing on AR");
+
+  a_blocked_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ar_accept |=> !o_ar_blocked)
+  else $error("nh_mshr_port: blocked mark kept after an AR handshake");
 
   a_r_single_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rvalid |-> i_rlast)

@@ -16,6 +16,7 @@ RAM_TAG, RAM_LRU, RAM_DATA = 3, 4, 5
 ROB_SLOTS = 512
 SETS = 512
 WAYS = 8
+AR_BLOCK_CYCLES = 32
 
 
 class BenchError(Exception):
@@ -60,6 +61,7 @@ class PortModel:
     blocked: bool = False
     pending: list = field(default_factory=list)
     current: Read = None
+    stall_start: int = None
 
 
 class CacheBench:
@@ -106,6 +108,7 @@ class CacheBench:
         self.failures = []
         self.limit = 4096
         self.issue_log = {}
+        self.allocs = []
 
         self._idle_inputs()
         cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start(start_high=False))
@@ -152,6 +155,7 @@ class CacheBench:
         for port in self.ports:
             port.pending.clear()
             port.current = None
+            port.stall_start = None
         for queue in self.queues:
             queue.clear()
         self.outstanding.clear()
@@ -319,6 +323,7 @@ class CacheBench:
                 if port.current is not None and (rready >> port.index) & 1:
                     self.r_sent.append((self.cycle, port.current))
                     port.current = None
+            self._check_steering(arvalid, arready)
 
             # Error events and ECC counts
             err_valid = int(dut.err_valid.value)
@@ -333,6 +338,32 @@ class CacheBench:
             self.inject_done |= int(dut.inject_done.value)
             if int(dut.inv_done.value):
                 self.inv_done_cycles.append(self.cycle)
+
+    def _check_steering(self, arvalid, arready):
+        """A port is marked blocked from 32 cycles after its AR stall began until the
+        cycle after its next AR handshake, and while one port alone is marked no new
+        read goes to it."""
+        marked = []
+        for port in self.ports:
+            expect = port.stall_start is not None and self.cycle >= port.stall_start + AR_BLOCK_CYCLES
+            marked.append(expect)
+            seen = (int(self.dut.port_blocked.value) >> port.index) & 1
+            if seen != expect:
+                self.fail(f"port {port.index}: blocked mark is {seen} at cycle {self.cycle}, stall began at "
+                          f"{port.stall_start}")
+            if (arvalid >> port.index) & 1 and not (arready >> port.index) & 1:
+                if port.stall_start is None:
+                    port.stall_start = self.cycle
+            else:
+                port.stall_start = None
+        alloc = int(self.dut.mshr_alloc.value)
+        alloc_port = int(self.dut.mshr_alloc_port.value)
+        for bank in range(2):
+            if (alloc >> bank) & 1:
+                port = (alloc_port >> bank) & 1
+                self.allocs.append((self.cycle, port))
+                if marked[port] and not marked[1 - port]:
+                    self.fail(f"cycle {self.cycle}: new read given to port {port}, which is marked blocked")
 
     def _rob_write(self, lane, slot, data, err):
         req = self.outstanding.pop(slot, None)
@@ -408,6 +439,7 @@ class CacheBench:
             for sector in self.version:
                 if everything or start <= sector < limit:
                     self.min_version[sector] = self.version[sector]
+
 
     def arm_injection(self, ram, bit, double):
         """Flip one bit (two with double) of the next write of a RAM."""

@@ -77,7 +77,12 @@ module nh_cache_tb
 
     // MSHRs not free, and candidates held for allocation
     output logic [8:0] mshr_busy,
-    output logic [7:0] mshr_reserved
+    output logic [7:0] mshr_reserved,
+
+    // Allocations with their read port, and ports marked blocked
+    output logic [1:0] mshr_alloc,
+    output logic [1:0] mshr_alloc_port,
+    output logic [1:0] port_blocked
 );
 
   sector_req_t [       CACHE_BANKS-1:0]             req;
@@ -227,6 +232,10 @@ module nh_cache_tb
   assign ecc_lru_double = count_lru.double;
   assign ecc_data_single = count_data.single;
   assign ecc_data_double = count_data.double;
+
+  assign mshr_alloc = alloc_valid;
+  assign mshr_alloc_port = u_mshr.alloc_port;
+  assign port_blocked = u_mshr.ar_blocked;
 
   // Busy and reserved MSHRs, read from inside nh_mshr
   always_comb begin

@@ -302,6 +302,74 @@ async def test_blocked_ar(dut):
 
 
 @cocotb.test()
+async def test_steer_from_blocked_port(dut):
+    """New reads leave a port whose AR is stuck 32 cycles after the stall began and
+    come back once it accepts; with both ports stuck every read retires, then
+    traffic resumes. The bench checks the mark and every allocation each cycle."""
+    bench = await start(dut, seed=43)
+    bench.set_watchdog(200)
+    bench.latency = (20, 40)
+
+    async def trickle(sectors, gap=2):
+        slots = []
+        for sector in sectors:
+            slots.append(bench.request(sector))
+            await bench.cycles(gap)
+        return slots
+
+    # Port 0 stalls: only reads waiting for its AR when the stall began, or
+    # given to it in the 32 cycles after, may fail
+    port = bench.ports[0]
+    port.blocked = True
+    first = len(bench.allocs)
+    slots = await trickle([0x20000 + k for k in range(400)])
+    await bench.wait_for(lambda: not bench.outstanding, 3000, "every request answered")
+    allocs = bench.allocs[first:]
+    stall = port.stall_start
+    late_to_port0 = [cycle for cycle, number in allocs if number == 0 and cycle >= stall + 32]
+    assert not late_to_port0, f"reads given to the stuck port after the mark: {late_to_port0[:4]}"
+    before_mark = [cycle for cycle, number in allocs if number == 0 and cycle >= stall]
+    outcomes = list(errors_of(bench, slots).values())
+    failed = outcomes.count(RD_TIMEOUT)
+    waiting = sum(1 for cycle, number in allocs if number == 0 and cycle < stall) - len(
+        [read for read in bench.ar_log if read.port == 0 and read.sector >= 0x20000])
+    dut._log.info(f"steering: stall at {stall}, {len(before_mark)} reads to port 0 before the mark, "
+                  f"{failed} timed out, {outcomes.count(RD_OK)} answered")
+    assert 1 <= failed <= waiting + len(before_mark), (failed, waiting, len(before_mark))
+    assert len(before_mark) <= 64
+    assert outcomes.count(RD_OK) + failed == len(slots)
+    assert int(dut.port_blocked.value) == 1, "the mark did not hold while AR stayed stuck"
+
+    # Release: the presented read goes out and its response is late, and the
+    # port takes new reads again
+    late = bench.late_events
+    port.blocked = False
+    await bench.drain()
+    assert bench.late_events == late + 1
+    reads = len(bench.ar_log)
+    slots = await bench.run_requests([0x21000 + k for k in range(200)])
+    assert set(errors_of(bench, slots).values()) == {RD_OK}
+    assert {read.port for read in bench.ar_log[reads:]} == {0, 1}, "the released port got no reads"
+
+    # Both ports stall: every read retires, nothing hangs, then both work again
+    for each in bench.ports:
+        each.blocked = True
+    slots = await trickle([0x22000 + k for k in range(120)])
+    await bench.wait_for(lambda: not bench.outstanding, 3000, "every request retired")
+    assert set(errors_of(bench, slots).values()) == {RD_TIMEOUT}
+    assert int(dut.port_blocked.value) == 3
+    late = bench.late_events
+    for each in bench.ports:
+        each.blocked = False
+    await bench.drain()
+    assert bench.late_events == late + 2
+    reads = len(bench.ar_log)
+    slots = await bench.run_requests([0x23000 + k for k in range(200)])
+    assert set(errors_of(bench, slots).values()) == {RD_OK}
+    assert {read.port for read in bench.ar_log[reads:]} == {0, 1}
+
+
+@cocotb.test()
 async def test_error_responses(dut):
     """SLVERR and DECERR reach every waiter, and the line is not kept."""
     bench = await start(dut, seed=13)
