@@ -475,10 +475,15 @@ A ring entry is 64 bytes.
      - reserved
 
 For the invalidate-range command, words 2 and 3 hold the start byte address
-and words 4 and 5 the end byte address (exclusive). Every cached 64-byte
-sector that overlaps [start, end) is invalidated, except that an end address
-inside the last sector of the 48-bit space leaves that sector cached. The invalidate-all command
-uses only OPCODE and JOB_TAG. Bits not listed are ignored.
+and words 4 and 5 the end byte address (exclusive), 48 bits each. Every
+cached 64-byte sector that overlaps [start, end) is invalidated, at any
+address. For example, an end of 2^48 - 1 takes in the last sector of the
+space (bytes 2^48 - 64 to 2^48 - 1). A range whose end is below its start
+wraps past 2^48 - 1 and is treated as the two ranges [start, 2^48) and
+[0, end), so start 0xFFFF_FFFF_FFC8 with end 0x50 invalidates the last sector
+and the sectors at 0x0 and 0x40. A range whose end equals its start is empty
+and invalidates nothing. The invalidate-all command uses only OPCODE and
+JOB_TAG. Bits not listed are ignored.
 
 A job is checked at dispatch in this order, and the first check that fails
 gives the reason:

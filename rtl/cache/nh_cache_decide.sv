@@ -121,13 +121,24 @@ module nh_cache_decide
       .o_onehot()
   );
 
-  // Invalidate range, in sectors, limit exclusive
+  // Invalidate range in sectors from start up to limit, exclusive. A limit
+  // below start wraps past the top of the address space, and a limit equal to
+  // start is empty. The whole space comes as all, since a range of
+  // 2^42 sectors has no limit of its own.
+  logic inv_wraps;
+
+  assign inv_wraps = i_inv.limit < i_inv.start;
+
   always_comb begin
     for (int way = 0; way < CACHE_WAYS; way++) begin
       logic [SECTOR_ADDR_W-1:0] sector;
+      logic                     above_start;
+      logic                     below_limit;
       sector = {view_tags[way].tag, i_op.set, 1'(BANK)};
+      above_start = sector >= i_inv.start;
+      below_limit = sector < i_inv.limit;
       inv_match[way] = view_tags[way].valid
-          && (i_inv.all || (sector >= i_inv.start && sector < i_inv.limit));
+          && (i_inv.all || (inv_wraps ? (above_start || below_limit) : (above_start && below_limit)));
     end
   end
 

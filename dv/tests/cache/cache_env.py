@@ -17,6 +17,7 @@ ROB_SLOTS = 512
 SETS = 512
 WAYS = 8
 AR_BLOCK_CYCLES = 32
+SECTOR_SPACE = 1 << 42
 
 
 class BenchError(Exception):
@@ -31,6 +32,28 @@ def sector_data(sector, version=0):
 
 def set_of(sector):
     return sector % SETS
+
+
+def inv_command(start, end):
+    """The cache's (all, start, limit) for an invalidate of the bytes [start, end) of the
+    48-bit space: a range with end below start wraps, one with end equal to start is empty."""
+    first = start >> 6
+    if end == start:
+        return False, first, first
+    limit = -(-end // 64)
+    if end < start:
+        limit += SECTOR_SPACE
+    if limit - first >= SECTOR_SPACE:
+        return True, 0, 0
+    return False, first, limit % SECTOR_SPACE
+
+
+def in_inv_range(sector, everything, start, limit):
+    if everything:
+        return True
+    if limit < start:
+        return sector >= start or sector < limit
+    return start <= sector < limit
 
 
 @dataclass
@@ -437,9 +460,12 @@ class CacheBench:
             await self.wait_for(lambda: len(self.inv_done_cycles) > done, 2000, "invalidate done")
             # Requests from here on must see memory as it is now
             for sector in self.version:
-                if everything or start <= sector < limit:
+                if in_inv_range(sector, everything, start, limit):
                     self.min_version[sector] = self.version[sector]
 
+    async def invalidate_bytes(self, start, end):
+        everything, first, limit = inv_command(start, end)
+        await self.invalidate(first, limit, everything)
 
     def arm_injection(self, ram, bit, double):
         """Flip one bit (two with double) of the next write of a RAM."""

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from cache_env import (ERR_CACHE_DATA_ECC, ERR_CACHE_TAG_ECC, ERR_LRU_ECC, RAM_DATA, RAM_LRU, RAM_TAG,
-                       RD_DECERR, RD_OK, RD_SLVERR, RD_TIMEOUT, SETS, WAYS, CacheBench, set_of)
+                       RD_DECERR, RD_OK, RD_SLVERR, RD_TIMEOUT, SECTOR_SPACE, SETS, WAYS, CacheBench, set_of)
 
 
 def same_set(base, count):
@@ -237,6 +237,37 @@ async def test_invalidate_during_misses(dut):
     # The new misses bypassed while the old fills were in flight, and the old
     # fills landed in invalid lines, so all sixteen miss again
     assert len(bench.ar_log) == before + 2 * WAYS
+
+
+@cocotb.test()
+async def test_invalidate_top_of_space(dut):
+    """Ranges that end in the last sector of the 48-bit space, at 2^48 - 1, or wrap
+    past it drop exactly the sectors they overlap."""
+    bench = await start(dut, seed=47)
+    top = SECTOR_SPACE - 1
+    space = 1 << 48
+    watch = [top - 3, top - 2, top - 1, top, 0, 1, 2, 3]
+    cases = [
+        ((top - 1) * 64 + 5, space - 10, {top - 1, top}),
+        (top * 64, space - 1, {top}),
+        ((top - 3) * 64, space - 1, {top - 3, top - 2, top - 1, top}),
+        ((top - 2) * 64, space - 64, {top - 2, top - 1}),
+        ((top - 1) * 64 + 8, 0x50, {top - 1, top, 0, 1}),
+        (top * 64, 0x40, {top, 0}),
+        (0, space - 1, set(watch)),
+        (0x1050, 0x1040, set(watch)),
+        (0x80, 0x80, set()),
+    ]
+    for start_byte, end_byte, expected in cases:
+        await bench.run_requests(watch)
+        reads = {sector: len(bench.reads_of(sector)) for sector in watch}
+        for sector in watch:
+            bench.host_write(sector)
+        await bench.invalidate_bytes(start_byte, end_byte)
+        await bench.run_requests(watch)
+        refetched = {sector for sector in watch if len(bench.reads_of(sector)) > reads[sector]}
+        assert refetched == expected, (f"[{start_byte:#x}, {end_byte:#x}): refetched "
+                                       f"{sorted(refetched)}, expected {sorted(expected)}")
 
 
 @cocotb.test()
