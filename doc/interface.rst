@@ -893,7 +893,7 @@ errors increment ECC_SINGLE of their RAM and write no record.
      - Action
    * - single-bit error in any RAM
      - (none)
-     - corrected; ECC_SINGLE counts it
+     - corrected; ECC_SINGLE counts it (see `Corrected errors`_)
    * - descriptor fetch SLVERR or DECERR
      - RING_READ
      - job REJECTED; the ring advances
@@ -966,10 +966,67 @@ A row read error poisons a bag once however many of its rows failed, and the
 record count is one per failed row (a row with several failed sectors gives
 one record, with the reason of its lowest-addressed failed sector). Rows of a
 bag that is already poisoned are still read, and each failed one gives its
-record. Merging never changes the number of records. ECC_SINGLE counts each
-read that corrected a word. Weights are read only under weighted sum,
-whatever HAS_WEIGHTS says. After an invalidate has completed, every lookup in
-its range reads memory again.
+record. Merging never changes the number of records. Weights are read only
+under weighted sum, whatever HAS_WEIGHTS says. After an invalidate has
+completed, every lookup in its range reads memory again.
+
+Corrected errors
+~~~~~~~~~~~~~~~~
+
+A single-bit error is corrected on every read, and whether it is counted again
+on later reads depends on whether the word is written back. The table gives,
+for one flipped bit in one word of each RAM, how often ECC_SINGLE of that RAM
+counts it and what rewrites the word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - RAM
+     - Count
+     - Rewritten by
+   * - 0 table descriptors
+     - once per job dispatch that looks the table up, until the word is
+       rewritten
+     - the next commit of that table
+   * - 1 error log
+     - once, when the record is read ahead to be shown in the registers
+     - a later record in that entry
+   * - 2 index and weight buffer
+     - index and weight beats once, on the first index or weight a bag takes
+       from the beat. Offset beats once per read of the beat, by the offset
+       check or by the bag opening.
+     - the next burst landing in that entry
+   * - 3 cache tag
+     - once. The first operation of the lookup pipeline that reads the set
+       writes the corrected word back, and operations already reading the set
+       use that result instead of the RAM word.
+     - that write-back
+   * - 4 cache LRU
+     - once, as for the tag RAM
+     - that write-back
+   * - 5 cache data
+     - once. The first hit that corrects the word returns the corrected data
+       and drops the line, hits of that sector already in flight are not
+       counted, and the next lookup reads the sector from memory again.
+     - the fill of the new read
+   * - 6 gather buffer
+     - once. Each slot is read once before it is released.
+     - the next fill of the slot
+   * - 7 accumulator
+     - once. A row's read-modify-write writes the corrected word back, and the
+       word read by the check pass before output is not counted again by the
+       output pass.
+     - the next row's write-back, or the next bag in that window slot
+   * - 8 row metadata
+     - once. Each row's word is read once.
+     - the next row in that entry
+
+A bank of the cache drops at most two such lines at a time, each for about
+ten cycles. A corrected data word in a third line of the same bank found in
+that time is counted, and counted again on its next read, which then drops
+the line. A word with errors in several 64-bit granules counts once per
+corrected granule in the accumulator and once per word elsewhere.
 
 Early end of a job
 ~~~~~~~~~~~~~~~~~~

@@ -244,6 +244,11 @@ module nh_cache_bank
       .o_full      ()
   );
 
+  // Data scrub ops
+  logic                     scrub_valid;
+  logic [SECTOR_ADDR_W-1:0] scrub_sector;
+  logic                     data_single;
+
   assign o_err_valid = tag_event_valid || data_event_valid;
   assign o_err_event = tag_event_valid ? tag_event_head : data_event_head;
   assign tag_event_pop = tag_event_valid && i_err_ready;
@@ -261,6 +266,7 @@ module nh_cache_bank
   logic       s4_lookup_r;
   logic [2:0] lookups_in_flight;
   logic       take_tagop;
+  logic       take_scrub;
   logic       take_replay;
   logic       take_req;
   logic       room_for_new;
@@ -280,12 +286,14 @@ module nh_cache_bank
 
   assign o_tagop_ready = !init_active_r;
   assign take_tagop = i_tagop_valid && o_tagop_ready;
-  assign take_inv = !init_active_r && !take_tagop && inv_active_r;
-  assign take_retry = !init_active_r && !take_tagop && !inv_active_r && retry_valid;
-  assign take_replay = !init_active_r && !take_tagop && !inv_active_r && !retry_valid
-      && replay_valid;
-  assign o_req_ready = !init_active_r && !i_tagop_valid && !inv_active_r && !retry_valid
-      && !replay_valid && room_for_new && !i_inv_start;
+  assign take_scrub = !init_active_r && !take_tagop && scrub_valid;
+  assign take_inv = !init_active_r && !take_tagop && !scrub_valid && inv_active_r;
+  assign take_retry = !init_active_r && !take_tagop && !scrub_valid && !inv_active_r
+      && retry_valid;
+  assign take_replay = !init_active_r && !take_tagop && !scrub_valid && !inv_active_r
+      && !retry_valid && replay_valid;
+  assign o_req_ready = !init_active_r && !i_tagop_valid && !scrub_valid && !inv_active_r
+      && !retry_valid && !replay_valid && room_for_new && !i_inv_start;
   assign take_req = i_req_valid && o_req_ready;
   assign replay_pop = take_replay;
 
@@ -297,6 +305,10 @@ module nh_cache_bank
       in_op.set  = i_tagop.set;
       in_op.mshr = i_tagop.mshr;
       in_op.way  = i_tagop.way;
+    end else if (take_scrub) begin
+      in_op.kind   = OP_SCRUB;
+      in_op.set    = scrub_sector[SET_W-1:1];
+      in_op.sector = scrub_sector;
     end else if (take_inv) begin
       in_op.kind = OP_INV;
       in_op.set  = inv_set_r;
@@ -762,10 +774,21 @@ module nh_cache_bank
   assign hit_credit = int'(hit_count) + int'(hit_in_s4) + int'(hit_in_s5_r) + int'(read_valid)
       < HIT_DEPTH;
 
+  // A corrected data word drops its line, counted once
+  nh_cache_scrub u_scrub (
+      .i_clk,
+      .i_rst_n,
+      .i_read_valid (read_valid),
+      .i_read_single(read_single),
+      .i_read_sector(read_sector),
+      .o_count      (data_single),
+      .o_op_valid   (scrub_valid),
+      .o_op_sector  (scrub_sector),
+      .i_op_taken   (take_scrub)
+  );
+
   // ECC counts of this cycle
-  assign o_ecc_single = {
-    read_valid && read_single, s4_valid_r && s4_r.lru_single, s4_valid_r && s4_r.tag_single
-  };
+  assign o_ecc_single = {data_single, s4_valid_r && s4_r.lru_single, s4_valid_r && s4_r.tag_single};
   assign o_ecc_double = {
     read_valid && read_double, s4_valid_r && s4_r.lru_double, s4_valid_r && s4_r.tag_double
   };
@@ -810,6 +833,11 @@ module nh_cache_bank
         o_landed_valid[half] |-> filling_r[landed_set[half]][landed_way[half]])
     else $error("nh_cache_bank: a fill landed on a line that was not filling");
   end
+
+  a_scrub_goes_in :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scrub_valid && !i_tagop_valid |-> take_scrub)
+  else $error("nh_cache_bank: scrub op held back");
 
   a_no_lookup_during_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

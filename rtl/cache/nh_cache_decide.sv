@@ -222,6 +222,15 @@ module nh_cache_decide
             end
           end
         end
+        OP_SCRUB: begin
+          // Clean copies only, so a line with a corrected data word is
+          // dropped and read again rather than rewritten
+          o_kind = DEC_INV;
+          if (hit_settled) begin
+            o_tags[hit_way] = '0;
+            o_write_tag = 1'b1;
+          end
+        end
         default: o_kind = DEC_NONE;
       endcase
     end

@@ -42,7 +42,8 @@ package nh_cache_pkg;
   typedef enum logic [1:0] {
     OP_LOOKUP,
     OP_TAG,
-    OP_INV
+    OP_INV,
+    OP_SCRUB
   } op_kind_e;
 
   typedef struct packed {

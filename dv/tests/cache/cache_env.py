@@ -122,6 +122,7 @@ class CacheBench:
 
         # Observed events
         self.rob_ready_prob = 1.0
+        self.err_ready = 3
         self.late_events = 0
         self.cache_events = []
         self.ecc = {name: 0 for name in ("tag_single", "tag_double", "lru_single", "lru_double",
@@ -318,6 +319,8 @@ class CacheBench:
                     rresp[port.index].value = port.current.resp
             dut.arready.value = arready
             dut.rvalid.value = rvalid
+            err_ready = self.err_ready
+            dut.err_ready.value = err_ready
 
             await read_only
 
@@ -349,7 +352,7 @@ class CacheBench:
             self._check_steering(arvalid, arready)
 
             # Error events and ECC counts
-            err_valid = int(dut.err_valid.value)
+            err_valid = int(dut.err_valid.value) & err_ready
             if err_valid & 1:
                 self.cache_events.append((self.cycle, int(dut.err_reason0.value), int(dut.err_index0.value)))
             if err_valid & 2:
@@ -478,4 +481,6 @@ class CacheBench:
     async def injected(self, ram):
         index = {RAM_TAG: 0, RAM_LRU: 1, RAM_DATA: 2}[ram]
         await self.wait_for(lambda: (self.inject_done >> index) & 1, 5000, "ECC injection")
+        # ARM low for a cycle, or an injection armed right after would not take
         self.dut.inject_arm.value = 0
+        await self.cycles(1)

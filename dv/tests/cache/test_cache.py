@@ -488,6 +488,54 @@ async def test_ecc_recovery(dut):
 
 
 @cocotb.test()
+async def test_ecc_single_counted_once(dut):
+    """One flipped bit in a cached data, tag or LRU word is corrected and counted
+    once however often the line is hit, back to back or spaced out."""
+    bench = await start(dut, seed=53)
+
+    async def hammer(sector):
+        slots = await bench.run_requests([sector] * 40)
+        for _ in range(12):
+            slots += await bench.run_requests([sector])
+        assert set(errors_of(bench, slots).values()) == {RD_OK}
+
+    # Data: the line is dropped and read again once, and the data is right throughout
+    bench.arm_injection(RAM_DATA, 9, False)
+    await bench.run_requests([0x4242])
+    await bench.injected(RAM_DATA)
+    await hammer(0x4242)
+    assert bench.ecc["data_single"] == 1, bench.ecc
+    assert len(bench.reads_of(0x4242)) == 2
+    await bench.run_requests([0x4242])
+    assert len(bench.reads_of(0x4242)) == 2, "the refetched line was not kept"
+
+    # Tag: the corrected set is written back by the first lookup that reads it
+    bench.arm_injection(RAM_TAG, 6, False)
+    await bench.run_requests([0x5353])
+    await bench.injected(RAM_TAG)
+    await hammer(0x5353)
+    assert bench.ecc["tag_single"] == 1, bench.ecc
+    assert len(bench.reads_of(0x5353)) == 1
+
+    # LRU: likewise
+    bench.arm_injection(RAM_LRU, 3, False)
+    await bench.run_requests([0x6464])
+    await bench.injected(RAM_LRU)
+    await hammer(0x6464)
+    assert bench.ecc["lru_single"] == 1, bench.ecc
+    assert len(bench.reads_of(0x6464)) == 1
+
+    # Two lines of one bank with a flipped bit each, hit alternately: two counts
+    for sector, bit in ((0x7070, 12), (0x7270, 40)):
+        bench.arm_injection(RAM_DATA, bit, False)
+        await bench.run_requests([sector])
+        await bench.injected(RAM_DATA)
+    await bench.run_requests([0x7070, 0x7270] * 20)
+    assert bench.ecc["data_single"] == 3, bench.ecc
+    assert bench.ecc["data_double"] == 0 and bench.ecc["tag_double"] == 0 and bench.ecc["lru_double"] == 0
+
+
+@cocotb.test()
 async def test_random_mixed(dut):
     """Random hits, misses, errors, drops, invalidates and ROB stalls; all returns to free."""
     bench = await start(dut, seed=29)
