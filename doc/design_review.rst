@@ -132,9 +132,12 @@ say which.
      - high
      - A read's age starts when its MSHR is allocated, unissued reads are
        retired too, and a presented AR stays presented under its old
-       generation until accepted.
+       generation until accepted. A port whose AR has held a read unaccepted
+       for 32 cycles is marked blocked and takes no new reads until it
+       accepts again, so each watchdog period does not poison a new batch.
      - message protocol model (its blocked-AR counterexample); cache bench
-       ``test_blocked_ar``; top ``test_port_blocks_ar``
+       ``test_blocked_ar``, ``test_steer_from_blocked_port``; top
+       ``test_port_blocks_ar``
    * - S2
      - Control reads of one stream share an ID. A lost response lets the next
        response fill the wrong reservation, so a job pools another job's
@@ -155,7 +158,10 @@ say which.
        late response is taken as data.
      - high
      - 8-bit generations, MSHRs and transaction slots allocated in rotation,
-       a minimum watchdog limit, and a stated bound on response delay.
+       a minimum watchdog limit, and a stated bound on response delay. The
+       specification states that a row-read response later than the bound
+       can be taken for the read then waiting under its ID, as a requirement
+       on the memory system.
      - cache bench ``test_dropped_then_lookup_and_late_on_reused_id``; top
        ``test_dropped_and_late_response``; a wrap after 256 retirements is
        not run (planned)

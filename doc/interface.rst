@@ -1061,6 +1061,18 @@ slots are allocated in rotation, so an ID is reused under the same generation
 only after 256 retirements of it, at least 256 x LIMIT cycles. A memory system
 must not return a response later than that.
 
+For the read ports the bound is 255 x (LIMIT + 1) cycles after the AR
+handshake, with LIMIT the smaller of the two read-port limits while the
+response is outstanding. Before its ID returns under the same generation, the
+MSHR must be retired 255 more times, and each of those reads waits LIMIT + 1
+cycles. This is a requirement on the memory system, which the engine does not
+check and cannot detect when it is broken. A response that arrives later than
+the bound and finds a row read waiting under the same ID and generation is
+taken as that read's response: its data or error goes to every waiter of that
+read, and an OKAY response is written into the read's cache line. The read's
+own response is then dropped as LATE_RESPONSE when it arrives. A late response
+that finds no such read is dropped and counted as above.
+
 A limit written below 64 is stored as 64.
 
 Retired row reads take the error path of an error response (ROW_TIMEOUT).
