@@ -536,6 +536,34 @@ async def test_ecc_single_counted_once(dut):
 
 
 @cocotb.test()
+async def test_data_events_with_error_port_held(dut):
+    """The cache's error port is held back while two data double errors wait and
+    lookups of another corrupted line keep coming: new requests wait for room in
+    the event FIFO, so each of the lookups in flight and their retries report
+    without overflowing it."""
+    bench = await start(dut, seed=59)
+    first, second = 0x1A0, 0x2C4
+    for sector in (first, second):
+        bench.arm_injection(RAM_DATA, 4, True)
+        await bench.run_requests([sector])
+        await bench.injected(RAM_DATA)
+    bench.err_ready = 2
+    bench.request(first)
+    bench.request(first)
+    await bench.cycles(40)
+    slots = [bench.request(second) for _ in range(8)]
+    await bench.cycles(300)
+    assert bench.queues[0], "requests were taken with no room left for their error events"
+    bench.err_ready = 3
+    await bench.drain()
+    assert set(errors_of(bench, slots).values()) == {RD_OK}
+    events = [index for _, reason, index in bench.cache_events if reason == ERR_CACHE_DATA_ECC]
+    assert events.count(first) == 2, events
+    assert 1 <= events.count(second) <= 8, events
+    assert bench.ecc["data_double"] == len(events)
+
+
+@cocotb.test()
 async def test_random_mixed(dut):
     """Random hits, misses, errors, drops, invalidates and ROB stalls; all returns to free."""
     bench = await start(dut, seed=29)
