@@ -255,7 +255,7 @@ module nh_cache_bank
   assign data_event_pop = !tag_event_valid && data_event_valid && i_err_ready;
 
   // ---------------------------------------------------------------------------
-  // Input: error-fill tag op, invalidate walk, retry, replay, new request
+  // Input: error-fill tag op, scrub op, invalidate walk, retry, replay, new request
 
   op_t        s1_op_r;
   logic       s1_valid_r;
@@ -288,8 +288,7 @@ module nh_cache_bank
   assign take_tagop = i_tagop_valid && o_tagop_ready;
   assign take_scrub = !init_active_r && !take_tagop && scrub_valid;
   assign take_inv = !init_active_r && !take_tagop && !scrub_valid && inv_active_r;
-  assign take_retry = !init_active_r && !take_tagop && !scrub_valid && !inv_active_r
-      && retry_valid;
+  assign take_retry = !init_active_r && !take_tagop && !scrub_valid && !inv_active_r && retry_valid;
   assign take_replay = !init_active_r && !take_tagop && !scrub_valid && !inv_active_r
       && !retry_valid && replay_valid;
   assign o_req_ready = !init_active_r && !i_tagop_valid && !scrub_valid && !inv_active_r

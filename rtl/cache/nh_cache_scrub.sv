@@ -31,8 +31,8 @@ module nh_cache_scrub
 
   logic [        SLOTS-1:0] valid_r;
   logic [        SLOTS-1:0] send_r;
-  logic [SECTOR_ADDR_W-1:0] sector_r [SLOTS];
-  logic [      TIMER_W-1:0] timer_r  [SLOTS];
+  logic [SECTOR_ADDR_W-1:0] sector_r   [SLOTS];
+  logic [      TIMER_W-1:0] timer_r    [SLOTS];
   logic [        SLOTS-1:0] match;
   logic                     free_found;
   logic [       SLOT_W-1:0] free_slot;
