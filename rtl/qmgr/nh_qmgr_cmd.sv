@@ -35,6 +35,10 @@ module nh_qmgr_cmd
   logic       [            3:0] inv_opcode_r;
   logic       [  JOB_TAG_W-1:0] inv_tag_r;
   logic       [     ADDR_W-1:0] inv_end_r;
+  logic       [     ADDR_W-1:0] inv_begin_r;
+  logic                         inv_wraps;
+  logic                         inv_empty;
+  logic                         inv_covers;
   logic       [SECTOR_ADDR_W:0] inv_limit;
   inv_req_t                     inv_r;
 
@@ -74,10 +78,15 @@ module nh_qmgr_cmd
     end
   end
 
-  // The limit is exclusive, so it rounds the end byte up to a sector. An end
-  // within the top sector of the address space saturates to the last sector.
+  // The limit is exclusive, so it rounds the end byte up to a sector, and the
+  // cache counts it modulo the sector space. An end below the start wraps
+  // round the top, and a range that reaches every sector goes as all.
   assign inv_limit = (SECTOR_ADDR_W + 1)'(inv_end_r[ADDR_W-1:SECTOR_OFFSET_W])
       + (SECTOR_ADDR_W + 1)'(inv_end_r[SECTOR_OFFSET_W-1:0] != '0);
+  assign inv_wraps = inv_end_r < inv_begin_r;
+  assign inv_empty = inv_end_r == inv_begin_r;
+  assign inv_covers = inv_wraps ? inv_limit >= (SECTOR_ADDR_W + 1)'(inv_r.start)
+      : inv_limit[SECTOR_ADDR_W] && inv_r.start == '0;
 
   always_ff @(posedge i_clk) begin
     if (i_take_cmd) begin
@@ -87,9 +96,13 @@ module nh_qmgr_cmd
       inv_r.all    <= i_hold_desc[i_grant_queue].opcode == OP_INV_ALL;
       inv_r.start  <= i_hold_desc[i_grant_queue].offsets_addr[ADDR_W-1:SECTOR_OFFSET_W];
       inv_end_r    <= i_hold_desc[i_grant_queue].indices_addr;
+      inv_begin_r  <= i_hold_desc[i_grant_queue].offsets_addr;
     end
     if (inv_state_r == INV_PREP) begin
-      inv_r.limit <= inv_limit[SECTOR_ADDR_W] ? '1 : inv_limit[SECTOR_ADDR_W-1:0];
+      inv_r.limit <= inv_empty ? inv_r.start : inv_limit[SECTOR_ADDR_W-1:0];
+      if (!inv_empty && inv_covers) begin
+        inv_r.all <= 1'b1;
+      end
     end
   end
 
