@@ -39,6 +39,8 @@ module nh_tb_read_port
     // {data, due, id, resp, drop, number}
     input  logic [ READ_DATA_W+64+READ_ID_W+2+1+32-1:0] i_answer,
     output logic [                                31:0] o_outstanding,
+    // {count, id} of the last response taken; the count starts from zero at reset
+    output logic [                     32+READ_ID_W-1:0] o_taken,
     output int                                          o_errors
 );
 
@@ -60,12 +62,15 @@ module nh_tb_read_port
   bit busy[2**READ_ID_W];
   logic [31:0] accepted;
   logic [31:0] answered;
+  logic [31:0] taken;
+  logic [READ_ID_W-1:0] taken_id;
   logic [READ_ID_W-1:0] accept_id;
   logic [ADDR_W-1:0] accept_address;
   int errors;
 
   assign answer = i_answer;
   assign o_accept = {accepted, accept_id, accept_address};
+  assign o_taken = {taken, taken_id};
   assign o_rlast = 1'b1;
   assign o_errors = errors;
 
@@ -82,6 +87,7 @@ module nh_tb_read_port
 
     if (!i_rst_n) begin
       accepted <= '0;
+      taken <= '0;
       pending.delete();
       foreach (busy[id]) busy[id] = 1'b0;
       o_arready <= 1'b0;
@@ -119,6 +125,8 @@ module nh_tb_read_port
 
       // Response taken at this edge
       if (o_rvalid && i_rready) begin
+        taken <= taken + 1'b1;
+        taken_id <= o_rid;
         busy[o_rid] = 1'b0;
         outstanding--;
         holding = 1'b0;

@@ -70,6 +70,7 @@ module nh_tb_top
     output logic [              32+READ_ID_W+ADDR_W-1:0] rd0_accept,
     input  logic [READ_DATA_W+64+READ_ID_W+2+1+32-1:0] rd0_answer,
     output logic [                                  31:0] rd0_outstanding,
+    output logic [                    32+READ_ID_W-1:0] rd0_taken,
     input  logic [                                  16:0] rd1_ready_chance,
     input  logic [                                  16:0] rd1_valid_chance,
     input  logic                                          rd1_block,
@@ -78,6 +79,7 @@ module nh_tb_top
     output logic [              32+READ_ID_W+ADDR_W-1:0] rd1_accept,
     input  logic [READ_DATA_W+64+READ_ID_W+2+1+32-1:0] rd1_answer,
     output logic [                                  31:0] rd1_outstanding,
+    output logic [                    32+READ_ID_W-1:0] rd1_taken,
 
     // Output write master
     output logic                  m_out_awvalid,
@@ -582,6 +584,7 @@ module nh_tb_top
       .o_accept      (rd0_accept),
       .i_answer      (rd0_answer),
       .o_outstanding (rd0_outstanding),
+      .o_taken       (rd0_taken),
       .o_errors      (read_port_errors[0])
   );
 
@@ -609,6 +612,7 @@ module nh_tb_top
       .o_accept      (rd1_accept),
       .i_answer      (rd1_answer),
       .o_outstanding (rd1_outstanding),
+      .o_taken       (rd1_taken),
       .o_errors      (read_port_errors[1])
   );
 

@@ -45,6 +45,9 @@ class HbmPort:
         self.block_at = getattr(dut, f"{prefix}_block_at")
         self.in_order = getattr(dut, f"{prefix}_in_order")
         self.outstanding = getattr(dut, f"{prefix}_outstanding")
+        self.taken = getattr(dut, f"{prefix}_taken")
+        # Answered reads by ID, until their response is taken
+        self.reads = {}
         # The accepted count restarts at each reset, the answer number runs on
         self.accepted = 0
         self.answered = int(self.answer.value) & 0xFFFF_FFFF
@@ -78,6 +81,7 @@ class Hbm:
         self._set_order()
         for port in self.ports:
             cocotb.start_soon(self._accept_loop(port))
+            cocotb.start_soon(self._taken_loop(port))
 
     # Settings
 
@@ -148,6 +152,31 @@ class Hbm:
             if drop:
                 self.drops[sector] -= 1
                 self.dropped.append(read)
+            else:
+                port.reads[rid] = read
             port.answered = (port.answered + 1) & 0xFFFF_FFFF
             port.answer.value = (port.answered | (int(drop) << 32) | (read.resp << 33) | (rid << 35) | (read.due << 51)
                                  | (read.data << 115))
+
+    async def _taken_loop(self, port):
+        env = self.env
+        taken = port.taken
+        count = 0
+        await RisingEdge(env.dut.clk)
+        while True:
+            await taken.value_change
+            value = int(taken.value)
+            if value >> ID_W in (0, count):
+                count = value >> ID_W
+                continue
+            if value >> ID_W != count + 1:
+                env.fail(f"{port.name}: {(value >> ID_W) - count} responses taken in one cycle")
+            count = value >> ID_W
+            # A read gets the attribute answered, the cycle its response was taken
+            read = port.reads.pop(value & ((1 << ID_W) - 1), None)
+            if read is not None:
+                read.answered = env.cycle
+
+    def _step_port(self, number, port, cycle):
+        """Nothing: the ports run in the bench top. Kept because a test may
+        still wrap it, from when Python stepped the ports every cycle."""
