@@ -6,7 +6,7 @@ from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, with_timeout
+from cocotb.triggers import ClockCycles, RisingEdge, Timer, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiWriteBus
 
@@ -153,6 +153,14 @@ class Env:
             count = value >> ADDR_W
             self.scoreboard.on_out_bresp(get_sim_time("ns"), value & ((1 << ADDR_W) - 1))
 
+    async def idle(self, cycles):
+        """Let about this many cycles pass. ClockCycles wakes Python at every
+        edge, which in a long wait costs as much as the model, so we wait on
+        a timer and then for the next edge."""
+        if cycles > 1:
+            await Timer((cycles - 1) * PERIOD_PS, "ps")
+        await RisingEdge(self.dut.clk)
+
     def release_ctrl_id(self, rid):
         """End a control read that is answered with nothing, one a cycle."""
         self._ctrl_releases.append(rid)
@@ -221,7 +229,7 @@ class Env:
         for _ in range(CACHE_READY_CYCLES // 16):
             if await self.read(regs.STATUS) & 1:
                 return
-            await ClockCycles(self.dut.clk, 16)
+            await self.idle(16)
         self.fail(f"STATUS.CACHE_READY not set {CACHE_READY_CYCLES} cycles after reset")
 
     # Registers
@@ -403,7 +411,7 @@ class Env:
             if self.cycle - start > max_cycles:
                 self.fail(f"no completion record after {max_cycles} cycles for {len(waiting)} jobs: "
                           + ", ".join(job.label for job in waiting[:8]))
-            await ClockCycles(self.dut.clk, poll)
+            await self.idle(poll)
 
     async def consume_records(self):
         for queue, state in self.queues.items():
@@ -477,7 +485,7 @@ class Env:
     async def check(self, final=False, max_cycles=100_000, settle=200, records=None):
         """Wait for the jobs, then compare outputs, records, error log and counters with the model."""
         await self.wait_jobs(max_cycles)
-        await ClockCycles(self.dut.clk, settle)
+        await self.idle(settle)
         before = {id(job) for jobs in self.scoreboard.jobs.values() for job in jobs if job.checked}
         problems = self.scoreboard.check(final)
         checked = [job for jobs in self.scoreboard.jobs.values() for job in jobs
