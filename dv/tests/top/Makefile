@@ -43,7 +43,7 @@ ifeq ($(SIM),verilator)
 # threads inside one model, so the model runs on one thread.
 BUILD_JOBS ?= $(shell nproc)
 SIM_THREADS ?= 1
-OPT_FAST ?= -O2
+OPT_FAST ?= -O3
 COMPILE_ARGS += -j $(BUILD_JOBS) --threads $(SIM_THREADS)
 BUILD_ARGS += -j $(BUILD_JOBS) OPT_FAST=$(OPT_FAST)
 
