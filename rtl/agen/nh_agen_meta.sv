@@ -1,8 +1,9 @@
 // Row metadata queue, 128 rows deep. The fields that steer the ROB and name
-// the bag (job, window slot, bag, sector count and flags) stay in a flop FIFO,
-// and index, weight, start offset and poison go through a SECDED RAM that is
+// the bag (job, window slot, bag, sector count, start offset and flags) stay
+// in a flop FIFO, and index, weight and poison go through a SECDED RAM that is
 // read ahead into a four-entry queue. An uncorrectable RAM word therefore
-// only poisons its own row, and nh_deq still frees the right ROB slots.
+// only poisons its own row, and nh_deq still walks and frees the right ROB
+// slots.
 // ROB slots are allocated in metadata order, so each row's first slot is
 // counted here instead of stored.
 module nh_agen_meta
@@ -80,6 +81,7 @@ module nh_agen_meta
 
   logic       [          ROB_SLOT_W-1:0] slot_r;
   logic                                  pop;
+  logic                                  bad_row;
   logic                                  err_ready;
   err_event_t                            err_in;
   logic       [ $clog2(ERR_DEPTH+1)-1:0] unused_err_count;
@@ -93,6 +95,7 @@ module nh_agen_meta
     push_ctrl.win_slot = i_push.win_slot;
     push_ctrl.bag = i_push.bag;
     push_ctrl.sectors = i_push.sectors;
+    push_ctrl.start = i_push.start;
     push_ctrl.first = i_push.first;
     push_ctrl.last = i_push.last;
     push_ctrl.no_row = i_push.no_row;
@@ -100,7 +103,6 @@ module nh_agen_meta
     push_data = '0;
     push_data.index_low = i_push.index[HALF_INDEX_W-1:0];
     push_data.shared = i_push.no_row ? i_push.index[INDEX_W-1:HALF_INDEX_W] : i_push.weight;
-    push_data.start = i_push.start;
     push_data.poison = i_push.poison;
     push_data.reason = i_push.reason;
   end
@@ -237,8 +239,10 @@ module nh_agen_meta
   end
 
   // Join the halves. A row from an uncorrectable word leaves poisoned, and
-  // waits until its record can be queued.
-  assign o_pop_valid = ctrl_valid && ahead_valid && (!ahead_head.bad || err_ready);
+  // waits until its record can be queued. The end-of-job word carries no row,
+  // so its decode is not used at all.
+  assign bad_row = ahead_head.bad && !head_ctrl.eoj;
+  assign o_pop_valid = ctrl_valid && ahead_valid && (!bad_row || err_ready);
   assign pop = o_pop_valid && i_pop_ready;
   assign ctrl_pop = pop;
 
@@ -254,12 +258,14 @@ module nh_agen_meta
     if (!head_ctrl.no_row) begin
       o_pop.rob_slot = slot_r;
       o_pop.sectors  = head_ctrl.sectors;
+      o_pop.start    = head_ctrl.start;
     end
-    if (ahead_head.bad) begin
+    if (head_ctrl.eoj) begin
+      o_pop.poison = 1'b0;
+    end else if (ahead_head.bad) begin
       o_pop.poison = 1'b1;
       o_pop.reason = ERR_META_ECC;
     end else begin
-      o_pop.start  = ahead_head.data.start;
       o_pop.poison = ahead_head.data.poison;
       o_pop.reason = ahead_head.data.reason;
       if (head_ctrl.no_row) begin
@@ -295,7 +301,7 @@ module nh_agen_meta
   ) u_err (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(pop && ahead_head.bad),
+      .i_push_valid(pop && bad_row),
       .o_push_ready(err_ready),
       .i_push_data (err_in),
       .o_pop_valid (o_err_valid),
