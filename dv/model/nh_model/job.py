@@ -3,7 +3,7 @@
 from dataclasses import dataclass, field
 
 from . import fp
-from .formats import (ADDR_LIMIT, MAX_BAG_LEN, Fmt, Opcode, OutFmt, Pool, Reason, Status, decode_row,
+from .formats import (ADDR_LIMIT, MAX_BAG_LEN, SECTOR_BYTES, Fmt, Opcode, OutFmt, Pool, Reason, Status, decode_row,
                       encode_output, out_elem_bytes, poison_row, row_bytes, sectors)
 from .records import CompletionRecord, ErrorRecord, JobDesc, tuser_pack
 
@@ -70,6 +70,23 @@ def stream_packet(queue, tag, bag, poisoned, data):
         keep = (1 << len(chunk)) - 1
         beats.append((chunk + bytes(STREAM_BEAT_BYTES - len(chunk)), keep, beat == count - 1))
     return StreamPacket(tuser_pack(queue, tag, bag, poisoned), beats)
+
+
+def invalidated_sectors(start, end):
+    """Sector numbers that an invalidate-range command of [start, end) drops.
+
+    Every sector that overlaps the range, except that an end address inside
+    the last sector of the 48-bit space leaves that sector cached.
+    """
+    start %= ADDR_LIMIT
+    end %= ADDR_LIMIT
+    last_sector = ADDR_LIMIT // SECTOR_BYTES - 1
+    first = start // SECTOR_BYTES
+    if end // SECTOR_BYTES == last_sector:
+        stop = last_sector
+    else:
+        stop = (end + SECTOR_BYTES - 1) // SECTOR_BYTES
+    return range(first, max(first, stop))
 
 
 def _signed(value, width):
@@ -145,6 +162,19 @@ class JobModel:
 
     def forget_rows(self):
         self._rows.clear()
+
+    def invalidate_range(self, start, end):
+        """Forget the rows in the sectors an invalidate-range command drops.
+
+        Rows kept keep the data they were first read with, as the cache keeps
+        a line until something drops it. A test relies on that only where
+        nothing else can evict the line.
+        """
+        dropped = set(invalidated_sectors(start, end))
+        for key in list(self._rows):
+            base, stride, dim, fmt, index = key
+            if dropped.intersection(sectors(base + index * stride, row_bytes(fmt, dim))):
+                del self._rows[key]
 
     def row_fault(self, table, index):
         for sector in sectors(table.row_address(index), row_bytes(table.fmt, table.dim)):

@@ -5,7 +5,7 @@ import struct
 import pytest
 
 from nh_model import (CompletionRecord, ErrorRecord, Fmt, JobDesc, JobModel, OutFmt, Pool, Reason, SparseMemory,
-                      Status, TableDesc, check_early_end, poison_row, tuser_pack)
+                      Status, TableDesc, check_early_end, invalidated_sectors, poison_row, tuser_pack)
 
 TABLE = 0x10_0000
 OFFSETS = 0x20_0000
@@ -238,3 +238,30 @@ def test_early_end_prefixes():
     assert check_early_end(result, good[:3], 3, 0, last_bag=1)
     assert check_early_end(result, good[:2], 2, 0, last_bag=1)
     assert check_early_end(result, good[:1] + poison[1:2], 2, 1, last_bag=1) == []
+
+
+def test_invalidated_sectors():
+    top = 1 << 48
+    last = top // 64 - 1
+    assert list(invalidated_sectors(0x1004, 0x1081)) == [0x40, 0x41, 0x42]
+    assert list(invalidated_sectors(0x1040, 0x1080)) == [0x41]
+    assert list(invalidated_sectors(0x1040, 0x1040)) == []
+    # An end inside the last sector leaves that sector cached
+    assert list(invalidated_sectors(top - 256, top - 40)) == [last - 3, last - 2, last - 1]
+    assert list(invalidated_sectors(top - 256, top - 1)) == [last - 3, last - 2, last - 1]
+    assert list(invalidated_sectors(top - 64, top - 1)) == []
+    assert list(invalidated_sectors(top - 256, top - 64)) == [last - 3, last - 2, last - 1]
+
+
+def test_invalidate_range_keeps_other_rows():
+    memory, table = setup([f32s(1, 2, 3, 4), f32s(5, 6, 7, 8), f32s(9, 10, 11, 12)], offsets=(0, 1, 2, 3),
+                          indices=(0, 1, 2))
+    model = JobModel(memory)
+    before = model.run(job(bags=3), 0, table)
+    for row in range(3):
+        memory.write(table.row_address(row), f32s(-1, -2, -3, -4))
+    model.invalidate_range(table.row_address(1) + 60, table.row_address(2))
+    after = model.run(job(bags=3), 0, table)
+    assert after.bags[0].data == before.bags[0].data
+    assert after.bags[1].data == f32s(-1, -2, -3, -4)
+    assert after.bags[2].data == before.bags[2].data
