@@ -3,14 +3,15 @@
 from . import fp
 from .formats import (ADDR_LIMIT, SECTOR_BYTES, Fmt, Opcode, OutFmt, Pool, Ram, Reason, Status, TableDesc,
                       decode_row, encode_output, out_elem_bytes, poison_row, row_bytes, sectors)
-from .job import (BagResult, JobModel, JobResult, StreamPacket, check_early_end, invalidated_sectors,
-                  stream_packet)
+from .job import (WINDOW_BAGS, BagResult, EarlyEnd, JobModel, JobResult, StreamPacket, bag_of_position,
+                  check_early_end, invalidated_sectors, stream_packet)
 from .memory import SparseMemory
 from .records import CompletionRecord, ErrorRecord, JobDesc, tuser_pack, tuser_unpack
 
 __all__ = [
-    "ADDR_LIMIT", "SECTOR_BYTES", "BagResult", "CompletionRecord", "ErrorRecord", "Fmt", "JobDesc", "JobModel",
-    "JobResult", "Opcode", "OutFmt", "Pool", "Ram", "Reason", "SparseMemory", "Status", "StreamPacket",
-    "TableDesc", "check_early_end", "decode_row", "encode_output", "fp", "invalidated_sectors", "out_elem_bytes",
-    "poison_row", "row_bytes", "sectors", "stream_packet", "tuser_pack", "tuser_unpack",
+    "ADDR_LIMIT", "SECTOR_BYTES", "WINDOW_BAGS", "BagResult", "CompletionRecord", "EarlyEnd", "ErrorRecord", "Fmt",
+    "JobDesc", "JobModel", "JobResult", "Opcode", "OutFmt", "Pool", "Ram", "Reason", "SparseMemory", "Status",
+    "StreamPacket", "TableDesc", "bag_of_position", "check_early_end", "decode_row", "encode_output", "fp",
+    "invalidated_sectors", "out_elem_bytes", "poison_row", "row_bytes", "sectors", "stream_packet", "tuser_pack",
+    "tuser_unpack",
 ]

@@ -38,6 +38,7 @@ class JobResult:
     errors: list = field(default_factory=list)
     out_row_bytes: int = 0
     table: object = None
+    offsets: list = field(default_factory=list)
 
     @property
     def rejected(self):
@@ -102,6 +103,8 @@ class JobModel:
         self.row_faults = row_faults if row_faults is not None else {}
         # (bag, index) -> reason, for rows whose failure only the run itself can tell
         self.failed_rows = {}
+        # bag -> ACC_ECC, for a bag whose accumulator word was uncorrectable
+        self.failed_bags = {}
         self._rows = {}
 
     # Dispatch checks
@@ -184,8 +187,12 @@ class JobModel:
 
     # Jobs
 
-    def run(self, desc, queue, table, table_reason=Reason.TABLE_INVALID):
-        """Model one dispatched job. table is the snapshot taken at dispatch, or None when invalid."""
+    def run(self, desc, queue, table, table_reason=Reason.TABLE_INVALID, offsets_failure=None):
+        """Model one dispatched job. table is the snapshot taken at dispatch, or None when invalid.
+
+        offsets_failure is (reason, position) for a job whose first offsets
+        pass fails on a control read or an offsets buffer word.
+        """
         completion = CompletionRecord(opcode=desc.opcode, queue=queue, tag=desc.tag)
         result = JobResult(desc=desc, queue=queue, completion=completion, table=table)
 
@@ -207,10 +214,13 @@ class JobModel:
         if desc.bags == 0:
             return result
 
+        if offsets_failure is not None:
+            return reject(*offsets_failure)
         offsets = self.read_offsets(desc)
         reason, position = self.offsets_check(offsets)
         if reason != Reason.NONE:
             return reject(reason, position)
+        result.offsets = offsets
 
         for bag in range(desc.bags):
             result.bags.append(self.run_bag(desc, queue, table, bag, offsets[bag], offsets[bag + 1]))
@@ -257,8 +267,10 @@ class JobModel:
             result.rows += 1
             fault = self.failed_rows.get((bag, index)) or self.row_fault(table, index)
             if fault is not None:
-                result.causes.append((fault, record_index))
-                result.errors.append(ErrorRecord(fault, queue, desc.tag, bag, desc.table, record_index))
+                # A metadata word lost its index, so its record and cause carry INDEX zero
+                fault_index = 0 if fault == Reason.META_ECC else record_index
+                result.causes.append((fault, fault_index))
+                result.errors.append(ErrorRecord(fault, queue, desc.tag, bag, desc.table, fault_index))
                 continue
             if result.causes:
                 continue
@@ -272,6 +284,9 @@ class JobModel:
             else:
                 acc = list(row) if acc is None else [fp.maximum_number(a, x) for a, x in zip(acc, row)]
 
+        if bag in self.failed_bags:
+            result.causes.append((self.failed_bags[bag], 0))
+            result.errors.append(ErrorRecord(self.failed_bags[bag], queue, desc.tag, bag, desc.table, 0))
         result.poisoned = bool(result.causes)
         if result.poisoned:
             result.data = poison_row(desc.out_fmt, table.dim)
@@ -284,37 +299,106 @@ class JobModel:
         return result
 
 
-def check_early_end(result, observed, bags_out, bags_poisoned, last_bag=None):
-    """Problems with the outputs of a job ended early, or an empty list.
+# Early end of a job
 
-    observed holds (bag, poisoned, data) in output order. Any prefix of k bags
-    is accepted, each bag either as the full run gives it or poisoned. last_bag,
-    when known, is the highest bag that may have been opened.
+WINDOW_BAGS = 16
+
+
+@dataclass
+class EarlyEnd:
+    """An early end a job may take: its status, its reason and where the failure was.
+
+    cause is "abort", "bag" (an index or weight read or buffer word, made for
+    one bag) or "offsets" (the second offsets pass). first_position, when
+    known, is the array position of the first element of the failed read, so
+    that the record's INDEX can be checked against it.
+    """
+
+    status: int
+    reason: int
+    cause: str = "abort"
+    first_position: int = None
+
+
+def bag_of_position(offsets, position):
+    """The bag F with o[F] <= position < o[F+1], or None."""
+    for bag in range(len(offsets) - 1):
+        if offsets[bag] <= position < offsets[bag + 1]:
+            return bag
+    return None
+
+
+def check_early_end(result, observed, record, early):
+    """Problems with a job ended early, and the least bag j that can have been the first open one.
+
+    observed holds (bag, poisoned, data) in output order and record is the
+    completion record. The outputs must be bags 0 to k-1, bags 0 to j-1 as in
+    the full run and bags j to k-1 poisoned, with 0 <= j <= k <= B and
+    k - j <= 16, and the bound that the cause puts on j and k.
     """
     problems = []
-    if bags_out != len(observed):
-        problems.append(f"BAGS_OUT {bags_out} but {len(observed)} bags were output")
-    if last_bag is not None and len(observed) > last_bag + 1:
-        problems.append(f"{len(observed)} bags output, but bag {last_bag} was the last that could open")
-    seen_poisoned = 0
+    bags = result.desc.bags
+    count = len(observed)
+    poison = poison_row(result.desc.out_fmt, result.table.dim) if result.table else b""
+    if record.bags_out != count:
+        problems.append(f"BAGS_OUT {record.bags_out} but {count} bags were output")
+    if record.bag:
+        problems.append(f"record BAG {record.bag} after an early end")
+
+    # first: the first bag unlike the full run; tail: where the trailing poisoned bags start
+    first = count
+    tail = count
+    poisoned_seen = 0
     for position, (bag, poisoned, data) in enumerate(observed):
-        if bag != position:
+        if bag != position or bag >= bags:
             problems.append(f"output {position} is bag {bag}")
-            continue
-        if bag >= len(result.bags):
-            problems.append(f"bag {bag} beyond the job")
-            continue
+            return problems, 0
+        poisoned_seen += poisoned
+        if poisoned and data != poison:
+            problems.append(f"bag {bag} marked poisoned but its row is not the quiet NaN")
         expected = result.bags[bag]
-        if poisoned:
-            seen_poisoned += 1
-            if data != poison_row(result.desc.out_fmt, result.table.dim):
-                problems.append(f"bag {bag} marked poisoned but its row is not the quiet NaN")
-        elif expected.poisoned:
-            problems.append(f"bag {bag} should be poisoned")
-        elif data != expected.data:
-            problems.append(f"bag {bag} data differs from the model")
-        if last_bag is not None and bag == last_bag and not poisoned:
-            problems.append(f"bag {bag} could not have all its rows and is not poisoned")
-    if bags_poisoned != seen_poisoned:
-        problems.append(f"BAGS_POISONED {bags_poisoned} but {seen_poisoned} poisoned bags were output")
-    return problems
+        if first == count and (poisoned != expected.poisoned or data != expected.data):
+            first = position
+    for position in range(count - 1, -1, -1):
+        if not observed[position][1]:
+            break
+        tail = position
+    if record.bags_poisoned != poisoned_seen:
+        problems.append(f"BAGS_POISONED {record.bags_poisoned} but {poisoned_seen} poisoned bags were output")
+    if first < tail:
+        problems.append(f"bag {first} differs from the full run and is not in the poisoned bags at the end")
+
+    low = max(tail, count - WINDOW_BAGS)
+    high = min(first, count)
+    position = record.index
+    if early.cause == "abort":
+        if position:
+            problems.append(f"record INDEX {position:#x} after an abort")
+        high = min(high, bags - 1)
+    elif early.cause == "bag":
+        failed = bag_of_position(result.offsets, position)
+        if failed is None:
+            problems.append(f"record INDEX {position} lies in no bag")
+            return problems, low
+        if early.first_position is not None and position != max(early.first_position, result.offsets[failed]):
+            problems.append(f"record INDEX {position}, but the failed read starts at position "
+                            f"{early.first_position} and bag {failed} at {result.offsets[failed]}")
+        if failed >= count:
+            problems.append(f"bag {failed}, the one the failed read was for, was not output")
+        high = min(high, failed)
+    elif early.cause == "offsets":
+        if early.first_position is not None and position != max(early.first_position, 0):
+            problems.append(f"record INDEX {position}, but the failed offsets read starts at position "
+                            f"{early.first_position}")
+        if count > max(position - 1, 0):
+            problems.append(f"{count} bags output after the offsets failed at position {position}")
+    if low > high:
+        problems.append(f"no first open bag j fits: from {low} (poisoned bags at the end, window of "
+                        f"{WINDOW_BAGS}) to {high}")
+
+    # Skipped indices: every row of bags 0 to j-1 was issued, none of bag k or later
+    least = sum(bag.skipped for bag in result.bags[:low])
+    most = sum(bag.skipped for bag in result.bags[:count])
+    if not least <= record.skipped <= most:
+        problems.append(f"SKIPPED {record.skipped}, expected {least} to {most}")
+    return problems, low

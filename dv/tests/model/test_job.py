@@ -4,8 +4,8 @@ import struct
 
 import pytest
 
-from nh_model import (CompletionRecord, ErrorRecord, Fmt, JobDesc, JobModel, OutFmt, Pool, Reason, SparseMemory,
-                      Status, TableDesc, check_early_end, invalidated_sectors, poison_row, tuser_pack)
+from nh_model import (CompletionRecord, EarlyEnd, ErrorRecord, Fmt, JobDesc, JobModel, OutFmt, Pool, Reason,
+                      SparseMemory, Status, TableDesc, check_early_end, invalidated_sectors, poison_row, tuser_pack)
 
 TABLE = 0x10_0000
 OFFSETS = 0x20_0000
@@ -221,23 +221,87 @@ def test_memory_rows_and_region():
     assert result.output_region() == (OUT, OUT + 216)
 
 
-def test_early_end_prefixes():
+def early_record(bags_out, bags_poisoned, index=0, skipped=0):
+    return CompletionRecord(status=Status.REJECTED, opcode=1, reason=Reason.CSR_TIMEOUT, bags_out=bags_out,
+                            bags_poisoned=bags_poisoned, index=index, skipped=skipped)
+
+
+def test_early_end_bounds():
     rows = [f32s(1, 1, 1, 1)]
-    memory, table = setup(rows, offsets=(0, 1, 2, 3, 4), indices=(0, 0, 0, 0))
-    result = JobModel(memory).run(job(bags=4), 0, table)
+    offsets = tuple(range(0, 41, 2))
+    memory, table = setup(rows, offsets=offsets, indices=(0,) * 40)
+    result = JobModel(memory).run(job(bags=20), 0, table)
     good = [(b.bag, False, b.data) for b in result.bags]
     poison = [(b.bag, True, poison_row(OutFmt.FP32, 4)) for b in result.bags]
-    assert check_early_end(result, [], 0, 0) == []
-    assert check_early_end(result, good[:2], 2, 0) == []
-    assert check_early_end(result, good[:2] + poison[2:3], 3, 1) == []
-    assert check_early_end(result, poison[:1], 1, 1) == []
-    assert check_early_end(result, good[:2], 3, 0)
-    assert check_early_end(result, good[:2], 2, 1)
-    assert check_early_end(result, [good[1]], 1, 0)
-    assert check_early_end(result, [(0, False, bytes(16))], 1, 0)
-    assert check_early_end(result, good[:3], 3, 0, last_bag=1)
-    assert check_early_end(result, good[:2], 2, 0, last_bag=1)
-    assert check_early_end(result, good[:1] + poison[1:2], 2, 1, last_bag=1) == []
+    bag = EarlyEnd(Status.REJECTED, Reason.CSR_TIMEOUT, "bag")
+
+    def problems(observed, record, early=bag):
+        return check_early_end(result, observed, record, early)[0]
+
+    # A failed read for bag 5 (positions 10 and 11): j <= 5 < k and k - j <= 16
+    assert problems(good[:5] + poison[5:6], early_record(6, 1, index=10)) == []
+    assert problems(good[:3] + poison[3:8], early_record(8, 5, index=11)) == []
+    assert problems(poison[:6], early_record(6, 6, index=10)) == []
+    assert problems(good[:6], early_record(6, 0, index=10))
+    assert problems(good[:5], early_record(5, 0, index=10))
+    assert problems(good[:2] + poison[2:19], early_record(19, 17, index=10))
+    assert problems(good[:5] + poison[5:6] + good[6:7] + poison[7:8], early_record(8, 2, index=10))
+    assert problems(good[:5] + poison[5:6], early_record(6, 0, index=10))
+    assert problems(good[:5] + poison[5:6], early_record(7, 1, index=10))
+    assert problems(good[:5] + poison[5:6], early_record(6, 1, index=40))
+    assert check_early_end(result, good[:3] + poison[3:8], early_record(8, 5, index=11), bag)[1] == 3
+
+    # INDEX against the failed read: the first position of the read in its bag
+    read = EarlyEnd(Status.REJECTED, Reason.CSR_TIMEOUT, "bag", first_position=8)
+    assert problems(good[:5] + poison[5:6], early_record(6, 1, index=10), read) == []
+    assert problems(good[:4] + poison[4:6], early_record(6, 2, index=8), read) == []
+    assert problems(good[:4] + poison[4:6], early_record(6, 2, index=9), read)
+
+    # Second offsets pass: k <= max(p - 1, 0)
+    offsets_early = EarlyEnd(Status.REJECTED, Reason.CSR_READ, "offsets", first_position=8)
+    assert problems(good[:7], early_record(7, 0, index=8), offsets_early) == []
+    assert problems(good[:8], early_record(8, 0, index=8), offsets_early)
+    assert problems(good[:7], early_record(7, 0, index=9), offsets_early)
+
+    # Abort: INDEX zero and j < B
+    abort = EarlyEnd(Status.ABORTED, Reason.ABORTED)
+    assert problems([], early_record(0, 0), abort) == []
+    assert problems(good[:10] + poison[10:12], early_record(12, 2), abort) == []
+    assert problems(good, early_record(20, 0), abort)
+    assert problems(good[:4], early_record(4, 0, index=3), abort)
+
+
+def test_early_end_skipped():
+    rows = [f32s(1, 1, 1, 1)]
+    memory, table = setup(rows, offsets=(0, 2, 4, 6), indices=(0, 9, 0, 9, 0, 9))
+    result = JobModel(memory).run(job(bags=3, skip=1), 0, table)
+    good = [(b.bag, False, b.data) for b in result.bags]
+    poison = [(b.bag, True, poison_row(OutFmt.FP32, 4)) for b in result.bags]
+    abort = EarlyEnd(Status.ABORTED, Reason.ABORTED)
+    assert check_early_end(result, good[:1] + poison[1:2], early_record(2, 1, skipped=1), abort)[0] == []
+    assert check_early_end(result, good[:1] + poison[1:2], early_record(2, 1, skipped=2), abort)[0] == []
+    assert check_early_end(result, good[:1] + poison[1:2], early_record(2, 1, skipped=0), abort)[0]
+    assert check_early_end(result, good[:1] + poison[1:2], early_record(2, 1, skipped=3), abort)[0]
+
+
+def test_offsets_failure_rejects_with_no_output():
+    memory, table = setup([f32s(1, 2, 3, 4)], offsets=(0, 1), indices=(0,))
+    result = JobModel(memory).run(job(bags=1, tag=9), 2, table, offsets_failure=(Reason.CSR_READ, 0))
+    assert result.completion == CompletionRecord(status=Status.REJECTED, opcode=1, reason=Reason.CSR_READ,
+                                                 queue=2, tag=9)
+    assert result.bags == [] and result.errors == [ErrorRecord(Reason.CSR_READ, 2, 9, 0, 3, 0)]
+
+
+def test_metadata_and_accumulator_errors_carry_index_zero():
+    memory, table = setup([f32s(1, 2, 3, 4)] * 4, offsets=(0, 2, 4), indices=(1, 2, 3, 0))
+    model = JobModel(memory)
+    model.failed_rows = {(0, 2): Reason.META_ECC}
+    model.failed_bags = {1: Reason.ACC_ECC}
+    result = model.run(job(bags=2, tag=4), 5, table)
+    assert [bag.poisoned for bag in result.bags] == [True, True]
+    assert result.completion == CompletionRecord(status=Status.ERROR, opcode=1, reason=Reason.META_ECC, queue=5,
+                                                 tag=4, bags_out=2, bags_poisoned=2, index=0, bag=0)
+    assert result.errors == [ErrorRecord(Reason.META_ECC, 5, 4, 0, 3, 0), ErrorRecord(Reason.ACC_ECC, 5, 4, 1, 3, 0)]
 
 
 def test_invalidated_sectors():
