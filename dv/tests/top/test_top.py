@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from nh_model import ErrorRecord, Fmt, JobDesc, OutFmt, Pool, Ram, Reason, Status, TableDesc, poison_row
+from nh_model import CompletionRecord, EarlyEnd, ErrorRecord, Fmt, JobDesc, OutFmt, Pool, Ram, Reason, Status, TableDesc
 from nhtb import regs
 from nhtb.env import Env, ns_to_cycles
 from nhtb.scoreboard import Scoreboard
@@ -486,13 +486,14 @@ async def test_dropped_and_late_response(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_port_blocks_ar(dut):
-    """Read port 0 holds ARREADY low after 64 reads with more queued behind: all end as errors, no hang."""
+    """Read port 0 holds ARREADY low after 64 reads with more queued behind: every read ends, the job completes."""
     env = await Env.create(dut, seed=16, max_cycles=200_000)
     await setup_queues(env, range(1))
     await env.write(regs.WDOG_RD0, 500)
     await env.write(regs.WDOG_RD1, 500)
     env.hbm.set_latency(30, 80)
-    table = env.new_table(400, 16, Fmt.FP32, stride=64)
+    # One row per sector, each looked up once, so a row fails exactly when its one read does
+    table = env.new_table(400, 16, Fmt.FP32, stride=64, base=env.alloc(400 * 64, 64))
     await env.write_table(0, table)
     env.hbm.block_after(0, 64)
     tags = tag_counter()
@@ -500,66 +501,92 @@ async def test_port_blocks_ar(dut):
     job = await env.submit(0, env.make_job(0, bags, next(tags), dest=1))
     await env.wait_jobs()
     await ClockCycles(dut.clk, 200)
-    records = await env.drain_error_log()
 
-    # Rows named by ROW_TIMEOUT records are the failed ones; the rest must be exact
-    failed = [(r.bag, r.index) for r, _ in records if r.reason == Reason.ROW_TIMEOUT]
-    blocked = sum(1 for read in env.hbm.log if read.port == 0)
-    dut._log.info(f"port 0 accepted {blocked} reads, {len(failed)} rows timed out")
+    # The reads that may fail are those given to port 0 that its AR never took, and no
+    # other read fails, so a row failed exactly when no port took the read of its sector
+    taken = {read.address for read in env.hbm.log}
+    failed = [(bag, row) for bag, rows in enumerate(bags) for row in rows if table.row_address(row) not in taken]
+    on_port_0 = sum(1 for read in env.hbm.log if read.port == 0)
+    dut._log.info(f"port 0 accepted {on_port_0} reads, {len(failed)} rows timed out")
     if not failed:
         env.fail("no row timed out behind the blocked port")
     env.model.failed_rows = {key: Reason.ROW_TIMEOUT for key in failed}
     job.results = [env.expect_result(0, job.desc)]
     env.model.failed_rows = {}
+
+    # The address presented during the block is taken at the release and answered late
     env.hbm.block_after(0, None)
-    env.expected_late = (0, 8)
+    env.expected_late = (1, 1)
     await ClockCycles(dut.clk, 500)
     await env.submit(0, env.make_job(0, [[1, 2]], next(tags)))
-    await env.finish(records=records)
+    await env.finish()
+    if env.counters[Reason.ROW_TIMEOUT] != len(failed):
+        env.fail(f"ERR_COUNT[ROW_TIMEOUT] is {env.counters[Reason.ROW_TIMEOUT]}, {len(failed)} rows were never read")
+
+
+def first_failed_read(env, start, end, after=0):
+    """(address, beats) of the first control read from number after on that overlaps [start, end)."""
+    for _, _, address, beats in env.ctrl_reads[after:]:
+        if address < end and start < address + 32 * beats:
+            return address, beats
+    env.fail(f"no control read overlapped [{start:#x}, {end:#x})")
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_control_read_errors(dut):
-    """A lost control read while another read of the job is answered, and error responses on control reads."""
+    """A lost index read while another read of the job is answered, and error responses on control reads."""
     env = await Env.create(dut, seed=17, max_cycles=200_000)
     await setup_queues(env, range(2))
     await env.write(regs.WDOG_CTRL, 300)
     await env.write_table(0, env.new_table(32, 8, Fmt.FP32))
     tags = tag_counter()
 
-    # Lost index read in the middle of a long job
+    # Lost index read in the middle of a long job; the record's INDEX names the bag it was for
     bags = [[env.rng.randrange(32) for _ in range(10)] for _ in range(100)]
     desc = env.make_job(0, bags, next(tags), dest=1)
     env.ctrl_faults.append((desc.indices + 4 * 500, desc.indices + 4 * 501, "drop"))
-    result = env.expect_result(0, desc)
-    job = await env.submit(0, desc, results=[result], early=(Status.REJECTED, Reason.CSR_TIMEOUT))
+    lost = EarlyEnd(Status.REJECTED, Reason.CSR_TIMEOUT, "bag")
+    job = await env.submit(0, desc, early=lost)
     await env.submit(0, env.make_job(0, random_bags(env.rng, 4, 32), next(tags), dest=1))
     await env.wait_jobs()
     if not env.ctrl_dropped:
         env.fail("the index read to drop was never issued")
-    _, address, _ = env.ctrl_dropped[0]
-    job.last_bag = max(address - desc.indices, 0) // 4 // 10
+    _, address, beats = env.ctrl_dropped[0]
+    lost.first_position = (address - desc.indices) // 4
+    dut._log.info(f"lost index read of {beats} beats from position {lost.first_position}; record INDEX "
+                  f"{job.record.index}, {job.record.bags_out} bags out, {job.record.bags_poisoned} poisoned")
     if job.record.status != Status.REJECTED:
         env.fail(f"job with a lost index read completed with status {job.record.status}")
+    await env.check()
 
-    # SLVERR on the offsets and DECERR on the indices, each followed by a good job
+    # SLVERR on the first offsets read rejects in the first pass with nothing output;
+    # DECERR on the first index read ends the job early in the bag it was for
     for queue, (array, action) in enumerate([("offsets", "slverr"), ("indices", "decerr")]):
         desc = env.make_job(0, random_bags(env.rng, 3, 32), next(tags), dest=1)
         start = getattr(desc, array)
         env.ctrl_faults.append((start, start + 4, action))
-        await env.submit(queue, desc, early=(Status.REJECTED, Reason.CSR_READ))
+        reads_before = len(env.ctrl_reads)
+        if array == "offsets":
+            result = env.model.run(desc, queue, env.tables[0], offsets_failure=(Reason.CSR_READ, 0))
+            await env.submit(queue, desc, results=[result])
+        else:
+            failed = EarlyEnd(Status.REJECTED, Reason.CSR_READ, "bag")
+            await env.submit(queue, desc, early=failed)
         await env.submit(queue, env.make_job(0, random_bags(env.rng, 3, 32), next(tags), dest=1))
+        await env.wait_jobs()
+        if array == "indices":
+            address, _ = first_failed_read(env, start, start + 4, reads_before)
+            failed.first_position = (address - start) // 4
+        await env.check()
 
     # SLVERR on a descriptor fetch: rejected with opcode and tag 0, and the ring moves on
     state = env.queues[1]
     ring_entry = state["ring"] + 64 * (state["tail"] % (1 << state["log2"]))
     env.ctrl_faults.append((ring_entry, ring_entry + 64, "slverr"))
     desc = env.make_job(0, random_bags(env.rng, 3, 32), next(tags), dest=1)
+    # Nothing of the descriptor is known, so every count of the record is zero
     result = env.expect_result(1, desc)
-    result.completion.status = Status.REJECTED
-    result.completion.reason = Reason.RING_READ
-    result.completion.opcode = 0
-    result.completion.tag = 0
+    result.completion = CompletionRecord(status=Status.REJECTED, reason=Reason.RING_READ, queue=1)
     result.bags = []
     result.errors = [ErrorRecord(Reason.RING_READ, 1, 0, 0, 0, 0)]
     await env.submit(1, desc, results=[result])
@@ -752,16 +779,19 @@ async def ecc_case(env, ram, double, tags, table_number):
         desc = env.make_job(40, [[1]], next(tags), dest=1)
         result = env.expect_result(queue, desc)
         if double:
-            # The record itself is lost to the error, so it comes out with ECC set
-            env.optional_errors += result.errors
+            # The record is the word stored with the error, so it comes out with ECC set and no other
             result.errors = []
         await env.submit(queue, desc, results=[result])
         await env.check()
-        if double and not any(ecc for _, ecc in env.records):
-            env.fail("no error record with ECC set after a double error in the log")
+        if double and sum(ecc for _, ecc in env.records) != 1:
+            env.fail(f"{sum(ecc for _, ecc in env.records)} error records with ECC set after one double error "
+                     f"in the log")
     elif ram == Ram.CSRBUF:
+        # The first words the job writes into the buffer are those of its first offsets pass,
+        # so the job is rejected before any bag opens, with the word's first offset as INDEX
         desc = env.make_job(table_number, [[1, 2], [3]], next(tags))
-        await env.submit(queue, desc, early=(Status.REJECTED, Reason.CSR_ECC) if double else None)
+        failure = (Reason.CSR_ECC, 0) if double else None
+        await env.submit(queue, desc, results=[env.model.run(desc, queue, base, offsets_failure=failure)])
     elif ram in (Ram.TAG, Ram.LRU, Ram.DATA):
         # The first job fills a line, the second looks it up
         env.hbm.set_latency(20)
@@ -770,8 +800,9 @@ async def ecc_case(env, ram, double, tags, table_number):
         await env.submit(queue, env.make_job(table_number, [[5], [5]], next(tags)))
         if double:
             reason = {Ram.TAG: Reason.CACHE_TAG_ECC, Ram.LRU: Reason.LRU_ECC, Ram.DATA: Reason.CACHE_DATA_ECC}[ram]
-            env.expected_errors.append(ErrorRecord(reason, None, None, None, None, None))
-            env.optional_errors += [ErrorRecord(reason, None, None, None, None, None)] * 4
+            # The record carries only the sector address, one of the row's sectors
+            env.expected_errors.append(ErrorRecord(reason, 0, 0, 0, 0, None))
+            env.optional_errors += [ErrorRecord(reason, 0, 0, 0, 0, None)] * 4
     elif ram == Ram.ROB:
         env.hbm.set_latency(20)
         desc = env.make_job(table_number, [[6]], next(tags))
@@ -780,42 +811,25 @@ async def ecc_case(env, ram, double, tags, table_number):
         await env.submit(queue, desc)
         env.model.failed_rows = {}
     elif ram == Ram.ACC:
+        # The next accumulator write is the word of bag 0: that bag is poisoned, its record has INDEX zero
         desc = env.make_job(table_number, [[8, 9]], next(tags))
         if double:
-            result = env.expect_result(queue, desc)
-            bag = result.bags[0]
-            bag.poisoned = True
-            bag.data = poison_data(result)
-            result.completion.status = Status.ERROR
-            result.completion.reason = Reason.ACC_ECC
-            result.completion.bags_poisoned = 1
-            result.completion.index = 0
-            result.errors = [ErrorRecord(Reason.ACC_ECC, queue, desc.tag, 0, table_number, None)]
-            # The record's INDEX for an accumulator word is not defined; either index of the bag or zero
-            results = [result]
-            for index in (8, 9):
-                alternative = env.expect_result(queue, desc)
-                alternative.bags = result.bags
-                alternative.completion = type(result.completion)(**{**result.completion.__dict__, "index": index})
-                alternative.errors = result.errors
-                results.append(alternative)
-            await env.submit(queue, desc, results=results)
-        else:
-            await env.submit(queue, desc)
+            env.model.failed_bags = {0: Reason.ACC_ECC}
+            low_single, low_double, _ = env.expected_ecc[ram]
+            env.expected_ecc[ram] = (low_single, low_double, low_double)
+        await env.submit(queue, desc)
+        env.model.failed_bags = {}
     elif ram == Ram.META:
+        # The next metadata write is the word of the job's first row (index 10 of bag 0),
+        # which is left out of its bag; the bag is poisoned and the job runs on
         desc = env.make_job(table_number, [[10, 11]], next(tags))
         if double:
-            # The specification gives no reason or action for an uncorrectable row metadata word
-            result = env.expect_result(queue, desc)
-            await env.submit(queue, desc, results=[result], early=(Status.ERROR, Reason.META_ECC))
-            env.optional_errors += [ErrorRecord(Reason.META_ECC, None, None, None, None, None)] * 2
-        else:
-            await env.submit(queue, desc)
+            env.model.failed_rows = {(0, 10): Reason.META_ECC}
+            low_single, low_double, _ = env.expected_ecc[ram]
+            env.expected_ecc[ram] = (low_single, low_double, low_double)
+        await env.submit(queue, desc)
+        env.model.failed_rows = {}
     await env.check()
-
-
-def poison_data(result):
-    return poison_row(result.desc.out_fmt, result.table.dim)
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")

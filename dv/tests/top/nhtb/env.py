@@ -355,11 +355,11 @@ class Env:
     def expect_result(self, queue, desc, table_reason=Reason.TABLE_INVALID):
         return self.model.run(desc, queue, self.tables.get(desc.table), table_reason)
 
-    async def submit(self, queue, desc, results=None, early=None, last_bag=None, ring=True):
+    async def submit(self, queue, desc, results=None, early=None, ring=True):
         """Put one descriptor in the queue's ring and ring the doorbell; returns the expectation."""
         if results is None:
             results = [self.expect_result(queue, desc)]
-        job = self.scoreboard.expect(queue, results, early, last_bag)
+        job = self.scoreboard.expect(queue, results, early)
         state = self.queues[queue]
         self.mem.write(state["ring"] + 64 * (state["tail"] % (1 << state["log2"])), desc.encode())
         state["tail"] += 1
@@ -444,9 +444,11 @@ class Env:
         self.optional_errors.clear()
         for job in jobs:
             if job.ended_early:
-                status, reason = job.early
-                required.append(ErrorRecord(reason, job.queue, job.desc.tag, 0, job.desc.table, 0))
-                optional += job.results[0].errors
+                # Bags before the first open one ran in full; rows of open bags may have been issued
+                required.append(ErrorRecord(job.early.reason, job.queue, job.desc.tag, 0, job.desc.table,
+                                            job.record.index))
+                for bag in job.results[0].bags[:job.record.bags_out]:
+                    (required if bag.bag < job.first_open else optional).extend(bag.errors)
             else:
                 required += job.results[0].errors
                 for other in job.results[1:]:

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 from cocotb.utils import get_time_from_sim_steps
 
-from nh_model import CompletionRecord, Status, check_early_end, poison_row, tuser_unpack
+from nh_model import CompletionRecord, EarlyEnd, Reason, check_early_end, poison_row, tuser_unpack
 
 BEAT = 64
 
@@ -16,9 +16,10 @@ class Expect:
     sequence: int
     # Model results that are all acceptable; most jobs have exactly one
     results: list
-    # (status, reason) when the job may end early, as for an abort or a lost control read
-    early: tuple = None
-    last_bag: int = None
+    # EarlyEnd when the job may end early, as for an abort or a lost control read
+    early: EarlyEnd = None
+    # Least bag that can have been the first open one, once an early end was checked
+    first_open: int = 0
     record: CompletionRecord = None
     record_time: float = None
     record_raw: bytes = b""
@@ -59,8 +60,11 @@ class Scoreboard:
 
     # Expectations
 
-    def expect(self, queue, results, early=None, last_bag=None):
-        job = Expect(queue, len(self.jobs[queue]), list(results), early, last_bag)
+    def expect(self, queue, results, early=None):
+        if isinstance(early, tuple):
+            status, reason = early
+            early = EarlyEnd(status, reason, "abort" if reason == Reason.ABORTED else "bag")
+        job = Expect(queue, len(self.jobs[queue]), list(results), early)
         self.jobs[queue].append(job)
         desc = job.desc
         if desc.opcode == 1 and desc.dest == 0:
@@ -246,19 +250,16 @@ class Scoreboard:
     def _compare(self, job, result, record, observed):
         problems = []
         expected = result.completion
-        if job.early and (record.status, record.reason) == job.early:
+        early = job.early
+        if early and (record.status, record.reason) == (early.status, early.reason):
             job.ended_early = True
             bags = [(bag, poisoned, data) for bag, poisoned, data, _ in observed]
-            problems += check_early_end(result, bags, record.bags_out, record.bags_poisoned, job.last_bag)
+            found, job.first_open = check_early_end(result, bags, record, early)
+            problems += found
             for name in ("opcode", "queue", "tag"):
                 if getattr(record, name) != getattr(expected, name):
                     problems.append(f"record {name} {getattr(record, name):#x}, expected "
                                     f"{getattr(expected, name):#x}")
-            # An abort or a control read error has no index or bag of its own
-            if record.index or record.bag:
-                problems.append(f"record INDEX {record.index:#x} BAG {record.bag} after an early end")
-            if record.skipped > expected.skipped:
-                problems.append(f"record SKIPPED {record.skipped} above the full job's {expected.skipped}")
             return problems
 
         problems += [f"record {d}" for d in expected.diff(record)]
