@@ -7,8 +7,10 @@ from collections import Counter
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
+import numpy as np
 
-from nh_model import ADDR_LIMIT, ErrorRecord, Fmt, JobDesc, Reason, Status, invalidated_sectors
+from nh_model import (ADDR_LIMIT, CompletionRecord, ErrorRecord, Fmt, JobDesc, JobResult, Reason, Status, TableDesc,
+                      invalidated_sectors)
 from nhtb import regs
 from nhtb.env import Env
 
@@ -449,21 +451,23 @@ GENERATIONS = 256
 ALL_ONES_512 = (1 << 512) - 1
 
 
-class StalledPort:
-    """Holds every response of one read port past the watchdog, with its data inverted.
+class LateReads:
+    """Answers chosen row reads after the watchdog has retired them, with their data inverted.
 
-    Each response is presented between LATE_MIN and LATE_MAX cycles after its
-    address was taken, so it always arrives after its read was retired and
-    always within the bound of 256 retirements that the specification puts on
-    a memory system.
+    Every read of port 0 is late, and each read of port 1 is late with the
+    given probability, so late responses arrive on both ports while reads
+    answered on time are outstanding beside them. A late response is presented
+    between LATE_MIN and LATE_MAX cycles after its address was taken, so it
+    always comes after its read was retired and within the bound of 256
+    retirements that the specification puts on a memory system.
     """
 
     LATE_MIN = 100
-    LATE_MAX = 12_000
+    LATE_MAX = 2_000
 
-    def __init__(self, env, port):
+    def __init__(self, env, port1_late):
         self.env = env
-        self.port = port
+        self.port1_late = port1_late
         self.active = True
         self.late = []
         self.per_index = Counter()
@@ -473,25 +477,34 @@ class StalledPort:
 
     async def _run(self):
         env = self.env
-        model = env.hbm.ports[self.port]
+        ports = env.hbm.ports
         while True:
             await RisingEdge(env.dut.clk)
             log = env.hbm.log
             while self._seen < len(log):
                 read = log[self._seen]
                 self._seen += 1
-                if read.port == self.port and self.active:
+                if self.active and (read.port == 0 or env.rng.random() < self.port1_late):
                     read.due = read.accepted + env.rng.randint(self.LATE_MIN, self.LATE_MAX)
                     read.data ^= ALL_ONES_512
                     self.late.append(read)
                     self.per_index[read.rid & 0xFF] += 1
-            current = model.current
-            if current is not None and id(current) not in self.presented:
-                self.presented[id(current)] = env.cycle
+            for port in ports:
+                current = port.current
+                if current is not None and id(current) not in self.presented:
+                    self.presented[id(current)] = env.cycle
 
     def pending(self):
-        model = self.env.hbm.ports[self.port]
-        return len(model.pending) + (model.current is not None)
+        return sum(len(port.pending) + (port.current is not None) for port in self.env.hbm.ports)
+
+
+def random_fp32_rows(rng, rows, dim):
+    """Rows of FP32 values of mixed exponents, made in one go."""
+    generator = np.random.default_rng(rng.getrandbits(32))
+    sign = generator.integers(0, 2, size=(rows, dim), dtype=np.uint32) << 31
+    exponent = generator.integers(110, 141, size=(rows, dim), dtype=np.uint32) << 23
+    fraction = generator.integers(0, 1 << 23, size=(rows, dim), dtype=np.uint32)
+    return (sign | exponent | fraction).astype("<u4").tobytes()
 
 
 def wrapped_responses(late, presented):
@@ -515,7 +528,7 @@ def wrapped_responses(late, presented):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_generation_wrap(dut):
-    """Late responses on one read port while its MSHR IDs are retired past a generation wrap."""
+    """Late responses on both read ports while MSHR IDs are retired past a generation wrap."""
     env = await Env.create(dut, seed=46, max_cycles=4_000_000)
     clock = RunClock(env, "test_generation_wrap")
     await env.setup_queue(0, log2_entries=7)
@@ -523,25 +536,31 @@ async def test_generation_wrap(dut):
         await env.write(address, 1)
         if await env.read(address) != WATCHDOG_FLOOR:
             env.fail(f"watchdog limit {address:#x} does not read {WATCHDOG_FLOOR} after writing 1")
-    # Port 1 answers well inside the limit, port 0 only after it
+    # Reads answered on time come back well inside the limit
     env.hbm.set_latency(4, 12)
-    stalled = StalledPort(env, 0)
+    stalled = LateReads(env, port1_late=0.75)
 
-    # One row per sector, each looked up once, so a row fails exactly when its read went to port 0
+    # One row per sector, each looked up once, so a row fails exactly when its read was answered late
     job_rows = 2048
-    most_jobs = 96
+    most_jobs = 80
     rows = job_rows * most_jobs
-    table = env.new_table(rows, 16, Fmt.FP32, stride=SECTOR, base=env.alloc(rows * SECTOR, SECTOR))
+    table = TableDesc(base=env.alloc(rows * SECTOR, SECTOR), last_row=rows - 1, stride=SECTOR, dim=16, fmt=Fmt.FP32)
+    env.mem.write(table.base, random_fp32_rows(env.rng, rows, 16))
     await env.write_table(0, table)
     order = list(range(rows))
     env.rng.shuffle(order)
     tags = tag_counter()
     jobs = []
-    target = GENERATIONS + 40
+    target = GENERATIONS + 16
+    logged = None
     while True:
         most = max(stalled.per_index.values(), default=0)
         if most >= target:
             break
+        if len(jobs) % 8 == 0 and len(jobs) != logged:
+            logged = len(jobs)
+            dut._log.info(f"{len(jobs)} jobs, {len(env.hbm.log)} reads, {len(stalled.late)} late, "
+                          f"most retirements of one MSHR index {most}")
         if len(jobs) == most_jobs:
             env.fail(f"{most_jobs} jobs retired no MSHR index {target} times (most {most})")
         waiting = sum(job.record is None for job in jobs)
@@ -552,14 +571,18 @@ async def test_generation_wrap(dut):
                 length = env.rng.choice([1, 1, 2, 3])
                 bags.append(chunk[:length])
                 chunk = chunk[length:]
-            jobs.append(await env.submit(0, env.make_job(0, bags, next(tags), dest=len(jobs) % 2)))
+            # The expectation is worked out once the run has shown which reads were late
+            desc = env.make_job(0, bags, next(tags), dest=len(jobs) % 2)
+            placeholder = JobResult(desc=desc, queue=0, completion=CompletionRecord(), out_row_bytes=4 * table.dim,
+                                    table=table)
+            jobs.append(await env.submit(0, desc, results=[placeholder]))
         else:
             await ClockCycles(dut.clk, 256)
             await env.consume_records()
     await env.wait_jobs(max_cycles=1_000_000)
 
     # Every late response is presented, then the port answers on time again
-    await wait_until(env, lambda: stalled.pending() == 0, 2 * StalledPort.LATE_MAX, "the last late response", 64)
+    await wait_until(env, lambda: stalled.pending() == 0, 2 * LateReads.LATE_MAX, "the last late response", 64)
     stalled.active = False
     await ClockCycles(dut.clk, 100)
     late = list(stalled.late)
@@ -568,13 +591,13 @@ async def test_generation_wrap(dut):
         env.fail(f"a late response came {oldest} cycles after its read, past the bound the memory must keep")
     across = wrapped_responses(late, stalled.presented)
     busiest, most = stalled.per_index.most_common(1)[0]
-    dut._log.info(f"{len(jobs)} jobs, {len(env.hbm.log)} reads, {len(late)} late on port 0; MSHR index "
+    dut._log.info(f"{len(jobs)} jobs, {len(env.hbm.log)} reads, {len(late)} late; MSHR index "
                   f"{busiest:#x} retired {most} times; {across} late responses came after their "
                   f"index's generation wrapped; oldest response {oldest} cycles")
     if not across:
         env.fail("no late response arrived after its MSHR index's generation wrapped")
 
-    # The model fails exactly the rows read on the stalled port
+    # The model fails exactly the rows whose reads were answered late
     env.model.row_faults = {read.address // SECTOR: Reason.ROW_TIMEOUT for read in late}
     for job in jobs:
         job.results = [env.expect_result(0, job.desc)]
