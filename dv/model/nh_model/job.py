@@ -393,8 +393,9 @@ def check_early_end(result, observed, record, early):
         if count > max(position - 1, 0):
             problems.append(f"{count} bags output after the offsets failed at position {position}")
     if low > high:
-        problems.append(f"no first open bag j fits: from {low} (poisoned bags at the end, window of "
-                        f"{WINDOW_BAGS}) to {high}")
+        problems.append(f"no first open bag j fits: {count} bags output, bags {tail} to {count - 1} poisoned at "
+                        f"the end, the first bag unlike the full run {first}, the window {WINDOW_BAGS} bags, so j "
+                        f"from {low} to {high}")
 
     # Skipped indices: every row of bags 0 to j-1 was issued, none of bag k or later
     least = sum(bag.skipped for bag in result.bags[:low])

@@ -9,8 +9,8 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 import numpy as np
 
-from nh_model import (ADDR_LIMIT, CompletionRecord, ErrorRecord, Fmt, JobDesc, JobResult, Reason, Status, TableDesc,
-                      invalidated_sectors)
+from nh_model import (ADDR_LIMIT, CompletionRecord, EarlyEnd, ErrorRecord, Fmt, JobDesc, JobResult, Reason, Status,
+                      TableDesc, invalidated_sectors)
 from nhtb import regs
 from nhtb.env import Env
 
@@ -613,3 +613,62 @@ async def test_generation_wrap(dut):
     await env.submit(0, env.make_job(0, bags, next(tags), dest=1))
     await env.finish(max_cycles=200_000)
     clock.report()
+
+
+# Second offsets pass
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_offsets_second_pass(dut):
+    """A failed read and a changed offset in the second offsets pass end the job early, before the bad position."""
+    env = await Env.create(dut, seed=47, max_cycles=300_000)
+    clock = RunClock(env, "test_offsets_second_pass")
+    await env.setup_queue(0)
+    await env.write_table(0, env.new_table(32, 8, Fmt.FP32))
+    tags = tag_counter()
+    position = 400
+
+    for kind in ("order", "slverr"):
+        bags = [[env.rng.randrange(32) for _ in range(4)] for _ in range(600)]
+        desc = env.make_job(0, bags, next(tags), dest=1)
+        reason = Reason.CSR_READ if kind == "slverr" else Reason.OFFSET_ORDER
+        early = EarlyEnd(Status.REJECTED, reason, "offsets")
+        job = await env.submit(0, desc, early=early)
+        await env.submit(0, env.make_job(0, [[1, 2], [3]], next(tags), dest=1))
+
+        # Once the first pass has read the position, fail its next read or change it in memory
+        start = desc.offsets + 4 * position
+        for _ in range(20_000):
+            await RisingEdge(dut.clk)
+            if any(address <= start < address + 32 * beats for _, _, address, beats in env.ctrl_reads):
+                break
+        else:
+            env.fail(f"offset {position} was never read")
+        # The memory model reads its data as it sends the beats, so let the first read finish
+        await ClockCycles(dut.clk, 64)
+        reads_before = len(env.ctrl_reads)
+        if kind == "slverr":
+            env.ctrl_faults.append((start, start + 4, "slverr"))
+        else:
+            previous = int.from_bytes(env.mem.read(start - 4, 4), "little")
+            env.mem.write(start, (previous - 1).to_bytes(4, "little"))
+        await env.wait_jobs()
+        earlier = [read for read in env.ctrl_reads[:reads_before] if read[2] <= start < read[2] + 32 * read[3]]
+        if len(earlier) != 1:
+            env.fail(f"offset {position} was read {len(earlier)} times before the fault was set, so the second "
+                     f"pass had already passed it")
+        address, _ = first_failed_read(env, start, start + 4, reads_before)
+        early.first_position = (address - desc.offsets) // 4 if kind == "slverr" else position
+        dut._log.info(f"{kind}: second read of offset {position} from position {(address - desc.offsets) // 4}; "
+                      f"record {job.record.status}, REASON {job.record.reason}, INDEX {job.record.index}, "
+                      f"{job.record.bags_out} bags out, {job.record.bags_poisoned} poisoned")
+        await env.check()
+    await env.finish()
+    clock.report()
+
+
+def first_failed_read(env, start, end, after=0):
+    """(address, beats) of the first control read from number after on that overlaps [start, end)."""
+    for _, _, address, beats in env.ctrl_reads[after:]:
+        if address < end and start < address + 32 * beats:
+            return address, beats
+    env.fail(f"no control read overlapped [{start:#x}, {end:#x})")
