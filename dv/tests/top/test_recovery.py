@@ -51,6 +51,14 @@ async def wait_until(env, predicate, max_cycles, what, poll=8):
         await ClockCycles(env.dut.clk, poll)
 
 
+def first_failed_read(env, start, end, after=0):
+    """(address, beats) of the first control read from number after on that overlaps [start, end)."""
+    for _, _, address, beats in env.ctrl_reads[after:]:
+        if address < end and start < address + 32 * beats:
+            return address, beats
+    env.fail(f"no control read overlapped [{start:#x}, {end:#x})")
+
+
 # Invalidate at the top of the address space
 
 async def cache_all(env, queue, table_number, rows, tags):
@@ -664,11 +672,3 @@ async def test_offsets_second_pass(dut):
         await env.check()
     await env.finish()
     clock.report()
-
-
-def first_failed_read(env, start, end, after=0):
-    """(address, beats) of the first control read from number after on that overlaps [start, end)."""
-    for _, _, address, beats in env.ctrl_reads[after:]:
-        if address < end and start < address + 32 * beats:
-            return address, beats
-    env.fail(f"no control read overlapped [{start:#x}, {end:#x})")
