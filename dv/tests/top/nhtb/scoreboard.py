@@ -22,6 +22,7 @@ class Expect:
     first_open: int = 0
     record: CompletionRecord = None
     record_time: float = None
+    record_cycle: int = None
     record_raw: bytes = b""
     packets: list = field(default_factory=list)
     writes: list = field(default_factory=list)
@@ -113,6 +114,7 @@ class Scoreboard:
         job.record = CompletionRecord.decode(data)
         job.record_raw = data
         job.record_time = time
+        job.record_cycle = self.env.cycle
 
     def on_out_write(self, time, address, data):
         for start, end, job in self.regions:
