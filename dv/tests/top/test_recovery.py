@@ -456,77 +456,83 @@ async def test_doorbell_after_queue_reset(dut):
 
 WATCHDOG_FLOOR = 64
 GENERATIONS = 256
-ALL_ONES_512 = (1 << 512) - 1
 
 
 class LateReads:
-    """Answers chosen row reads after the watchdog has retired them, with their data inverted.
+    """Answers the reads of chosen sectors after the watchdog has retired them, with their data inverted.
 
-    A read of port 0 is late with probability port0_late and one of port 1
-    with port1_late, so late responses arrive on both ports while reads
-    answered on time are outstanding beside them. A late response is held
-    back until it is due and no on-time response waits on its port, so the
-    on-time ones keep their latency. It is presented at least LATE_MIN cycles
-    after its address was taken, so always after its read was retired, and
-    the test checks that it came within the bound of 256 retirements that
-    the specification puts on a memory system.
+    A sector is made late before its job is submitted: its bytes are inverted
+    in memory until every late response has been taken, and its next read is
+    answered LATE_MIN to LATE_MAX cycles late, so always after the read was
+    retired. The test checks that each came within the bound of 256
+    retirements that the specification puts on a memory system. The cycle
+    each response is taken is noted from the R handshakes of both ports.
     """
 
     LATE_MIN = 100
     LATE_MAX = 2_000
 
-    def __init__(self, env, port0_late, port1_late):
+    def __init__(self, env):
         self.env = env
-        self.chance = (port0_late, port1_late)
-        self.active = True
+        self.sectors = {}
         self.late = []
-        self.held = [[], []]
         self.per_index = Counter()
-        self.presented = {}
         self.taken = {}
         self.flying = [{}, {}]
         self._seen = 0
         cocotb.start_soon(self._run())
 
+    def make_late(self, address):
+        env = self.env
+        sector = address // SECTOR
+        data = env.mem.read(sector * SECTOR, SECTOR)
+        self.sectors[sector] = data
+        env.mem.write(sector * SECTOR, bytes(byte ^ 0xFF for byte in data))
+        env.hbm.delays[sector] = env.rng.randint(self.LATE_MIN, self.LATE_MAX)
+
+    def restore(self):
+        for sector, data in self.sectors.items():
+            self.env.mem.write(sector * SECTOR, data)
+
     async def _run(self):
         env = self.env
-        ports = env.hbm.ports
+        dut = env.dut
+        ports = [(dut.m_rd0_rvalid, dut.m_rd0_rready, dut.m_rd0_rid),
+                 (dut.m_rd1_rvalid, dut.m_rd1_rready, dut.m_rd1_rid)]
         while True:
-            await RisingEdge(env.dut.clk)
+            await RisingEdge(dut.clk)
             log = env.hbm.log
             while self._seen < len(log):
                 read = log[self._seen]
                 self._seen += 1
                 self.flying[read.port][read.rid] = read
-                if self.active and env.rng.random() < self.chance[read.port]:
-                    read.due = read.accepted + env.rng.randint(self.LATE_MIN, self.LATE_MAX)
-                    read.data ^= ALL_ONES_512
-                    ports[read.port].pending.remove(read)
-                    self.held[read.port].append(read)
+                if read.address // SECTOR in self.sectors:
                     self.late.append(read)
                     self.per_index[read.rid & 0xFF] += 1
-            # Responses taken at this edge, found by ID among the port's reads in flight
-            for number, port in enumerate(ports):
-                flying = self.flying[number]
-                if int(port.rvalid.value) and int(port.rready.value):
-                    read = flying.pop(int(port.rid.value), None)
+            for number, (valid, ready, rid) in enumerate(ports):
+                if int(valid.value) and int(ready.value):
+                    read = self.flying[number].pop(int(rid.value), None)
                     if read is not None:
                         self.taken[id(read)] = env.cycle
-            for number, port in enumerate(ports):
-                held = self.held[number]
-                if held and not port.pending:
-                    due = [read for read in held if read.due <= env.cycle]
-                    if due:
-                        read = min(due, key=lambda read: read.due)
-                        held.remove(read)
-                        port.pending.append(read)
-                current = port.current
-                if current is not None and id(current) not in self.presented:
-                    self.presented[id(current)] = env.cycle
 
-    def pending(self):
-        return sum(len(held) for held in self.held) + sum(
-            len(port.pending) + (port.current is not None) for port in self.env.hbm.ports)
+
+def wrapped_responses(late, taken):
+    """Late responses taken after the generation of their MSHR index wrapped past theirs.
+
+    Generations of one index only grow between wraps, so the newest read of
+    the index issued before the response was taken tells whether it wrapped.
+    """
+    by_index = {}
+    for read in late:
+        by_index.setdefault(read.rid & 0xFF, []).append(read)
+    count = 0
+    for reads in by_index.values():
+        accepted = [read.accepted for read in reads]
+        for read in reads:
+            newest = reads[bisect.bisect_left(accepted, taken[id(read)]) - 1]
+            if (newest.rid >> 8) < (read.rid >> 8):
+                count += 1
+    return count
 
 
 def random_fp32_rows(rng, rows, dim):
@@ -536,25 +542,6 @@ def random_fp32_rows(rng, rows, dim):
     exponent = generator.integers(110, 141, size=(rows, dim), dtype=np.uint32) << 23
     fraction = generator.integers(0, 1 << 23, size=(rows, dim), dtype=np.uint32)
     return (sign | exponent | fraction).astype("<u4").tobytes()
-
-
-def wrapped_responses(late, presented):
-    """Late responses presented after the generation of their MSHR index wrapped past theirs.
-
-    Generations of one index only grow between wraps, so the newest read of
-    the index issued before the response arrived tells whether it wrapped.
-    """
-    by_index = {}
-    for read in late:
-        by_index.setdefault(read.rid & 0xFF, []).append(read)
-    count = 0
-    for reads in by_index.values():
-        accepted = [read.accepted for read in reads]
-        for read in reads:
-            newest = reads[bisect.bisect_left(accepted, presented[id(read)]) - 1]
-            if (newest.rid >> 8) < (read.rid >> 8):
-                count += 1
-    return count
 
 
 def rows_output_poisoned(env, jobs, table):
@@ -587,9 +574,10 @@ async def test_generation_wrap(dut):
         await env.write(address, 1)
         if await env.read(address) != WATCHDOG_FLOOR:
             env.fail(f"watchdog limit {address:#x} does not read {WATCHDOG_FLOOR} after writing 1")
-    # Reads answered on time come back well inside the limit
+    # Reads answered on time come back well inside the limit, most others late
     env.hbm.set_latency(4, 12)
-    stalled = LateReads(env, port0_late=1.0, port1_late=0.75)
+    stalled = LateReads(env)
+    late_share = 0.85
 
     # One row per sector and per bag, each looked up once
     job_rows = 2048
@@ -617,6 +605,9 @@ async def test_generation_wrap(dut):
         waiting = sum(job.record is None for job in jobs)
         if waiting < 3:
             chunk = order[len(jobs) * job_rows:(len(jobs) + 1) * job_rows]
+            for row in chunk:
+                if env.rng.random() < late_share:
+                    stalled.make_late(table.row_address(row))
             # The expectation is worked out once the run has shown which reads failed
             desc = env.make_job(0, one_row_bags(chunk), next(tags))
             placeholder = JobResult(desc=desc, queue=0, completion=CompletionRecord(), out_row_bytes=4 * table.dim,
@@ -627,15 +618,16 @@ async def test_generation_wrap(dut):
             await env.consume_records()
     await env.wait_jobs(max_cycles=1_000_000)
 
-    # Every late response is presented, then the port answers on time again
-    await wait_until(env, lambda: stalled.pending() == 0, 2 * LateReads.LATE_MAX, "the last late response", 64)
-    stalled.active = False
+    # Every late response is taken, then memory holds the rows again
+    await wait_until(env, lambda: len(stalled.taken) == len(env.hbm.log), 2 * LateReads.LATE_MAX,
+                     "the last late response", 64)
     await ClockCycles(dut.clk, 100)
+    stalled.restore()
     late = list(stalled.late)
-    oldest = max(stalled.presented[id(read)] - read.accepted for read in late)
+    oldest = max(stalled.taken[id(read)] - read.accepted for read in late)
     if oldest >= GENERATIONS * WATCHDOG_FLOOR:
         env.fail(f"a late response came {oldest} cycles after its read, past the bound the memory must keep")
-    across = wrapped_responses(late, stalled.presented)
+    across = wrapped_responses(late, stalled.taken)
     busiest, most = stalled.per_index.most_common(1)[0]
     dut._log.info(f"{len(jobs)} jobs, {len(env.hbm.log)} reads, {len(late)} late; MSHR index "
                   f"{busiest:#x} retired {most} times; {across} late responses came after their "
@@ -646,7 +638,7 @@ async def test_generation_wrap(dut):
     # Every response taken after LIMIT + 1 cycles failed its row; the others may have
     row_of = {read.address // SECTOR: read.address // SECTOR - table.base // SECTOR for read in env.hbm.log}
     overdue = {row_of[read.address // SECTOR] for read in env.hbm.log
-               if stalled.taken.get(id(read), env.cycle) - read.accepted >= WATCHDOG_FLOOR + 2}
+               if stalled.taken[id(read)] - read.accepted >= WATCHDOG_FLOOR + 2}
     failed = rows_output_poisoned(env, jobs, table)
     used = sorted(overdue - failed)
     if used:
