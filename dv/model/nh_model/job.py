@@ -76,18 +76,16 @@ def stream_packet(queue, tag, bag, poisoned, data):
 def invalidated_sectors(start, end):
     """Sector numbers that an invalidate-range command of [start, end) drops.
 
-    Every sector that overlaps the range, except that an end address inside
-    the last sector of the 48-bit space leaves that sector cached.
+    Every sector that overlaps the range. An end below the start wraps past
+    2^48 - 1, so the range is [start, 2^48) and [0, end), and an end equal
+    to the start drops nothing.
     """
     start %= ADDR_LIMIT
     end %= ADDR_LIMIT
-    last_sector = ADDR_LIMIT // SECTOR_BYTES - 1
-    first = start // SECTOR_BYTES
-    if end // SECTOR_BYTES == last_sector:
-        stop = last_sector
-    else:
-        stop = (end + SECTOR_BYTES - 1) // SECTOR_BYTES
-    return range(first, max(first, stop))
+    if end >= start:
+        return list(range(start // SECTOR_BYTES, (end + SECTOR_BYTES - 1) // SECTOR_BYTES))
+    return (list(range(start // SECTOR_BYTES, ADDR_LIMIT // SECTOR_BYTES))
+            + list(range(0, (end + SECTOR_BYTES - 1) // SECTOR_BYTES)))
 
 
 def _signed(value, width):

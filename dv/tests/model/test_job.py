@@ -310,11 +310,14 @@ def test_invalidated_sectors():
     assert list(invalidated_sectors(0x1004, 0x1081)) == [0x40, 0x41, 0x42]
     assert list(invalidated_sectors(0x1040, 0x1080)) == [0x41]
     assert list(invalidated_sectors(0x1040, 0x1040)) == []
-    # An end inside the last sector leaves that sector cached
-    assert list(invalidated_sectors(top - 256, top - 40)) == [last - 3, last - 2, last - 1]
-    assert list(invalidated_sectors(top - 256, top - 1)) == [last - 3, last - 2, last - 1]
-    assert list(invalidated_sectors(top - 64, top - 1)) == []
+    # An end in the last sector takes it in
+    assert list(invalidated_sectors(top - 256, top - 40)) == [last - 3, last - 2, last - 1, last]
+    assert list(invalidated_sectors(top - 256, top - 1)) == [last - 3, last - 2, last - 1, last]
+    assert list(invalidated_sectors(top - 64, top - 1)) == [last]
     assert list(invalidated_sectors(top - 256, top - 64)) == [last - 3, last - 2, last - 1]
+    # An end below the start wraps past the top
+    assert list(invalidated_sectors(0xFFFF_FFFF_FFC8, 0x50)) == [last, 0, 1]
+    assert list(invalidated_sectors(top - 1, 0)) == [last]
 
 
 def test_invalidate_range_keeps_other_rows():
