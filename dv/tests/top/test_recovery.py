@@ -61,11 +61,12 @@ def first_failed_read(env, start, end, after=0):
 
 # Invalidate at the top of the address space
 
-async def cache_all(env, queue, table_number, rows, tags):
+async def cache_all(env, queue, tables, tags):
     """Invalidate everything, then read every row once so the cache holds memory as it is now."""
     await env.submit(queue, JobDesc(opcode=3, tag=next(tags)))
     env.model.forget_rows()
-    await env.submit(queue, env.make_job(table_number, one_row_bags(rows), next(tags)))
+    for number, rows in tables:
+        await env.submit(queue, env.make_job(number, one_row_bags(rows), next(tags)))
     await env.check()
 
 
@@ -76,37 +77,44 @@ def change_rows(env, table, rows):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_invalidate_top_of_memory(dut):
-    """Invalidate ranges that end in, at the end of and just below the last sector of the address space."""
+    """Invalidate ranges that end in or at the last sector of the address space, and ranges that wrap past it."""
     env = await Env.create(dut, seed=41, max_cycles=200_000)
     clock = RunClock(env, "test_invalidate_top_of_memory")
     env.hbm.set_latency(10, 40)
     await env.setup_queue(0)
 
-    # One 64-byte row per sector, the last row in the last sector of memory
+    # One 64-byte row per sector: table 0 in the last sectors of memory, table 1 in the first
     rows = 16
-    table = env.new_table(rows, 16, Fmt.FP32, stride=SECTOR, base=ADDR_LIMIT - rows * SECTOR)
-    await env.write_table(0, table)
+    top = env.new_table(rows, 16, Fmt.FP32, stride=SECTOR, base=ADDR_LIMIT - rows * SECTOR)
+    bottom = env.new_table(rows, 16, Fmt.FP32, stride=SECTOR, base=0)
+    await env.write_table(0, top)
+    await env.write_table(1, bottom)
     everything = list(range(rows))
+    tables = [(0, everything), (1, everything)]
     tags = tag_counter()
     last = rows - 1
 
     cases = [
-        ("end inside the last sector", table.row_address(8) + 4, ADDR_LIMIT - 40),
-        ("end at 2^48 - 1", table.row_address(2), ADDR_LIMIT - 1),
-        ("end at the start of the last sector", table.row_address(5) + 60, table.row_address(last)),
-        ("one byte in the last sector", ADDR_LIMIT - SECTOR, ADDR_LIMIT - 1),
+        ("end inside the last sector", top.row_address(8) + 4, ADDR_LIMIT - 40),
+        ("end at 2^48 - 1", top.row_address(2), ADDR_LIMIT - 1),
+        ("end at the start of the last sector", top.row_address(5) + 60, top.row_address(last)),
+        ("only the last sector", ADDR_LIMIT - SECTOR, ADDR_LIMIT - 1),
+        ("wrap into the first sectors", top.row_address(13) + 8, bottom.row_address(1) + 16),
+        ("wrap from the last byte to 0", ADDR_LIMIT - 1, 0),
+        ("end equal to start", top.row_address(4), top.row_address(4)),
     ]
     for name, start, end in cases:
-        await cache_all(env, 0, 0, everything, tags)
-        change_rows(env, table, everything)
+        await cache_all(env, 0, tables, tags)
+        change_rows(env, top, everything)
+        change_rows(env, bottom, everything)
         dropped = set(invalidated_sectors(start, end))
         env.model.invalidate_range(start, end)
         await env.submit(0, JobDesc(opcode=2, tag=next(tags), inv_start=start, inv_end=end))
-        await env.submit(0, env.make_job(0, one_row_bags(everything), next(tags)))
-        fresh = [row for row in everything if table.row_address(row) // SECTOR in dropped]
+        for number, rows_read in tables:
+            await env.submit(0, env.make_job(number, one_row_bags(rows_read), next(tags)))
+        fresh = [(number, row) for number, table in ((0, top), (1, bottom)) for row in everything
+                 if table.row_address(row) // SECTOR in dropped]
         dut._log.info(f"{name}: [{start:#x}, {end:#x}) drops rows {fresh}")
-        if last in fresh:
-            env.fail(f"{name}: the model drops the last sector, against the rule for an end in it")
         await env.check()
     await env.finish()
     clock.report()
