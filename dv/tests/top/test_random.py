@@ -26,18 +26,6 @@ HALF_SPECIALS = {Fmt.FP16: [0x0000, 0x8000, 0x7C00, 0xFC00, 0x7E01, 0x0001, 0x83
 WEIGHT_SPECIALS = [0x00000000, 0x80000000, 0x3F800000, 0xBF800000, 0x00000001]
 
 
-def watch_answers(hbm):
-    """Note the cycle each read port response is taken, to check the watchdog margin."""
-    step = hbm._step_port
-
-    def step_and_note(number, port, cycle):
-        if port.valid_driven and port.current is not None and port.rready.value:
-            port.current.answered = cycle
-        step(number, port, cycle)
-
-    hbm._step_port = step_and_note
-
-
 def special_row(env, fmt, dim):
     """A random row with a few special values among its elements."""
     data = bytearray(env.random_row(fmt, dim))
@@ -178,7 +166,6 @@ async def run_seed(dut, seed, backpressure):
     env = await Env.create(dut, seed=seed, max_cycles=40_000, backpressure=backpressure)
     rng = env.rng
     env.hbm.set_latency(*LATENCY)
-    watch_answers(env.hbm)
     await env.write(regs.WDOG_RD0, ROW_WATCHDOG)
     await env.write(regs.WDOG_RD1, ROW_WATCHDOG)
     logs = [rng.choice([1, 2, 3, 5]) for _ in range(8)]

@@ -176,7 +176,3 @@ class Hbm:
             read = port.reads.pop(value & ((1 << ID_W) - 1), None)
             if read is not None:
                 read.answered = env.cycle
-
-    def _step_port(self, number, port, cycle):
-        """Nothing: the ports run in the bench top. Kept because a test may
-        still wrap it, from when Python stepped the ports every cycle."""
