@@ -8,7 +8,13 @@
 module nh_csr_window
   import nh_pkg::*;
   import nh_csr_pkg::*;
-(
+#(
+    // Proofs run with fewer slots. The names hide the package's on purpose.
+    /* verilator lint_off VARHIDDEN */
+    parameter int WINDOW_SLOTS = nh_pkg::WINDOW_SLOTS,
+    parameter int WINDOW_W = $clog2(WINDOW_SLOTS)
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic i_clk,
     input logic i_rst_n,
 
