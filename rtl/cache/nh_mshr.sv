@@ -6,7 +6,16 @@
 module nh_mshr
   import nh_pkg::*;
   import nh_cache_pkg::*;
-(
+#(
+    // Proofs run with fewer MSHRs, waiters and ROB slots. The names hide the
+    // package's on purpose.
+    /* verilator lint_off VARHIDDEN */
+    parameter int NUM_MSHRS = nh_pkg::NUM_MSHRS,
+    parameter int MSHR_W = $clog2(NUM_MSHRS),
+    parameter int MAX_WAITERS = nh_pkg::MAX_WAITERS,
+    parameter int ROB_SLOTS = nh_pkg::ROB_SLOTS
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic i_clk,
     input logic i_rst_n,
 
