@@ -7,7 +7,13 @@
 module nh_qmgr_rd
   import nh_pkg::*;
   import nh_qmgr_pkg::*;
-(
+#(
+    // Proofs run with fewer slots. The names hide the packages' on purpose.
+    /* verilator lint_off VARHIDDEN */
+    parameter int RD_SLOTS   = nh_qmgr_pkg::RD_SLOTS,
+    parameter int CTRL_TXN_W = nh_pkg::CTRL_TXN_W
+    /* verilator lint_on VARHIDDEN */
+) (
     input logic i_clk,
     input logic i_rst_n,
 
