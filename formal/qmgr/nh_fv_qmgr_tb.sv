@@ -1,0 +1,175 @@
+// Random nh_csr reads, descriptor fetches, dispatched jobs, commands and
+// memory for the nh_qmgr control-master harness, with the shipped 16 read
+// slots. Each memory holds up to four transactions and answers them in order,
+// and the watchdog limit of 1 to 15 cycles retires transactions that the
+// memory still holds, so that late answers and reused IDs come often.
+module nh_fv_qmgr_tb;
+  import nh_pkg::*;
+  import nh_qmgr_pkg::*;
+
+  localparam int CYCLES = 100000;
+  localparam int RESET_EVERY = 5000;
+  // The interface asks for a reset of at least 16 cycles
+  localparam int RESET_CYCLES = 16;
+
+  logic                  clk = 1'b1;
+  logic                  rst_n = 1'b0;
+  int                    cycle = 0;
+  logic                  arready = 1'b0;
+  logic                  r_offer = 1'b0;
+  logic [           1:0] rresp = '0;
+  logic [           7:0] rdata_raw = '0;
+  logic [           3:0] wdog_raw = 4'd15;
+  logic                  late_hold = 1'b0;
+  logic                  csr_offer = 1'b0;
+  logic [CTRL_TAG_W-1:0] csr_tag = '0;
+  logic [           3:0] csr_len = '0;
+  logic                  fetch_offer = 1'b0;
+  logic [   QUEUE_W-1:0] fetch_queue = '0;
+  logic                  push_offer = 1'b0;
+  logic [JOB_SLOT_W-1:0] push_slot = '0;
+  logic [   QUEUE_W-1:0] push_queue = '0;
+  logic                  push_reject = 1'b0;
+  logic                  done_offer = 1'b0;
+  logic [JOB_SLOT_W-1:0] done_slot = '0;
+  logic                  cmd_offer = 1'b0;
+  logic [   QUEUE_W-1:0] cmd_queue = '0;
+  logic                  awready = 1'b0;
+  logic                  wready = 1'b0;
+  logic                  b_offer = 1'b0;
+  logic [           1:0] bresp = '0;
+  logic                  err_ready = 1'b0;
+  int                    records = 0;
+  int                    retired = 0;
+  int                    cpl_lates = 0;
+  int                    busy_chance = 50;
+  int                    timeouts = 0;
+  int                    answered = 0;
+  int                    fetch_ends = 0;
+  int                    lates = 0;
+
+  always #1 clk = !clk;
+
+  nh_fv_qmgr #(
+      .SLOTS(RD_SLOTS)
+  ) u_fv (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_arready    (arready),
+      .i_r_offer    (r_offer),
+      .i_rresp      (rresp),
+      .i_rdata_raw  (rdata_raw),
+      .i_wdog_raw   (wdog_raw),
+      .i_late_hold  (late_hold),
+      .i_csr_offer  (csr_offer),
+      .i_csr_tag    (csr_tag),
+      .i_csr_len    (csr_len),
+      .i_fetch_offer(fetch_offer),
+      .i_fetch_queue(fetch_queue),
+      .i_push_offer (push_offer),
+      .i_push_slot  (push_slot),
+      .i_push_queue (push_queue),
+      .i_push_reject(push_reject),
+      .i_done_offer (done_offer),
+      .i_done_slot  (done_slot),
+      .i_cmd_offer  (cmd_offer),
+      .i_cmd_queue  (cmd_queue),
+      .i_awready    (awready),
+      .i_wready     (wready),
+      .i_b_offer    (b_offer),
+      .i_bresp      (bresp),
+      .i_err_ready  (err_ready)
+  );
+
+  // Inputs change on the falling edge, so a reset pulse is seen alike by the
+  // design and by each assertion's disable condition
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle % 500 == 0) begin
+      busy_chance <= $urandom_range(0, 50);
+    end
+    if (cycle % RESET_EVERY < RESET_CYCLES || cycle >= CYCLES) begin
+      rst_n <= 1'b0;
+      wdog_raw <= 4'($urandom_range(1, 15));
+      arready <= 1'b0;
+      r_offer <= 1'b0;
+      csr_offer <= 1'b0;
+      fetch_offer <= 1'b0;
+      push_offer <= 1'b0;
+      done_offer <= 1'b0;
+      cmd_offer <= 1'b0;
+      awready <= 1'b0;
+      wready <= 1'b0;
+      b_offer <= 1'b0;
+    end else begin
+      rst_n <= 1'b1;
+      arready <= $urandom_range(0, 99) >= busy_chance;
+      r_offer <= $urandom_range(0, 99) >= busy_chance;
+      rresp <= $urandom_range(0, 9) == 0 ? 2'($urandom) : 2'b00;
+      rdata_raw <= 8'($urandom);
+      late_hold <= $urandom_range(0, 9) == 0;
+      csr_offer <= $urandom_range(0, 5) == 0;
+      csr_tag <= CTRL_TAG_W'($urandom);
+      csr_len <= $urandom_range(0, 3) == 0 ? 4'($urandom) : 4'($urandom_range(0, 2));
+      fetch_offer <= $urandom_range(0, 11) == 0;
+      fetch_queue <= QUEUE_W'($urandom);
+      push_offer <= $urandom_range(0, 3) == 0;
+      push_slot <= JOB_SLOT_W'($urandom);
+      push_queue <= QUEUE_W'($urandom);
+      push_reject <= $urandom_range(0, 9) == 0;
+      done_offer <= $urandom_range(0, 2) == 0;
+      done_slot <= JOB_SLOT_W'($urandom);
+      cmd_offer <= $urandom_range(0, 49) == 0;
+      cmd_queue <= QUEUE_W'($urandom);
+      awready <= $urandom_range(0, 99) >= busy_chance;
+      wready <= $urandom_range(0, 99) >= busy_chance;
+      b_offer <= $urandom_range(0, 99) >= busy_chance;
+      bresp <= $urandom_range(0, 19) == 0 ? 2'b10 : 2'b00;
+      err_ready <= $urandom_range(0, 1) == 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_fv.rsp_valid && u_fv.rsp.last) begin
+        if (u_fv.rsp.err == RD_TIMEOUT) begin
+          timeouts <= timeouts + 1;
+        end else begin
+          answered <= answered + 1;
+        end
+      end
+      if (u_fv.fetch_end) begin
+        fetch_ends <= fetch_ends + 1;
+      end
+      if (u_fv.late) begin
+        lates <= lates + 1;
+      end
+      if (u_fv.job_record) begin
+        records <= records + 1;
+      end
+      if (u_fv.job_retire) begin
+        retired <= retired + 1;
+      end
+      if (u_fv.cpl_late) begin
+        cpl_lates <= cpl_lates + 1;
+      end
+    end
+  end
+
+  final begin
+    if (answered == 0 || timeouts == 0 || fetch_ends == 0 || lates == 0 || records == 0
+        || retired == 0 || cpl_lates == 0) begin
+      $error("nh_fv_qmgr_tb: %0d reads answered, %0d timed out, %0d fetches ended, %0d late, %0d records, %0d retired, %0d late B",
+             answered, timeouts, fetch_ends, lates, records, retired, cpl_lates);
+    end else begin
+      $display("nh_fv_qmgr_tb: finished %0d cycles, %0d reads answered, %0d timed out, %0d fetches, %0d late answers, %0d records, %0d jobs retired, %0d late B",
+               CYCLES, answered, timeouts, fetch_ends, lates, records, retired, cpl_lates);
+    end
+  end
+
+  initial begin
+    wait (cycle == CYCLES + RESET_CYCLES);
+    $finish;
+  end
+
+endmodule
