@@ -674,6 +674,39 @@ module nh_fv_mshr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       track_link |-> !track_linked_r || track_replay != '0)
   else $error("nh_fv_mshr: slot %0d linked twice", i_track_slot);
+
+  // The rules a bench could break by mistake
+  logic [BANKS-1:0] alloc_line_owned;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      alloc_line_owned[bank] = 1'b0;
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        if (owner_r[mshr] && (owner_sector_r[mshr] == alloc[bank].sector
+            || (owner_sector_r[mshr][SET_W-1:0] == alloc[bank].sector[SET_W-1:0]
+                && owner_way_r[mshr] == alloc[bank].way))) begin
+          alloc_line_owned[bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_contract
+    m_alloc_slot :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n)
+        alloc_valid[bank] |-> !slot_busy_r[alloc[bank].rob_slot])
+    else $error("nh_fv_mshr_tb: bank %0d allocated with a busy ROB slot", bank);
+
+    m_merge_slot :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n)
+        merge_valid[bank] |-> !slot_busy_r[merge[bank].rob_slot])
+    else $error("nh_fv_mshr_tb: bank %0d merged with a busy ROB slot", bank);
+
+    m_alloc_line :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n)
+        alloc_valid[bank] && !alloc[bank].bypass |-> !alloc_line_owned[bank])
+    else $error("nh_fv_mshr_tb: bank %0d allocated a line that is owned", bank);
+  end
 `endif
 
 endmodule
