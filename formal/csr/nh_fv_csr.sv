@@ -1,8 +1,6 @@
 // Formal harness for the nh_csr bag window (nh_csr_window with its token
-// stage), at SLOTS window slots. It keeps a copy of the bags in each slot, a
-// control memory that lands each burst's beats in order, and the tokens in
-// flight, and checks the order and framing of every bag's tokens, the index
-// and weight beat each token reads, the slot hand-over and the ring release.
+// stage) at SLOTS slots: token order and framing per bag, the beat each token
+// reads, the slot hand-over and the ring release.
 module nh_fv_csr
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -49,35 +47,35 @@ module nh_fv_csr
   } burst_t;
 
   // Opener: one item register, filled only with items the opener could send
-  logic                                           item_valid_r;
-  open_item_t                                     item_r;
-  logic                                           item_ready;
-  logic                                           item_take;
-  logic                                           item_load;
-  logic                                           item_legal;
-  open_item_t                                     item_new;
-  logic       [NUM_JOB_SLOTS-1:0]                 eoj_sent_r;
-  logic       [NUM_JOB_SLOTS-1:0]                 eoj_sent_now;
-  logic       [NUM_JOB_SLOTS-1:0][     BAG_W-1:0] bag_next_r;
-  logic       [NUM_JOB_SLOTS-1:0][     BAG_W-1:0] bag_next_now;
-  logic       [NUM_JOB_SLOTS-1:0]                 ending_r;
-  logic       [NUM_JOB_SLOTS-1:0]                 job_quiet;
+  logic                                      item_valid_r;
+  open_item_t                                item_r;
+  logic                                      item_ready;
+  logic                                      item_take;
+  logic                                      item_load;
+  logic                                      item_legal;
+  open_item_t                                item_new;
+  logic       [NUM_JOB_SLOTS-1:0]            eoj_sent_r;
+  logic       [NUM_JOB_SLOTS-1:0]            eoj_sent_now;
+  logic       [NUM_JOB_SLOTS-1:0][BAG_W-1:0] bag_next_r;
+  logic       [NUM_JOB_SLOTS-1:0][BAG_W-1:0] bag_next_now;
+  logic       [NUM_JOB_SLOTS-1:0]            ending_r;
+  logic       [NUM_JOB_SLOTS-1:0]            job_quiet;
 
   // Window outputs
-  logic                                           req_valid;
-  read_req_t                                      req;
-  logic                                           land_valid;
-  land_t                                          land;
-  logic                                           token_valid;
-  token_t                                         token;
-  logic                                           bag_closed;
-  logic       [   JOB_SLOT_W-1:0]                 bag_closed_job;
-  logic                                           eoj;
-  logic       [   JOB_SLOT_W-1:0]                 eoj_job;
-  end_req_t                                       end_req;
-  logic       [              1:0]                 ecc_single;
-  logic       [              1:0]                 ecc_double;
-  logic                                           req_take;
+  logic                                      req_valid;
+  read_req_t                                 req;
+  logic                                      land_valid;
+  land_t                                     land;
+  logic                                      token_valid;
+  token_t                                    token;
+  logic                                      bag_closed;
+  logic       [   JOB_SLOT_W-1:0]            bag_closed_job;
+  logic                                      eoj;
+  logic       [   JOB_SLOT_W-1:0]            eoj_job;
+  end_req_t                                  end_req;
+  logic       [              1:0]            ecc_single;
+  logic       [              1:0]            ecc_double;
+  logic                                      req_take;
 
   nh_csr_window #(
       .WINDOW_SLOTS(SLOTS),
@@ -183,13 +181,13 @@ module nh_fv_csr
   end
 
   // Control memory: bursts land in the order taken, one beat a cycle at most
-  burst_t [MEM_DEPTH-1:0]                     mem_r;
-  logic   [    MEM_W-1:0]                     mem_head_r;
-  logic   [      MEM_W:0]                     mem_count_r;
-  logic   [  BURST_W-1:0]                     beat_r;
-  burst_t                                     mem_head;
-  logic   [NUM_JOB_SLOTS-1:0][        MEM_W:0] mem_job_count;
-  logic   [        SLOTS-1:0][        MEM_W:0] mem_win_count;
+  burst_t [    MEM_DEPTH-1:0]          mem_r;
+  logic   [        MEM_W-1:0]          mem_head_r;
+  logic   [          MEM_W:0]          mem_count_r;
+  logic   [      BURST_W-1:0]          beat_r;
+  burst_t                              mem_head;
+  logic   [NUM_JOB_SLOTS-1:0][MEM_W:0] mem_job_count;
+  logic   [        SLOTS-1:0][MEM_W:0] mem_win_count;
 
   assign req_take   = i_take_offer && req_valid && int'(mem_count_r) < MEM_DEPTH;
   assign mem_head   = mem_r[mem_head_r];
@@ -231,7 +229,7 @@ module nh_fv_csr
     end else begin
       logic pop;
       pop = land_valid && land.last;
-      mem_head_r <= mem_head_r + MEM_W'(pop);
+      mem_head_r  <= mem_head_r + MEM_W'(pop);
       mem_count_r <= mem_count_r + (MEM_W + 1)'(req_take) - (MEM_W + 1)'(pop);
       if (land_valid) begin
         beat_r <= pop ? '0 : beat_r + 1'b1;
@@ -263,23 +261,23 @@ module nh_fv_csr
   end
 
   // Bags in each slot and the tokens picked from the head bag
-  logic       [SLOT_W-1:0]                    seq_r;
-  bag_t       [ SLOTS-1:0][              1:0] rec_r;
-  logic       [ SLOTS-1:0][              1:0] rec_count_r;
-  logic       [ SLOTS-1:0][   BAG_LEN_W-1:0] done_r;
-  logic                                       pick_valid;
-  pick_t                                      pick;
-  logic       [ SLOTS-1:0]                    hit_row;
-  logic       [ SLOTS-1:0]                    hit_poison;
-  logic       [ SLOTS-1:0]                    hit_last;
-  bag_t       [ SLOTS-1:0]                    head;
-  logic       [ SLOTS-1:0][ BEAT_ADDR_W-1:0] idx_beat;
-  logic       [ SLOTS-1:0][      LANE_W-1:0] idx_lane;
-  logic       [ SLOTS-1:0][ BEAT_ADDR_W-1:0] wgt_beat;
-  logic       [ SLOTS-1:0][      LANE_W-1:0] wgt_lane;
-  logic       [ SLOTS-1:0][SLOT_ENTRY_W-1:0] idx_entry;
-  logic       [ SLOTS-1:0][SLOT_ENTRY_W-1:0] wgt_entry;
-  logic       [ SLOTS-1:0]                    rec_job_hit;
+  logic  [SLOT_W-1:0]                   seq_r;
+  bag_t  [ SLOTS-1:0][             1:0] rec_r;
+  logic  [ SLOTS-1:0][             1:0] rec_count_r;
+  logic  [ SLOTS-1:0][   BAG_LEN_W-1:0] done_r;
+  logic                                 pick_valid;
+  pick_t                                pick;
+  logic  [ SLOTS-1:0]                   hit_row;
+  logic  [ SLOTS-1:0]                   hit_poison;
+  logic  [ SLOTS-1:0]                   hit_last;
+  bag_t  [ SLOTS-1:0]                   head;
+  logic  [ SLOTS-1:0][ BEAT_ADDR_W-1:0] idx_beat;
+  logic  [ SLOTS-1:0][      LANE_W-1:0] idx_lane;
+  logic  [ SLOTS-1:0][ BEAT_ADDR_W-1:0] wgt_beat;
+  logic  [ SLOTS-1:0][      LANE_W-1:0] wgt_lane;
+  logic  [ SLOTS-1:0][SLOT_ENTRY_W-1:0] idx_entry;
+  logic  [ SLOTS-1:0][SLOT_ENTRY_W-1:0] wgt_entry;
+  logic  [ SLOTS-1:0]                   rec_job_hit;
 
   assign pick_valid = u_dut.pick_eoj || u_dut.pick_poison || u_dut.pick_row;
   assign pick = u_dut.pick;
@@ -469,8 +467,13 @@ module nh_fv_csr
         hit_row[slot] |-> pick.token.last == (done_r[slot] + 1'b1 >= head[slot].len)
         && pick.token.no_row == (head[slot].len == '0) && !pick.token.poison
         && pick.pos == head[slot].pos + POS_W'(done_r[slot]))
-    else $error("nh_fv_csr: slot %0d token at position %0d, expected %0d", slot, pick.pos,
-                 head[slot].pos + POS_W'(done_r[slot]));
+    else
+      $error(
+          "nh_fv_csr: slot %0d token at position %0d, expected %0d",
+          slot,
+          pick.pos,
+          head[slot].pos + POS_W'(done_r[slot])
+      );
 
     a_pick_index :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

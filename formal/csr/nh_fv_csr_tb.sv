@@ -1,7 +1,5 @@
-// Random opener, job state, control memory and token sink for the nh_csr
-// window harness at the shipped 8 slots. The harness keeps every input legal,
-// so the bench only sets how often each thing happens. Landed beats carry
-// real code words, and about one in 200 has two flipped bits.
+// Random traffic for the nh_csr window harness at the shipped 8 slots. Landed
+// beats carry real code words, about one in 200 with two flipped bits.
 module nh_fv_csr_tb;
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -11,30 +9,30 @@ module nh_fv_csr_tb;
   // The interface asks for a reset of at least 16 cycles
   localparam int RESET_CYCLES = 16;
 
-  logic                                 clk = 1'b1;
-  logic                                 rst_n = 1'b0;
-  int                                   cycle = 0;
-  logic                                 item_offer = 1'b0;
-  open_item_t                           item_raw = '0;
-  logic        [NUM_JOB_SLOTS-1:0]      end_set = '0;
-  err_reason_e [NUM_JOB_SLOTS-1:0]      end_reason;
-  logic        [NUM_JOB_SLOTS-1:0]      quiet_offer = '0;
-  logic                                 take_offer = 1'b0;
-  logic                                 land_offer = 1'b0;
-  logic        [       WORD_W-1:0]      land_word = '0;
-  logic        [       CODE_W-1:0]      land_code;
-  logic        [       CODE_W-1:0]      land_flip = '0;
-  logic                                 token_ready = 1'b0;
-  int                                   item_chance = 50;
-  int                                   eoj_chance = 10;
-  int                                   end_chance = 1;
-  int                                   take_chance = 50;
-  int                                   land_chance = 50;
-  int                                   ready_chance = 70;
-  int                                   bags_closed = 0;
-  int                                   poisoned = 0;
-  int                                   job_ends = 0;
-  int                                   weighted = 0;
+  logic                            clk = 1'b1;
+  logic                            rst_n = 1'b0;
+  int                              cycle = 0;
+  logic                            item_offer = 1'b0;
+  open_item_t                      item_raw = '0;
+  logic        [NUM_JOB_SLOTS-1:0] end_set = '0;
+  err_reason_e [NUM_JOB_SLOTS-1:0] end_reason;
+  logic        [NUM_JOB_SLOTS-1:0] quiet_offer = '0;
+  logic                            take_offer = 1'b0;
+  logic                            land_offer = 1'b0;
+  logic        [       WORD_W-1:0] land_word = '0;
+  logic        [       CODE_W-1:0] land_code;
+  logic        [       CODE_W-1:0] land_flip = '0;
+  logic                            token_ready = 1'b0;
+  int                              item_chance = 50;
+  int                              eoj_chance = 10;
+  int                              end_chance = 1;
+  int                              take_chance = 50;
+  int                              land_chance = 50;
+  int                              ready_chance = 70;
+  int                              bags_closed = 0;
+  int                              poisoned = 0;
+  int                              job_ends = 0;
+  int                              weighted = 0;
 
   always #1 clk = !clk;
 
@@ -111,7 +109,7 @@ module nh_fv_csr_tb;
       if ($urandom_range(0, 199) == 0) begin
         int bit_at;
         bit_at = $urandom_range(0, GRANULE_W - 2);
-        land_flip[bit_at] <= 1'b1;
+        land_flip[bit_at]   <= 1'b1;
         land_flip[bit_at+1] <= 1'b1;
       end
       token_ready <= $urandom_range(0, 99) < ready_chance;

@@ -1,7 +1,6 @@
-// Formal harness for nh_mshr at MSHRS MSHRs, WAITERS waiters each and
-// ROB_ENTRIES ROB slots. It stands in for the two cache banks, the ROB, the
-// cache data RAM and a memory that answers each port's reads in order, and
-// follows one ROB slot from its link to an MSHR until its replay.
+// Formal harness for nh_mshr at small sizes, standing in for the banks, the
+// ROB, the data RAM and an in-order memory, and following one ROB slot from
+// its link to an MSHR until its replay.
 module nh_fv_mshr
   import nh_pkg::*;
   import nh_cache_pkg::*;
@@ -31,11 +30,11 @@ module nh_fv_mshr
     input logic                      i_err_ready,
 
     // Memory
-    input logic [NUM_READ_PORTS-1:0]                    i_arready,
-    input logic [NUM_READ_PORTS-1:0]                    i_r_offer,
-    input logic [NUM_READ_PORTS-1:0][              7:0] i_rdata_raw,
-    input logic [NUM_READ_PORTS-1:0][              1:0] i_rresp,
-    input logic [NUM_READ_PORTS-1:0][             3:0] i_wdog_raw
+    input logic [NUM_READ_PORTS-1:0]      i_arready,
+    input logic [NUM_READ_PORTS-1:0]      i_r_offer,
+    input logic [NUM_READ_PORTS-1:0][7:0] i_rdata_raw,
+    input logic [NUM_READ_PORTS-1:0][1:0] i_rresp,
+    input logic [NUM_READ_PORTS-1:0][3:0] i_wdog_raw
 );
 
   localparam int PORTS = NUM_READ_PORTS;
@@ -59,36 +58,36 @@ module nh_fv_mshr
   // ---------------------------------------------------------------------------
   // Unit under test
 
-  logic        [PORTS-1:0]                   arvalid;
-  logic        [PORTS-1:0][   READ_ID_W-1:0] arid;
-  logic        [PORTS-1:0][      ADDR_W-1:0] araddr;
-  logic        [PORTS-1:0]                   rvalid;
-  logic        [PORTS-1:0]                   rready;
-  logic        [PORTS-1:0][   READ_ID_W-1:0] rid;
-  logic        [PORTS-1:0][ READ_DATA_W-1:0] rdata;
-  logic        [PORTS-1:0][             1:0] rresp;
-  logic        [PORTS-1:0][      WDOG_W-1:0] wdog;
-  logic        [PORTS-1:0]                   fill_valid;
-  rob_write_t  [PORTS-1:0]                   fill;
-  logic        [BANKS-1:0]                   alloc_ok;
-  logic        [BANKS-1:0][  MSHR_IDX_W-1:0] alloc_idx;
-  logic        [BANKS-1:0]                   alloc_take;
-  logic        [BANKS-1:0]                   alloc_valid;
-  mshr_alloc_t [BANKS-1:0]                   alloc;
-  logic        [BANKS-1:0]                   merge_valid;
-  mshr_merge_t [BANKS-1:0]                   merge;
-  logic        [BANKS-1:0]                   merge_ok;
-  logic        [BANKS-1:0]                   tagop_valid;
-  tag_op_t     [BANKS-1:0]                   tagop;
-  logic        [BANKS-1:0]                   tagop_ready;
-  logic        [BANKS-1:0]                   tagop_done;
-  logic        [BANKS-1:0][  MSHR_IDX_W-1:0] tagop_done_mshr;
-  logic        [PORTS-1:0]                   fill_wr_valid;
-  fill_write_t [PORTS-1:0]                   fill_wr;
-  logic        [LANES-1:0]                   landed_valid;
-  logic        [LANES-1:0][  MSHR_IDX_W-1:0] landed_mshr;
-  logic                                      err_valid;
-  err_event_t                                err_event;
+  logic        [PORTS-1:0]                  arvalid;
+  logic        [PORTS-1:0][  READ_ID_W-1:0] arid;
+  logic        [PORTS-1:0][     ADDR_W-1:0] araddr;
+  logic        [PORTS-1:0]                  rvalid;
+  logic        [PORTS-1:0]                  rready;
+  logic        [PORTS-1:0][  READ_ID_W-1:0] rid;
+  logic        [PORTS-1:0][READ_DATA_W-1:0] rdata;
+  logic        [PORTS-1:0][            1:0] rresp;
+  logic        [PORTS-1:0][     WDOG_W-1:0] wdog;
+  logic        [PORTS-1:0]                  fill_valid;
+  rob_write_t  [PORTS-1:0]                  fill;
+  logic        [BANKS-1:0]                  alloc_ok;
+  logic        [BANKS-1:0][ MSHR_IDX_W-1:0] alloc_idx;
+  logic        [BANKS-1:0]                  alloc_take;
+  logic        [BANKS-1:0]                  alloc_valid;
+  mshr_alloc_t [BANKS-1:0]                  alloc;
+  logic        [BANKS-1:0]                  merge_valid;
+  mshr_merge_t [BANKS-1:0]                  merge;
+  logic        [BANKS-1:0]                  merge_ok;
+  logic        [BANKS-1:0]                  tagop_valid;
+  tag_op_t     [BANKS-1:0]                  tagop;
+  logic        [BANKS-1:0]                  tagop_ready;
+  logic        [BANKS-1:0]                  tagop_done;
+  logic        [BANKS-1:0][ MSHR_IDX_W-1:0] tagop_done_mshr;
+  logic        [PORTS-1:0]                  fill_wr_valid;
+  fill_write_t [PORTS-1:0]                  fill_wr;
+  logic        [LANES-1:0]                  landed_valid;
+  logic        [LANES-1:0][ MSHR_IDX_W-1:0] landed_mshr;
+  logic                                     err_valid;
+  err_event_t                               err_event;
 
   nh_mshr #(
       .NUM_MSHRS  (MSHRS),
@@ -149,13 +148,13 @@ module nh_fv_mshr
   // fill has landed or its error tag update is done, and a bank allocates no
   // set and way, and no sector, that is owned, because its lookup would merge.
 
-  logic [BANKS-1:0]                 take_r;
-  logic [BANKS-1:0][MSHR_IDX_W-1:0] take_idx_r;
-  logic [MSHRS-1:0]                 owner_r;
+  logic [BANKS-1:0]                    take_r;
+  logic [BANKS-1:0][   MSHR_IDX_W-1:0] take_idx_r;
+  logic [MSHRS-1:0]                    owner_r;
   logic [MSHRS-1:0][SECTOR_ADDR_W-1:0] owner_sector_r;
-  logic [MSHRS-1:0][WAY_W-1:0]      owner_way_r;
-  logic [MSHRS-1:0]                 owner_clear;
-  logic [MSHRS-1:0]                 owner_set;
+  logic [MSHRS-1:0][        WAY_W-1:0] owner_way_r;
+  logic [MSHRS-1:0]                    owner_clear;
+  logic [MSHRS-1:0]                    owner_set;
 
   assign alloc_take = i_take_offer & alloc_ok;
 
@@ -393,11 +392,11 @@ module nh_fv_mshr
   // ---------------------------------------------------------------------------
   // Answer of each MSHR, as the memory gave it or as the watchdog made it
 
-  logic    [MSHRS-1:0]                    answer_set;
-  rd_err_e [MSHRS-1:0]                    answer_err;
-  logic    [MSHRS-1:0][    SECTOR_W-1:0] answer_data;
-  rd_err_e [MSHRS-1:0]                    answer_err_r;
-  logic    [MSHRS-1:0][    SECTOR_W-1:0] answer_data_r;
+  logic    [MSHRS-1:0]               answer_set;
+  rd_err_e [MSHRS-1:0]               answer_err;
+  logic    [MSHRS-1:0][SECTOR_W-1:0] answer_data;
+  rd_err_e [MSHRS-1:0]               answer_err_r;
+  logic    [MSHRS-1:0][SECTOR_W-1:0] answer_data_r;
 
   function automatic rd_err_e resp_err(input logic [1:0] resp);
     case (resp)
@@ -450,7 +449,7 @@ module nh_fv_mshr
         rx_q_r[port][0] <= rx_q_r[port][1];
       end
       if (r_fire[port]) begin
-        rx_q_r[port][1'(rx_count_r[port] - 2'(rx_pop))] <= mem_r[port][mem_head_r[port]];
+        rx_q_r[port][1'(rx_count_r[port]-2'(rx_pop))] <= mem_r[port][mem_head_r[port]];
       end
     end
   end
@@ -515,15 +514,14 @@ module nh_fv_mshr
 
   always_comb begin
     for (int mshr = 0; mshr < MSHRS; mshr++) begin
-      freeing[mshr] = u_dut.state_r[mshr] != STATE_FREE
-          && u_dut.state_nxt[mshr] == STATE_FREE;
+      freeing[mshr] = u_dut.state_r[mshr] != STATE_FREE && u_dut.state_nxt[mshr] == STATE_FREE;
     end
   end
 
 `ifdef FORMAL
-  logic                                      first_r = 1'b1;
-  logic [ROB_SLOT_W-1:0]                     track_slot_r;
-  logic [PORTS-1:0][3:0]                     wdog_r;
+  logic                       first_r = 1'b1;
+  logic [ROB_SLOT_W-1:0]      track_slot_r;
+  logic [     PORTS-1:0][3:0] wdog_r;
 
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
@@ -628,9 +626,11 @@ module nh_fv_mshr
 
   always_comb begin
     c_replay_data : cover (i_rst_n && track_replay[1] && fill[1].err == RD_OK && track_linked_r);
-    c_replay_timeout : cover (i_rst_n && track_replay != '0 && answer_err_r[track_mshr_r] == RD_TIMEOUT);
+    c_replay_timeout :
+    cover (i_rst_n && track_replay != '0 && answer_err_r[track_mshr_r] == RD_TIMEOUT);
     c_late : cover (i_rst_n && err_valid && i_err_ready);
-    c_merge : cover (i_rst_n && track_link && (merge_valid & merge_ok) != '0 && !alloc_valid[0]
+    c_merge :
+    cover (i_rst_n && track_link && (merge_valid & merge_ok) != '0 && !alloc_valid[0]
         && !alloc_valid[1]);
   end
 `else

@@ -1,8 +1,5 @@
-// Random banks, ROB, cache data RAM and memory for the nh_mshr harness at the
-// shipped sizes. Sectors come from a small range so that lines collide, the
-// memory holds up to four reads per port and answers them in order, and the
-// watchdog limit is 1 to 15 cycles, so that reads retire both on AR and after
-// it. The followed ROB slot changes at every reset.
+// Random traffic for the nh_mshr harness at the shipped sizes, with sectors
+// from a small range so that lines collide, and a watchdog limit of 1 to 15.
 module nh_fv_mshr_tb;
   import nh_pkg::*;
   import nh_cache_pkg::*;
@@ -14,33 +11,33 @@ module nh_fv_mshr_tb;
   localparam int PORTS = NUM_READ_PORTS;
   localparam int BANKS = CACHE_BANKS;
 
-  logic                               clk = 1'b1;
-  logic                               rst_n = 1'b0;
-  int                                 cycle = 0;
-  logic        [    ROB_SLOT_W-1:0] track_slot = '0;
-  logic        [         BANKS-1:0] take_offer = '0;
-  mshr_alloc_t [         BANKS-1:0] alloc_raw = '0;
-  logic        [         BANKS-1:0] merge_offer = '0;
-  mshr_merge_t [         BANKS-1:0] merge_raw = '0;
-  logic        [         BANKS-1:0] tagop_ready = '0;
-  logic        [         BANKS-1:0] tagop_done_offer = '0;
-  logic        [         PORTS-1:0] fill_wr_ready = '0;
-  logic        [         PORTS-1:0] landed_offer = '0;
-  logic        [         PORTS-1:0] landed_half = '0;
-  logic        [         PORTS-1:0] fill_ready = '0;
-  logic                             err_ready = 1'b0;
-  logic        [         PORTS-1:0] arready = '0;
-  logic        [         PORTS-1:0] r_offer = '0;
-  logic        [PORTS-1:0][    7:0] rdata_raw = '0;
-  logic        [PORTS-1:0][    1:0] rresp = '0;
-  logic        [PORTS-1:0][    3:0] wdog_raw = '1;
-  int                               busy_chance = 50;
-  int                               ready_chance = 70;
-  int                               replays_ok = 0;
-  int                               replays_timeout = 0;
-  int                               late = 0;
-  int                               merged = 0;
-  int                               retired_on_ar = 0;
+  logic                              clk = 1'b1;
+  logic                              rst_n = 1'b0;
+  int                                cycle = 0;
+  logic        [ROB_SLOT_W-1:0]      track_slot = '0;
+  logic        [     BANKS-1:0]      take_offer = '0;
+  mshr_alloc_t [     BANKS-1:0]      alloc_raw = '0;
+  logic        [     BANKS-1:0]      merge_offer = '0;
+  mshr_merge_t [     BANKS-1:0]      merge_raw = '0;
+  logic        [     BANKS-1:0]      tagop_ready = '0;
+  logic        [     BANKS-1:0]      tagop_done_offer = '0;
+  logic        [     PORTS-1:0]      fill_wr_ready = '0;
+  logic        [     PORTS-1:0]      landed_offer = '0;
+  logic        [     PORTS-1:0]      landed_half = '0;
+  logic        [     PORTS-1:0]      fill_ready = '0;
+  logic                              err_ready = 1'b0;
+  logic        [     PORTS-1:0]      arready = '0;
+  logic        [     PORTS-1:0]      r_offer = '0;
+  logic        [     PORTS-1:0][7:0] rdata_raw = '0;
+  logic        [     PORTS-1:0][1:0] rresp = '0;
+  logic        [     PORTS-1:0][3:0] wdog_raw = '1;
+  int                                busy_chance = 50;
+  int                                ready_chance = 70;
+  int                                replays_ok = 0;
+  int                                replays_timeout = 0;
+  int                                late = 0;
+  int                                merged = 0;
+  int                                retired_on_ar = 0;
 
   always #1 clk = !clk;
 
@@ -219,11 +216,13 @@ module nh_fv_mshr_tb;
 
   final begin
     if (replays_ok == 0 || replays_timeout == 0 || late == 0 || merged == 0 || retired_on_ar == 0) begin
-      $error("nh_fv_mshr_tb: %0d followed replays with data, %0d timed out, %0d late, %0d merges, %0d retired on AR",
-             replays_ok, replays_timeout, late, merged, retired_on_ar);
+      $error(
+          "nh_fv_mshr_tb: %0d followed replays with data, %0d timed out, %0d late, %0d merges, %0d retired on AR",
+          replays_ok, replays_timeout, late, merged, retired_on_ar);
     end else begin
-      $display("nh_fv_mshr_tb: finished %0d cycles, %0d followed replays with data, %0d timed out, %0d late answers, %0d retired on AR",
-               CYCLES, replays_ok, replays_timeout, late, retired_on_ar);
+      $display(
+          "nh_fv_mshr_tb: finished %0d cycles, %0d followed replays with data, %0d timed out, %0d late answers, %0d retired on AR",
+          CYCLES, replays_ok, replays_timeout, late, retired_on_ar);
     end
   end
 

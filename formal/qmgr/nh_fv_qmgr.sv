@@ -1,10 +1,6 @@
-// Formal harness for the nh_qmgr control master: its read side (nh_qmgr_rd)
-// at SLOTS transaction slots and its completion records (nh_qmgr_cpl). A
-// memory on each side keeps every read or write it took until its last beat
-// or its response has gone. We check that an ID is never sent while the
-// memory still holds a transaction with that ID, that every read of nh_csr and
-// every descriptor fetch ends exactly once, and that every dispatched job gets
-// exactly one record and retires, both in dispatch order.
+// Formal harness for the nh_qmgr control master (nh_qmgr_rd at SLOTS read
+// slots, and nh_qmgr_cpl): fresh IDs, reads and fetches ended once, and
+// completion records and retirement in dispatch order.
 module nh_fv_qmgr
   import nh_pkg::*;
   import nh_qmgr_pkg::*;
@@ -55,32 +51,32 @@ module nh_fv_qmgr
     logic [7:0] len;
   } mem_read_t;
 
-  logic                   arvalid;
-  logic [  CTRL_ID_W-1:0] arid;
-  logic [     ADDR_W-1:0] araddr;
-  logic [            7:0] arlen;
-  logic [            2:0] arsize;
-  logic [            1:0] arburst;
-  logic                   rvalid;
-  logic                   rready;
-  logic [  CTRL_ID_W-1:0] rid;
-  logic                   rlast;
-  logic                   csr_valid_r;
-  logic                   csr_ready;
-  ctrl_rd_req_t           csr_req_r;
-  logic                   rsp_valid;
-  ctrl_rd_rsp_t           rsp;
-  logic                   fetch_valid_r;
-  logic                   fetch_ready;
-  logic [    QUEUE_W-1:0] fetch_queue_r;
-  logic [     ADDR_W-1:0] fetch_addr_r;
-  logic                   fetch_beat_valid;
-  logic                   fetch_beat_second;
-  logic [CTRL_DATA_W-1:0] fetch_beat_data;
-  logic                   fetch_end;
-  err_reason_e            fetch_reason;
-  logic [    QUEUE_W-1:0] fetch_end_queue;
-  logic                   late;
+  logic                           arvalid;
+  logic         [  CTRL_ID_W-1:0] arid;
+  logic         [     ADDR_W-1:0] araddr;
+  logic         [            7:0] arlen;
+  logic         [            2:0] arsize;
+  logic         [            1:0] arburst;
+  logic                           rvalid;
+  logic                           rready;
+  logic         [  CTRL_ID_W-1:0] rid;
+  logic                           rlast;
+  logic                           csr_valid_r;
+  logic                           csr_ready;
+  ctrl_rd_req_t                   csr_req_r;
+  logic                           rsp_valid;
+  ctrl_rd_rsp_t                   rsp;
+  logic                           fetch_valid_r;
+  logic                           fetch_ready;
+  logic         [    QUEUE_W-1:0] fetch_queue_r;
+  logic         [     ADDR_W-1:0] fetch_addr_r;
+  logic                           fetch_beat_valid;
+  logic                           fetch_beat_second;
+  logic         [CTRL_DATA_W-1:0] fetch_beat_data;
+  logic                           fetch_end;
+  err_reason_e                    fetch_reason;
+  logic         [    QUEUE_W-1:0] fetch_end_queue;
+  logic                           late;
 
   nh_qmgr_rd #(
       .RD_SLOTS  (SLOTS),
@@ -129,8 +125,8 @@ module nh_fv_qmgr
   // Requesters. nh_csr holds a read until taken and reuses a tag only after
   // its last beat, and each queue has one descriptor fetch in flight at most.
 
-  logic [NUM_TAGS-1:0]   tag_open_r;
-  logic [NUM_TAGS-1:0]   tag_close;
+  logic [  NUM_TAGS-1:0] tag_open_r;
+  logic [  NUM_TAGS-1:0] tag_close;
   logic [NUM_QUEUES-1:0] queue_open_r;
   logic [NUM_QUEUES-1:0] queue_close;
   logic                  csr_take;
@@ -155,7 +151,7 @@ module nh_fv_qmgr
         fetch_valid_r <= i_fetch_offer && !queue_open_r[i_fetch_queue]
             && !(fetch_take && fetch_queue_r == i_fetch_queue);
         fetch_queue_r <= i_fetch_queue;
-        fetch_addr_r  <= '0;
+        fetch_addr_r <= '0;
       end
     end
   end
@@ -176,10 +172,8 @@ module nh_fv_qmgr
       tag_open_r   <= '0;
       queue_open_r <= '0;
     end else begin
-      tag_open_r <= (tag_open_r & ~tag_close)
-          | (NUM_TAGS'(csr_take) << csr_req_r.tag);
-      queue_open_r <= (queue_open_r & ~queue_close)
-          | (NUM_QUEUES'(fetch_take) << fetch_queue_r);
+      tag_open_r   <= (tag_open_r & ~tag_close) | (NUM_TAGS'(csr_take) << csr_req_r.tag);
+      queue_open_r <= (queue_open_r & ~queue_close) | (NUM_QUEUES'(fetch_take) << fetch_queue_r);
     end
   end
 
@@ -248,40 +242,40 @@ module nh_fv_qmgr
   localparam int ORDER_W = ORDER_IDX_W + 1;
   localparam logic [3:0] CMD_OPCODE = 4'd2;
 
-  logic                                  push_valid;
-  logic                                  done_valid;
-  job_done_t                             job_done;
-  logic                                  cmd_valid_r;
-  logic        [               QUEUE_W-1:0] cmd_queue_r;
-  logic                                  cmd_ready;
-  job_ctx_t    [NUM_JOB_SLOTS-1:0]       job_ctx_r;
-  logic        [NUM_JOB_SLOTS-1:0]       slot_reject_r;
-  logic        [NUM_JOB_SLOTS-1:0]       slot_busy_r;
-  logic        [NUM_JOB_SLOTS-1:0]       slot_done_r;
-  logic        [JOB_TAG_W-1:0]           push_seq_r;
-  queue_cfg_t  [   NUM_QUEUES-1:0]       queue_cfg;
-  logic                                  awvalid;
-  logic        [             CTRL_ID_W-1:0] awid;
-  logic        [                ADDR_W-1:0] awaddr;
-  logic        [                       7:0] awlen;
-  logic        [                       2:0] awsize;
-  logic        [                       1:0] awburst;
-  logic                                  wvalid;
-  logic        [           CTRL_DATA_W-1:0] wdata;
-  logic        [           CTRL_STRB_W-1:0] wstrb;
-  logic                                  wlast;
-  logic                                  bvalid;
-  logic                                  bready;
-  logic        [             CTRL_ID_W-1:0] bid;
-  logic                                  job_retire;
-  logic        [            JOB_SLOT_W-1:0] job_retire_slot;
-  logic                                  cmd_retire;
-  logic        [               QUEUE_W-1:0] retire_queue;
-  logic        [NUM_QUEUES-1:0][RING_PTR_W-1:0] cpl_tail;
-  logic        [            NUM_QUEUES-1:0] cpl_event;
-  logic                                  cpl_err_valid;
-  err_event_t                            cpl_err_event;
-  logic                                  cpl_late;
+  logic                                           push_valid;
+  logic                                           done_valid;
+  job_done_t                                      job_done;
+  logic                                           cmd_valid_r;
+  logic       [      QUEUE_W-1:0]                 cmd_queue_r;
+  logic                                           cmd_ready;
+  job_ctx_t   [NUM_JOB_SLOTS-1:0]                 job_ctx_r;
+  logic       [NUM_JOB_SLOTS-1:0]                 slot_reject_r;
+  logic       [NUM_JOB_SLOTS-1:0]                 slot_busy_r;
+  logic       [NUM_JOB_SLOTS-1:0]                 slot_done_r;
+  logic       [    JOB_TAG_W-1:0]                 push_seq_r;
+  queue_cfg_t [   NUM_QUEUES-1:0]                 queue_cfg;
+  logic                                           awvalid;
+  logic       [    CTRL_ID_W-1:0]                 awid;
+  logic       [       ADDR_W-1:0]                 awaddr;
+  logic       [              7:0]                 awlen;
+  logic       [              2:0]                 awsize;
+  logic       [              1:0]                 awburst;
+  logic                                           wvalid;
+  logic       [  CTRL_DATA_W-1:0]                 wdata;
+  logic       [  CTRL_STRB_W-1:0]                 wstrb;
+  logic                                           wlast;
+  logic                                           bvalid;
+  logic                                           bready;
+  logic       [    CTRL_ID_W-1:0]                 bid;
+  logic                                           job_retire;
+  logic       [   JOB_SLOT_W-1:0]                 job_retire_slot;
+  logic                                           cmd_retire;
+  logic       [      QUEUE_W-1:0]                 retire_queue;
+  logic       [   NUM_QUEUES-1:0][RING_PTR_W-1:0] cpl_tail;
+  logic       [   NUM_QUEUES-1:0]                 cpl_event;
+  logic                                           cpl_err_valid;
+  err_event_t                                     cpl_err_event;
+  logic                                           cpl_late;
 
   assign push_valid = i_rst_n && i_push_offer && !slot_busy_r[i_push_slot];
   assign done_valid = i_rst_n && i_done_offer && slot_busy_r[i_done_slot] && !slot_done_r[i_done_slot];
@@ -383,16 +377,16 @@ module nh_fv_qmgr
 
   // Jobs in dispatch order, with the next one to get its record and the next
   // one to retire
-  logic [ORDER_DEPTH-1:0][JOB_SLOT_W-1:0] order_slot_r;
-  logic [ORDER_DEPTH-1:0][JOB_TAG_W-1:0]  order_seq_r;
-  logic [ORDER_DEPTH-1:0][QUEUE_W-1:0]    order_queue_r;
-  logic [ORDER_DEPTH-1:0]                 order_reject_r;
-  logic [ORDER_W-1:0]                       order_tail_r;
-  logic [ORDER_W-1:0]                       record_next_r;
-  logic [ORDER_W-1:0]                       retire_next_r;
-  logic                                     w_fire;
-  cpl_record_t                              w_record;
-  logic                                     job_record;
+  logic        [ORDER_DEPTH-1:0][JOB_SLOT_W-1:0] order_slot_r;
+  logic        [ORDER_DEPTH-1:0][ JOB_TAG_W-1:0] order_seq_r;
+  logic        [ORDER_DEPTH-1:0][   QUEUE_W-1:0] order_queue_r;
+  logic        [ORDER_DEPTH-1:0]                 order_reject_r;
+  logic        [    ORDER_W-1:0]                 order_tail_r;
+  logic        [    ORDER_W-1:0]                 record_next_r;
+  logic        [    ORDER_W-1:0]                 retire_next_r;
+  logic                                          w_fire;
+  cpl_record_t                                   w_record;
+  logic                                          job_record;
 
   assign w_fire = wvalid && i_wready;
   assign w_record = cpl_record_t'(wdata[$bits(cpl_record_t)-1:0]);
@@ -410,7 +404,7 @@ module nh_fv_qmgr
     end
     if (push_valid) begin
       order_slot_r[order_tail_r[ORDER_IDX_W-1:0]] <= i_push_slot;
-      order_seq_r[order_tail_r[ORDER_IDX_W-1:0]]  <= push_seq_r;
+      order_seq_r[order_tail_r[ORDER_IDX_W-1:0]] <= push_seq_r;
       order_queue_r[order_tail_r[ORDER_IDX_W-1:0]] <= i_push_queue;
       order_reject_r[order_tail_r[ORDER_IDX_W-1:0]] <= i_push_reject;
     end

@@ -1,8 +1,5 @@
-// Random nh_csr reads, descriptor fetches, dispatched jobs, commands and
-// memory for the nh_qmgr control-master harness, with the shipped 16 read
-// slots. Each memory holds up to four transactions and answers them in order,
-// and the watchdog limit of 1 to 15 cycles retires transactions that the
-// memory still holds, so that late answers and reused IDs come often.
+// Random traffic for the nh_qmgr control-master harness with the shipped 16
+// read slots and a watchdog limit of 1 to 15, so that late answers come often.
 module nh_fv_qmgr_tb;
   import nh_pkg::*;
   import nh_qmgr_pkg::*;
@@ -159,11 +156,13 @@ module nh_fv_qmgr_tb;
   final begin
     if (answered == 0 || timeouts == 0 || fetch_ends == 0 || lates == 0 || records == 0
         || retired == 0 || cpl_lates == 0) begin
-      $error("nh_fv_qmgr_tb: %0d reads answered, %0d timed out, %0d fetches ended, %0d late, %0d records, %0d retired, %0d late B",
-             answered, timeouts, fetch_ends, lates, records, retired, cpl_lates);
+      $error(
+          "nh_fv_qmgr_tb: %0d reads answered, %0d timed out, %0d fetches ended, %0d late, %0d records, %0d retired, %0d late B",
+          answered, timeouts, fetch_ends, lates, records, retired, cpl_lates);
     end else begin
-      $display("nh_fv_qmgr_tb: finished %0d cycles, %0d reads answered, %0d timed out, %0d fetches, %0d late answers, %0d records, %0d jobs retired, %0d late B",
-               CYCLES, answered, timeouts, fetch_ends, lates, records, retired, cpl_lates);
+      $display(
+          "nh_fv_qmgr_tb: finished %0d cycles, %0d reads answered, %0d timed out, %0d fetches, %0d late answers, %0d records, %0d jobs retired, %0d late B",
+          CYCLES, answered, timeouts, fetch_ends, lates, records, retired, cpl_lates);
     end
   end
 
