@@ -51,6 +51,7 @@ module nh_fv_csr
   open_item_t                                item_r;
   logic                                      item_ready;
   logic                                      item_take;
+  logic                                      item_open;
   logic                                      item_load;
   logic                                      item_legal;
   open_item_t                                item_new;
@@ -114,6 +115,9 @@ module nh_fv_csr
   // their beat counts follow from the lane and length as the opener works
   // them out.
   assign item_take = item_valid_r && item_ready;
+
+  // A bag of a job that is ending is taken and dropped, and opens no slot
+  assign item_open = item_take && !item_r.eoj && !ending_r[item_r.bag.job];
 
   always_comb begin
     for (int job = 0; job < NUM_JOB_SLOTS; job++) begin
@@ -316,7 +320,7 @@ module nh_fv_csr
         end else if (hit_row[slot]) begin
           done_r[slot] <= done_r[slot] + 1'b1;
         end
-        if (item_take && !item_r.eoj && seq_r == SLOT_W'(slot)) begin
+        if (item_open && seq_r == SLOT_W'(slot)) begin
           rec_r[slot][count[0]] <= item_r.bag;
           count = count + 1'b1;
         end
@@ -328,7 +332,7 @@ module nh_fv_csr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seq_r <= '0;
-    end else if (item_take && !item_r.eoj) begin
+    end else if (item_open) begin
       seq_r <= seq_r + 1'b1;
     end
   end
