@@ -14,6 +14,7 @@ rtl/common/nh_secded_dec.sv
 rtl/common/nh_secded_enc_wide.sv
 rtl/common/nh_secded_dec_wide.sv
 rtl/common/nh_ram_macro_1r1w.sv
+rtl/common/nh_ram_read.sv
 rtl/common/nh_ram_1r1w.sv
 rtl/csr/nh_csr_token.sv
 rtl/csr/nh_csr_window.sv
