@@ -10,11 +10,6 @@ FORMAL_PROOFS ?= fifo rr_arb wrr_arb find_first2 secded elog rob out csr mshr qm
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= 2
 FORMAL_SIM_TIMEOUT ?= 600
-# Benches whose registers start at zero instead of unknown. The buffer RAMs of
-# nh_csr_token get an unknown read enable at the first clock edge, before the
-# reset has reached the window, and the RAM wrapper's own check stops the run
-# there (a known issue of the RTL, listed in formal/README.rst).
-FORMAL_SIM_ZERO_START_PROOFS ?= csr
 
 include tools/formal_sim.mk
 
@@ -32,8 +27,7 @@ formal-sim:
 	for proof in $(FORMAL_PROOFS); do \
 	  bench=nh_fv_$${proof}_tb; log=$(BUILD)/formal-sim/$$proof.log; \
 	  test -f formal/$$proof/sim.f || { echo "$$proof: formal/$$proof/sim.f is missing" >&2; status=1; continue; }; \
-	  start=; case " $(FORMAL_SIM_ZERO_START_PROOFS) " in *" $$proof "*) start="$(FORMAL_SIM_ZERO_START)";; esac; \
-	  timeout $(FORMAL_SIM_TIMEOUT) $(FORMAL_SIM) $$start -f formal/$$proof/sim.f --top $$bench --seed $(SEED) \
+	  timeout $(FORMAL_SIM_TIMEOUT) $(FORMAL_SIM) -f formal/$$proof/sim.f --top $$bench --seed $(SEED) \
 	    > $$log 2>&1; code=$$?; \
 	  if [ $$code = 0 ] && grep -q "^$$bench: finished" $$log; then \
 	    grep "^$$bench: finished" $$log; \

@@ -67,8 +67,9 @@ module nh_csr_token
   logic                                       unused_token_empty;
   logic                                       unused_token_full;
 
-  assign read_idx = i_pick_valid && i_pick.read_idx;
-  assign read_wgt = i_pick_valid && i_pick.read_wgt;
+  // Reads held off in reset, when the pick may still be unknown
+  assign read_idx = i_rst_n && i_pick_valid && i_pick.read_idx;
+  assign read_wgt = i_rst_n && i_pick_valid && i_pick.read_wgt;
 
   // Buffers
   nh_ram_1r1w #(
