@@ -5,5 +5,3 @@
 # short. FORMAL_SIM_EXCERPT prints the first failures of a log.
 FORMAL_SIM := poppy sim --timescale 1ns/1ps --stop-after-errors 10
 FORMAL_SIM_EXCERPT := grep -m 5 -A 1 '^ERROR:'
-# Registers start at zero in the benches named by FORMAL_SIM_ZERO_START_PROOFS
-FORMAL_SIM_ZERO_START := --x-initial 0
