@@ -20,7 +20,7 @@ KNOWN_ISSUES ?= dv/known_issues.txt
 # benches and their tests share. The benches run at once, and the top bench
 # runs its tests as separate processes. On 8 cores shared with other builds
 # the model bench took 1 minute, common, fin, fp and red 1.5 to 3.5, cache 4,
-# and top 18 (10 of them to build).
+# and top 16.5 (11 of them to build).
 BENCH_TIMEOUT ?= 600 cache=900 top=1800
 TEST_JOBS ?= $(shell nproc)
 RUN_TESTS = $(PYTHON) dv/run_tests.py --benches $(BENCH_DIR) --known $(KNOWN_ISSUES) \
