@@ -992,7 +992,7 @@ counts it and what rewrites the word.
    * - 1 error log
      - once, when the record is read ahead to be shown in the registers
      - a later record in that entry
-   * - 2 index and weight buffer
+   * - 2 offset, index and weight buffer
      - index and weight beats once, on the first index or weight a bag takes
        from the beat. Offset beats once per read of the beat, by the offset
        check or by the bag opening.
@@ -1026,7 +1026,9 @@ A bank of the cache drops at most two such lines at a time, each for about
 ten cycles. A corrected data word in a third line of the same bank found in
 that time is counted, and counted again on its next read, which then drops
 the line. A word with errors in several 64-bit granules counts once per
-corrected granule in the accumulator and once per word elsewhere.
+corrected granule in the accumulator and once per word elsewhere. A gather
+buffer slot and a row's metadata word are each read once, so ECC_DOUBLE also
+counts an uncorrectable one once.
 
 The row metadata RAM holds the index, weight and poison state of each row the
 engine issues, and of each marker it issues in place of a row (for an empty bag
@@ -1257,15 +1259,15 @@ Error injection
 ~~~~~~~~~~~~~~~
 
 Writing ECC_INJECT with ARM set arms RAM number RAM (0 descriptor, 1 error
-log, 2 index and weight buffer, 3 cache tag, 4 cache LRU, 5 cache data, 6
-gather buffer, 7 accumulator, 8 row metadata). The next write into that RAM
-stores its encoded word with bit BIT flipped, and with DOUBLE also bit BIT + 1
-(BIT must then be even). ARM then clears. BIT counts from bit 0 of the stored
-word, data bits first and check bits last. A BIT below 28 is a data bit in
-every RAM. Only the low bits of BIT that address the stored word are used, and
-a BIT that still lies past the word's width flips nothing.
-Arming again before the write replaces the earlier setting. The RAM numbers
-also index ECC_SINGLE and ECC_DOUBLE.
+log, 2 offset, index and weight buffer, 3 cache tag, 4 cache LRU, 5 cache
+data, 6 gather buffer, 7 accumulator, 8 row metadata). The next write into
+that RAM stores its encoded word with bit BIT flipped, and with DOUBLE also
+bit BIT + 1 (BIT must then be even). ARM then clears. BIT counts from bit 0 of
+the stored word, data bits first and check bits last. A BIT below 28 is a data
+bit in every RAM. Only the low bits of BIT that address the stored word are
+used, and a BIT that still lies past the word's width flips nothing. Arming
+again before the write replaces the earlier setting. The RAM numbers also
+index ECC_SINGLE and ECC_DOUBLE.
 
 Pause, abort and queue reset
 ----------------------------
