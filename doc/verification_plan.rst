@@ -4,13 +4,12 @@ Verification plan
 Everything Nuthatch-SLS does can be seen at its ports and registers: the
 sectors it reads, the rows it writes or streams, one completion record per job
 and one error record per error. We check it there, against one
-transaction-level model of the interface specification (``doc/interface.rst``),
-and give the units that are hardest to reach from the top their own benches.
-The method follows "spp_send: Verification Plan", sections 1, 3 and 4. The
-requirement items are those of Nuthatch-SLS requirements, sections Exact
-results, Error detection and recovery, Maintenance, Measured targets,
-Invariants and Corner cases, and the review rows are those of
-``doc/design_review.rst``.
+transaction-level model of the Nuthatch-SLS interface specification, and give
+the units that are hardest to reach from the top their own benches. The method
+follows "spp_send: Verification Plan", sections 1, 3 and 4. The requirement
+items are those of Nuthatch-SLS requirements, sections Exact results, Error
+detection and recovery, Maintenance, Measured targets, Invariants and Corner
+cases, and the review rows are those of the Design review.
 
 Method
 ------
@@ -21,9 +20,9 @@ record, the error records and every output row, bit for bit. It has no notion
 of time, so an output that depends on memory timing cannot match it. The
 model and the tests come from the specification alone, never from the RTL.
 Where the two disagree, the specification decides which one is fixed.
-Where the specification leaves a choice, the model's reading is listed in
-``dv/model/README.rst`` and the top bench's own in
-``dv/tests/top/README.rst``.
+Where the specification leaves a choice, the model's reading is listed in the
+Reference model document and the top bench's own in Top-level testbench,
+section Tests.
 
 Every test is self-checking, and every bench that simulates RTL builds it with
 assertions on and starts it from a random initial state. A test passes on its
@@ -44,10 +43,25 @@ Every rejection is checked twice. The completion record must carry the
 expected STATUS, REASON, QUEUE, JOB_TAG and INDEX, and the error log, which the
 bench pops through the registers after each batch of jobs, must hold the
 model's records (REASON, QUEUE, JOB_TAG, BAG, TABLE, INDEX), one for one.
-Cache and accumulator records are matched on fewer fields, for the reason
-given in ``dv/tests/top/README.rst``. Each ERR_COUNT must equal the records
-logged for its reason. Every rejected job is
-followed by a good job in the same queue, which must pass.
+Cache records are matched on their reason with zero job fields and any INDEX,
+and up to four more of the same reason are accepted, because the
+specification does not say how many lookups report one bad word. Each
+ERR_COUNT must equal the records logged for its reason, and once the log has
+dropped records the counts must add up to the records logged and dropped.
+Every rejected job is followed by a good job in the same queue, which must
+pass.
+
+Where an outcome depends on memory timing, the bench accepts the outcomes the
+specification allows and no others, except where the specification leaves a
+count or an order of records open (see `Not verified yet`_). A job that ends
+early (an abort, a queue reset, a failed or lost control read, an
+uncorrectable buffer word, a failure of the second offsets pass) must keep to
+the bounds of the interface specification, section Early end of a job: bags 0
+to j-1 as in the full run, bags j to k-1 poisoned, k - j at most 16, the bound
+that its cause puts on j and k through the record's INDEX, and SKIPPED within
+the counts of the rows that can have been issued. Behind a read port whose AR
+stops accepting, a row must fail exactly when no port took the read of its
+sector, by the rule of section Read ports and a blocked AR channel.
 
 A single and a double error are injected into each of the nine RAMs through
 ECC_INJECT, one case at a time (see `ECC matrix`_). A global reset is applied
@@ -96,17 +110,21 @@ Benches
      - ``nh_fin``
      - ``fin_model.py`` on ``fp_model.py``
      - mean scaling, output formats, poison, packing, job counts, throughput
-   * - cache (planned)
-     - ``nh_cache`` with ``nh_mshr``
-     - the memory: every request must return the bytes its sector held when
-       the read was accepted
-     - not written yet (see `Cache bench`_)
+   * - cache
+     - ``nh_cache_tb``: ``nh_cache`` and ``nh_mshr`` wired together
+     - a memory that keeps a version of every sector (``cache_env.py``), a
+       true-LRU model and the blocked-port rule
+     - lookups, merges, fills, bypass, LRU, invalidate, watchdog, late
+       responses, read-port steering, ECC recovery, throughput (see
+       `Cache bench`_)
    * - top
      - ``nh_tb_top``, which wraps ``nh_top`` and carries the protocol
        assertions of every master
      - ``nh_model``, an HBM model of our own on the read ports and
        cocotbext-axi on the other ports
-     - everything seen at the ports (see `Top-level test cases`_)
+     - everything seen at the ports, in ``test_top.py``,
+       ``test_recovery.py``, ``test_random.py`` and ``test_numerics.py``
+       (see `Top-level test cases`_)
 
 The HBM model answers one sector per read after a random or fixed latency,
 reorders responses across IDs, returns SLVERR or DECERR by sector, delays or
@@ -117,9 +135,9 @@ Top-level test cases
 --------------------
 
 Requirement items are labelled as in `Requirements and test cases`_ and review
-rows as in ``doc/design_review.rst``. Tests marked *planned* do not exist yet.
-Tests that need features not yet built are in the suite already and fail
-until those features land.
+rows as in the Design review. Tests marked *planned* do not exist yet. A test
+that exists but fails is listed in ``dv/known_issues.txt``, which CI reads,
+and its row says so.
 
 Jobs and results
 ~~~~~~~~~~~~~~~~
@@ -145,6 +163,21 @@ Jobs and results
        random stalls on every channel the bench drives, read latency 10 to 150
        cycles with reordering.
      - X1, X3, X7, E1, I1, I2
+     -
+   * - test_random (seeds 1, 2 and 3)
+     - Three batches of random jobs, one or two per queue on all eight queues
+       (about 37 in all), on ten tables: two of each row format, one with
+       D = 4, one with D = 512 and the rest random, with padded strides and
+       special values. Pooling mode, output format, destination, int32 or
+       int64, SKIP and weights each come round within a few jobs. Each table
+       has a sector that answers SLVERR or DECERR, every other table a row
+       that is never answered (ROW_TIMEOUT at a 1,024-cycle limit), and bags
+       take out-of-range indices and faulty rows at a rate of 15%. Read
+       latency is 10 to 100 cycles, with random stalls of 10, 20 or 30% on
+       every channel by seed. The run fails if it leaves out a mode, a format,
+       D = 4 or 512, or one of INDEX_OOR, INDEX_SKIPPED, ROW_SLVERR,
+       ROW_DECERR and ROW_TIMEOUT, or if the log drops a record.
+     - X1 to X5, X7, E1, E6, E7, E8, I1, I2
      -
    * - test_empty_bags_and_zero_bag_jobs
      - Zero-bag jobs complete OK with no output, empty bags give +0 rows
@@ -180,6 +213,15 @@ Jobs and results
      - One bag of 65,535 indices and one of a single index under mean.
      - X8, T3, C5
      - R9
+   * - test_mean_power_of_two
+     - Mean of 16-lane FP32 bags of 1 to 4,096 rows in powers of two and of
+       3, 5, 255 and 257 rows, with sums that give exact, subnormal, tie,
+       infinite and NaN quotients, and a bag of four rows among three skipped
+       indices. Every result must equal the model, equal the float64 quotient
+       of the FP32 sum rounded once for powers of two, and lie within 1 ulp of
+       it otherwise.
+     - X8, T3
+     - R10
    * - test_descriptor_rewrite (planned)
      - A table committed again while jobs on it are in flight. Jobs
        dispatched before keep their snapshot.
@@ -217,18 +259,31 @@ Rejections
      - R3
    * - test_dispatch_rejections
      - BAD_FIELD (opcodes 0, 5 and 15, OUT_FMT 3, misaligned arrays and output
-       base, short and misaligned OUT_STRIDE, last row past 2^48), NO_WEIGHTS,
-       TABLE_INVALID (bad dimension, disabled, never written). Each is followed
-       by a good job in the same queue.
+       base, short and misaligned OUT_STRIDE, an output row past 2^48),
+       NO_WEIGHTS, TABLE_INVALID (bad dimension, disabled, never written).
+       Each is followed by a good job in the same queue.
      - E1, E9
      - R3
    * - test_control_read_errors
-     - A lost index read in a 100-bag job (CSR_TIMEOUT at a 300-cycle limit,
-       any early end accepted), SLVERR on offsets and DECERR on indices
-       (CSR_READ), SLVERR on a descriptor fetch (RING_READ, opcode and tag
-       0). Each is followed by a good job in the same queue.
+     - A lost index read in a 100-bag job (CSR_TIMEOUT at a 300-cycle limit)
+       and DECERR on the first index read (CSR_READ). Both are early ends that
+       must keep to the bounds of the specification's section Early end of a
+       job, with the record's INDEX the first position of the failed read in
+       its bag. SLVERR on the first offsets read (CSR_READ) must reject the job
+       in the first pass with nothing output. SLVERR on a descriptor fetch
+       gives RING_READ with opcode, tag and counts 0. Each is followed by a
+       good job in the same queue.
      - E1, E6, E7
      - S2, R6
+   * - test_offsets_second_pass
+     - Jobs of 600 bags. Once the first offsets pass has read offset 400, it
+       is changed in memory (OFFSET_ORDER) in one job, and its next read
+       answers SLVERR (CSR_READ) in another. Each job must end early with k
+       at most p - 1 and INDEX p, as the specification's section Early end of
+       a job gives for the second pass. The test fails if the first pass had
+       not read the offset exactly once before the fault was set.
+     - E6, E9
+     -
    * - test_control_late_response (planned)
      - A control read answered after the watchdog retired it and its slot was
        reused, a descriptor fetch timeout (RING_TIMEOUT), DECERR on a
@@ -265,11 +320,26 @@ Row errors and timeouts
      - R5, S4
    * - test_port_blocks_ar
      - Read port 0 stops taking reads after 64 with more queued, at a
-       500-cycle limit. Rows named by ROW_TIMEOUT records are taken as failed
-       and the rest must be exact. The port is then released and another job
-       runs.
+       500-cycle limit, one row per sector and each sector read once. By the
+       rule of the specification's section Read ports and a blocked AR
+       channel, a row must fail with ROW_TIMEOUT exactly when no port took the
+       read of its sector, at least one must fail, ERR_COUNT[ROW_TIMEOUT] must
+       equal the failed rows and the rest must be exact. The port is then
+       released, the address held during the block must give one late
+       response, and another job runs.
      - E7, I3
      - S1
+   * - test_generation_wrap
+     - Both row watchdogs written as 1 (they must read 64), one-row bags, and
+       85% of the rows answered 100 to 2,000 cycles late with inverted data,
+       until one MSHR index has been retired 272 times. At least one late
+       response must come after its index's generation wrapped, and all
+       within 256 x 64 cycles. A row whose response came LIMIT + 2 or more
+       cycles after its address must fail, each failed row gives one
+       ROW_TIMEOUT record and one LATE_RESPONSE count, and the failed rows then
+       read correct data from memory.
+     - E7, C3, I3
+     - S4
    * - test_default_watchdog (planned)
      - A dropped read at the default 4,096-cycle limit, retired within the
        window the specification gives.
@@ -311,16 +381,37 @@ Maintenance
      - Items
      - Review
    * - test_abort
-     - Abort with two jobs of one queue in flight and a job in another queue.
-       PAUSED must not read 1 with jobs in flight, each job gets a record, at
-       most one is ABORTED, the early end is any accepted prefix, and clearing
-       PAUSE resumes with the next descriptor.
+     - Abort with two of three jobs of queue 0 in flight and a job in queue 1.
+       PAUSED must not read 1 with jobs in flight, both jobs in flight get a
+       record, no job of the queue runs to its end after one that ended
+       ABORTED, and an ABORTED job must keep to the bounds that the
+       specification's section Early end of a job gives for an abort (INDEX
+       zero, j < B). ABORT reads back 0, clearing PAUSE resumes with the next
+       descriptor, and the job of queue 1 completes OK.
      - M2, I3
+     - S5
+   * - test_pause_with_jobs_waiting
+     - PAUSE set before the doorbell of four jobs, and again while six jobs of
+       20 bags run. While the queue is paused, none of its descriptors or
+       offsets is read, none of its jobs outputs or completes, RING_HEAD stays
+       put, and two other queues run and complete OK. PAUSED must not read 1
+       with jobs in flight. Clearing PAUSE runs the waiting jobs in order.
+     - M2
      - S5
    * - test_queue_reset
      - Reset of queue 1 with sixteen jobs queued on four queues. Its pointers,
        PAUSE and IRQ_STATUS clear, base, size, weight, ENABLE and IRQ_EN stay,
-       it restarts from entry 0, and the other queues complete OK.
+       its jobs ended by the reset keep to the early-end bounds, it restarts
+       from entry 0, and the other queues complete OK.
+     - M2, Z2
+     -
+   * - test_doorbell_after_queue_reset
+     - Queue reset with two jobs in flight at 600 to 900 cycles of latency,
+       once for each destination. QSTATUS is polled every cycle, and the
+       doorbell of a job at ring entry 0 is presented in the cycle a poll
+       returns RESETTING clear. That job must complete OK, RING_HEAD,
+       RING_TAIL and CPL_TAIL must then read 1, and a job of another queue
+       completes OK.
      - M2, Z2
      -
    * - test_invalidate
@@ -329,10 +420,15 @@ Maintenance
        between two reads of changed rows.
      - M1, C4
      - R4
-   * - test_pause (planned)
-     - PAUSE alone: dispatch stops after the jobs in flight, other queues
-       run, clearing it resumes.
-     - M2
+   * - test_invalidate_top_of_memory
+     - Tables of one row per sector in the last 16 and the first 16 sectors
+       of memory, cached and then changed in memory before each of seven
+       invalidates: ranges that end inside the last sector, at 2^48 - 1 and at
+       the start of the last sector, the last sector alone, ranges that wrap
+       past 2^48 - 1 into the first sectors or from the last byte to 0, and an
+       empty range. Every row must then read as the model gives it, new data
+       inside the range and the cached data outside it.
+     - M1
      -
    * - test_resources_after_abort (planned)
      - After an abort and after a read timeout, a job that needs all 256
@@ -373,19 +469,35 @@ Registers and interrupts
      - Review
    * - test_registers
      - Reset values of sixteen global and every queue register, SLVERR and no
-       effect
-       on nine unmapped addresses, watchdog limits (20 bits, at least 64),
-       reserved bits, no interrupt after reset.
+       effect on nine unmapped addresses, watchdog limits (20 bits, at least
+       64), reserved bits, no interrupt after reset.
+     -
+     -
+   * - test_completion_irq
+     - With IRQ_EN set on queue 2, IRQ_STATUS sets on a completion, its
+       ``o_irq`` bit rises no earlier than the record is written and
+       IRQ_SUMMARY follows. A write of 0 leaves the status and a write of 1
+       clears it. On queue 0 without IRQ_EN the status sets and ``o_irq``
+       stays low until IRQ_EN is set. Completions on queues 0 to 2 with
+       IRQ_EN on 0 and 2 are cleared one at a time, and no bit of a queue
+       without IRQ_EN ever rises.
      -
      -
    * - test_interrupts (planned)
-     - IRQ_EN, IRQ_STATUS (write 1 to clear), ``o_irq`` and IRQ_SUMMARY on
-       all eight queues, all raised at once.
+     - ``o_irq`` and IRQ_SUMMARY with all eight queues raised at once.
      -
+     -
+   * - test_error_log_overflow
+     - 46 TABLE_INVALID rejections into the 32-entry log, in batches of 40
+       and 6 with pops between. The oldest 32 are kept in order, ELOG_OVERFLOW
+       counts the rest (8, then 10), ERR_COUNT counts every event, pops make
+       room, a pop of the empty log changes nothing and VALID reads 0,
+       ELOG_OVERFLOW clears on a write, and the next record is logged.
+     - E1
      -
    * - test_error_log (planned)
-     - More than 32 records (ELOG_OVERFLOW), ELOG_POP, counters cleared by a
-       write, a register write with partial WSTRB (SLVERR, no effect).
+     - ERR_COUNT and the ECC counters cleared by a write, a register write
+       with partial WSTRB (SLVERR, no effect).
      - E1
      -
 
@@ -412,21 +524,39 @@ Performance
        over cycles must be at least 55% of 128 bytes per cycle.
      - T2
      - R11
-   * - test_cache_ecc_round_trip (planned)
-     - The time of a bag with a double error in its cached line against the
-       same bag without, at fixed latency.
-     - T4
+   * - test_double_error_round_trip
+     - The round trip is the largest difference between a one-row bag run
+       all-miss and then all-hit, over three rows, at a fixed 200-cycle
+       latency. For a tag word and then a data word, a bag of four cached
+       rows is timed clean, its first line is invalidated and filled again
+       with a double error injected, and the bag is run again. It may take at
+       most one round trip longer, must read that one sector again, and must
+       give one record with INDEX the sector address, one count in
+       ECC_DOUBLE and the model's output. Listed in ``dv/known_issues.txt``.
+     - T4, E3
      -
    * - test_mixed_hits (planned)
      - About half hits at two lookups per cycle.
      -
      - R12
 
+Both throughput targets are measured by ``make test``, which runs the top
+bench. The lane occupancy came to 94.8% against the target of 85%, and the
+read bandwidth to 60.5% against 55% (Top-level testbench, section Throughput
+targets). The cache double-error target is measured by the same ``make
+test`` in test_double_error_round_trip, which fails and is listed in
+``dv/known_issues.txt``. At 200 cycles of memory latency a double error in a
+cached data word added 208 cycles to its bag, 5 more than the 203-cycle round
+trip measured in the same test, while a tag word added 201. The refetched
+sector is also not kept in the cache, so the next bag that reads it misses
+once more. T4 is therefore met for the tag RAM and not for the data RAM.
+
 ECC errors
 ~~~~~~~~~~
 
 ``test_ecc_matrix`` runs every case of the `ECC matrix`_ one after another and
-reports all failing cases together (items E1 to E5).
+reports all failing cases together (items E1 to E5). It fails and is listed in
+``dv/known_issues.txt``, for the cache cases (see `ECC matrix`_).
 
 Unit test cases
 ---------------
@@ -472,16 +602,149 @@ Unit test cases
      - mean examples and every power-of-two count, output formats, poison,
        job counts, output rate
      - X3, X8, T3
+   * - cache
+     - the 21 tests of `Cache bench`_
+     - see `Cache bench`_
+     - E2, E3, E7, M1, C2, C3, C4, I3
 
 Cache bench
 ~~~~~~~~~~~
 
-The cache bench is planned and not written. Its cases come from the review:
-two misses to one empty set back to back and one sector looked up twice in a
-row (R1), a dropped response (R5), a slow read on a reused MSHR (R8), a miss
-with every way filling (bypass), a merge into a full waiter list of 16, and an
-invalidate walk over lines still filling (R4). Any counterexample that the
-protocol models in ``model/`` report becomes a case too.
+The cache bench in ``dv/tests/cache`` drives ``nh_cache`` and ``nh_mshr``
+through ``nh_cache_tb``, which wires the two together with flat ports: a
+request lane per bank, the four ROB write lanes, both read ports, the
+invalidate command, the error port and ECC injection. The Python side
+(``cache_env.py``) drives and samples every interface once a cycle. Its memory
+keeps a version of every sector, which a host write raises. An answer with
+data must hold its sector at a version no older than the last invalidate that
+had completed before the request, and an error answer must come from a sector
+that was made to fail that way, or from a read that waited at least the
+watchdog limit. The blocked mark of each read port and the port of every new
+read are checked every cycle against the rule of the interface specification,
+section Read ports and a blocked AR channel. Most tests end by waiting until
+every request is answered and every MSHR is free, and a cycle watchdog of
+200,000 cycles fails a test that hangs. Each test draws its stimulus from a
+fixed seed of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 58 12
+
+   * - Test
+     - What it checks
+     - Review
+   * - test_reset_walk_and_first_access
+     - Lookups wait for the reset walk (250 to 262 cycles), the R channels
+       are ready during it, and it leaves no error event or double count.
+     - R7
+   * - test_reset_mid_traffic
+     - Three resets with misses, merges and responses in flight. A request
+       presented in the first cycle after reset waits for the walk and
+       completes, and every MSHR is free at the end.
+     -
+   * - test_back_to_back_same_set_misses
+     - Eight misses to one empty set back to back take eight ways, also with
+       the requests of two sets interleaved over both banks.
+     - R1
+   * - test_same_set_spacing
+     - Two lookups of one set 1 to 8 cycles apart see the older's allocation,
+       and LRU updates 1 to 6 cycles apart chain, so a just-used way is not
+       evicted.
+     - R1
+   * - test_same_sector_twice
+     - One sector looked up twice in a row is read once, also for three
+       sectors of one set with a slow memory.
+     - R1
+   * - test_hot_sector_64
+     - One sector 64 times with its miss outstanding gives one read and 64
+       correct answers, also with the ROB stalling.
+     - R1
+   * - test_all_ways_filling_bypass
+     - A miss to a set whose eight ways are all filling bypasses: its own
+       read, no merge into it, no line written, and no filling way given
+       away.
+     - R4
+   * - test_lru_order
+     - 160 hits and misses in one set follow a true-LRU model of eight ways.
+     -
+   * - test_invalidate_during_misses
+     - An invalidate-range while misses are in flight: later requests get the
+       host's new data. Then the message model's counterexample: an
+       invalidate-all while all eight ways of a set are filling, after which
+       new misses bypass and the old fills land in invalid lines.
+     - R4
+   * - test_invalidate_top_of_space
+     - Nine byte ranges: ending inside the last sector of the 48-bit space,
+       at 2^48 - 1 or at the start of the last sector, wrapping past the top
+       into the first sectors, the whole space, a wrap from 0x1050 to
+       0x1040, and an empty range. Exactly the sectors each range overlaps
+       are read again.
+     -
+   * - test_dropped_then_lookup_and_late_on_reused_id
+     - A dropped read times out for both of its waiters, the sector is read
+       again, its MSHR index comes round with the generation advanced by one,
+       and a response on the old ID is dropped and counted once.
+     - R5, S4
+   * - test_blocked_ar
+     - With port 0's AR blocked, its reads time out whether presented or
+       queued, the presented read stays presented, and its response after the
+       release is one late response. Both ports work afterwards.
+     - S1
+   * - test_steer_from_blocked_port
+     - With port 0 stuck, no new read goes to it from 32 cycles after the
+       stall began, at most 64 are given to it before that, and only those and
+       the reads already waiting may fail. After the release both ports take
+       reads. With both ports stuck every read retires, and both work again
+       afterwards.
+     - S1
+   * - test_error_responses
+     - SLVERR and DECERR reach every waiter and the line is not kept. With 24
+       waiters on one failing sector, at least 16 get the error and the rest
+       get the error or read the sector again.
+     -
+   * - test_slow_read_among_fast
+     - A read answered after 350 cycles at a 400-cycle limit, among 700 fast
+       reads on reused MSHRs, is used and not retired.
+     - R8
+   * - test_watchdog_window
+     - At a limit of 200 cycles, a response 192 cycles after its AR is used
+       and one 203 cycles after is late, with a timeout and one late count.
+     - R8
+   * - test_ecc_recovery
+     - Double errors in a data, a tag and an LRU word give correct data and an
+       event of their reason, and the data line is read again, with one
+       ECC_DOUBLE count. A single data error is corrected and counted once
+       without a read.
+     -
+   * - test_ecc_single_counted_once
+     - One flipped bit in a cached data, tag or LRU word, hit 52 times back to
+       back and spaced out, is corrected and counted once. The data line is
+       read once more and then kept, the tag and LRU lines are not read
+       again. Two lines of one bank with a flipped bit each, hit alternately,
+       count once each.
+     -
+   * - test_data_events_with_error_port_held
+     - The error port is held back while two data double errors wait and
+       eight lookups of another corrupted line arrive. New requests wait for
+       room in the event FIFO, every answer is correct, the first line
+       reports once per lookup (two), the second 1 to 8 times, and
+       ECC_DOUBLE counts every event.
+     -
+   * - test_random_mixed
+     - 2,400 random requests over about 200 sectors with SLVERR, DECERR,
+       drops and 400-cycle delays at 1% each, host writes followed by
+       invalidate-range and invalidate-all, ROB and AR stalls, at a 300-cycle
+       limit. Every answer is checked and everything ends free.
+     -
+   * - test_throughput
+     - All hits on both banks above 1.5 requests per cycle, and all misses at
+       a 200-cycle latency above 1.0 read per cycle once the MSHRs have
+       filled.
+     -
+
+``dv/known_issues.txt`` lists no test of the cache bench. The cases of the
+review rows R1, R4, R5 and S1 and the counterexamples of the protocol models
+(Cache and MSHR protocol models) are among the tests above.
 
 Requirements and test cases
 ---------------------------
@@ -497,24 +760,26 @@ Items are numbered in the order of their section of the requirements.
      - Test cases
    * - X1
      - jobs as a CSR pair of up to 65,535 bags, int32 or int64
-     - test_fp32_sum_all_queues, test_dimensions_and_index_widths,
-       test_empty_bags_and_zero_bag_jobs, model test_offsets.py. Planned:
-       test_large_table, test_descriptor_rewrite.
+     - test_fp32_sum_all_queues, test_random,
+       test_dimensions_and_index_widths, test_empty_bags_and_zero_bag_jobs,
+       model test_offsets.py. Planned: test_large_table,
+       test_descriptor_rewrite.
    * - X2
      - optional FP32 weights
-     - test_pool_modes_and_formats, test_out_of_range, red modes_and_dims
+     - test_pool_modes_and_formats, test_random, test_out_of_range, red
+       modes_and_dims
    * - X3
      - pooling mode, output format, destination
-     - test_pool_modes_and_formats, test_fp32_sum_all_queues, fin
-       formats_and_pools
+     - test_pool_modes_and_formats, test_random, test_fp32_sum_all_queues,
+       fin formats_and_pools
    * - X4
      - FP32, FP16, BF16, INT8 and INT4 rows
-     - test_pool_modes_and_formats, test_perf_lane_occupancy, fp
-       widen_every_value
+     - test_pool_modes_and_formats, test_random, test_perf_lane_occupancy,
+       fp widen_every_value
    * - X5
      - dimension 4 to 512, up to 2^32 rows
-     - test_dimensions_and_index_widths, test_back_to_back_tables. Planned:
-       test_large_table for the row count.
+     - test_dimensions_and_index_widths, test_back_to_back_tables,
+       test_random. Planned: test_large_table for the row count.
    * - X6
      - dequantization with one rounding
      - fp dequant_edges and dequant_random, model test_int8_single_rounding,
@@ -526,48 +791,57 @@ Items are numbered in the order of their section of the requirements.
    * - X8
      - mean from the bit-exact reciprocal, empty bag gives zeros
      - fp recip_every_count and mean_every_count, fin mean_cases,
-       test_mean_long_bag, test_out_of_range
+       test_mean_long_bag, test_mean_power_of_two, test_out_of_range
    * - X9
      - max as maximumNumber
      - fp max_cases and fma_max_mode, model test_max_with_nan_rows,
        test_pool_modes_and_formats
    * - E1
      - one record and one count per error, one completion per job
-     - every top test (log, counters and records are compared at each check)
+     - every top test (log, counters and records are compared at each
+       check), test_error_log_overflow
    * - E2
      - single-bit errors corrected and counted in every RAM
-     - test_ecc_matrix, common secded and ecc inject, red ecc_injection
+     - test_ecc_matrix (a known issue), common secded and ecc inject, red
+       ecc_injection, cache test_ecc_single_counted_once
    * - E3
      - a cache tag or data double error drops the line and reads the sector
        again, output unchanged
-     - test_ecc_matrix (output and record only, see `Not verified yet`_)
+     - test_double_error_round_trip (a known issue), test_ecc_matrix (a known
+       issue, output and record only), cache test_ecc_recovery
    * - E4
      - gather buffer or accumulator double error poisons that bag only
      - test_ecc_matrix, red ecc_injection
    * - E5
      - descriptor double error rejects the table's jobs until rewritten
-     - test_ecc_matrix
+     - test_ecc_matrix (one job only, see `Not verified yet`_)
    * - E6
      - row read error poisons the bag, control read error rejects the job
-     - test_row_read_errors, test_control_read_errors. Planned:
-       test_control_late_response for weights and DECERR on a descriptor.
+     - test_row_read_errors, test_random, test_control_read_errors,
+       test_offsets_second_pass. Planned: test_control_late_response for
+       weights and DECERR on a descriptor.
    * - E7
      - per-port watchdog, late responses dropped by generation
      - test_dropped_and_late_response, test_port_blocks_ar,
-       test_control_read_errors. Planned: test_default_watchdog,
-       test_output_write_errors, test_control_late_response.
+       test_generation_wrap, test_random, test_control_read_errors, cache
+       test_watchdog_window and test_dropped_then_lookup_and_late_on_reused_id.
+       Planned: test_default_watchdog, test_output_write_errors,
+       test_control_late_response.
    * - E8
      - out-of-range index poisons or is skipped, per job
-     - test_out_of_range, red slot_patterns
+     - test_out_of_range, test_random, red slot_patterns
    * - E9
      - malformed CSR rejected with its position, next job runs
-     - test_malformed_offsets, test_dispatch_rejections
+     - test_malformed_offsets, test_dispatch_rejections,
+       test_offsets_second_pass
    * - M1
      - invalidate commands ordered with the jobs of their queue
-     - test_invalidate
+     - test_invalidate, test_invalidate_top_of_memory, cache
+       test_invalidate_during_misses and test_invalidate_top_of_space
    * - M2
      - pause, abort and reset of one queue leave the others alone
-     - test_abort, test_queue_reset. Planned: test_pause.
+     - test_abort, test_pause_with_jobs_waiting, test_queue_reset,
+       test_doorbell_after_queue_reset
    * - T1
      - INT8 lanes busy at least 85%
      - test_perf_lane_occupancy
@@ -577,10 +851,10 @@ Items are numbered in the order of their section of the requirements.
    * - T3
      - mean bit-exact, within 1 ulp, exact for powers of two
      - model test_mean.py, fp mean_every_count, fin mean_cases,
-       test_mean_long_bag
+       test_mean_long_bag, test_mean_power_of_two
    * - T4
      - a cache double error adds at most one round trip
-     - test_cache_ecc_round_trip (planned)
+     - test_double_error_round_trip (a known issue, see `Performance`_)
    * - I1
      - one output per bag, in job order
      - every top test (scoreboard)
@@ -590,30 +864,33 @@ Items are numbered in the order of their section of the requirements.
        without timing
    * - I3
      - every ROB slot, MSHR and ID free after abort or timeout
-     - test_dropped_and_late_response (every MSHR index is used again),
-       test_port_blocks_ar and test_abort (a later job completes). Planned:
-       test_resources_after_abort.
+     - test_dropped_and_late_response and test_generation_wrap (MSHR indices
+       used again), test_port_blocks_ar and test_abort (a later job
+       completes), cache bench (every MSHR free at the end of a test).
+       Planned: test_resources_after_abort.
    * - C1
      - row across a 4 KiB boundary
      - test_row_across_4k
    * - C2
      - one hot index 64 times with its miss outstanding
-     - test_hot_index
+     - test_hot_index, cache test_hot_sector_64
    * - C3
      - late response after a timeout, on a reused ID
-     - test_dropped_and_late_response
+     - test_dropped_and_late_response, test_generation_wrap, cache
+       test_dropped_then_lookup_and_late_on_reused_id
    * - C4
      - invalidate with misses to the table in flight
-     - test_invalidate
+     - test_invalidate, cache test_invalidate_during_misses
    * - C5
      - bag of 65,535 indices under mean
      - test_mean_long_bag
    * - Z1
      - global reset alone, in mid-traffic, access in the first cycle after
-     - test_reset_mid_traffic
+     - test_reset_mid_traffic, cache test_reset_mid_traffic
    * - Z2
      - queue reset alone, in mid-traffic, access in the first cycle after
-     - test_queue_reset (no access timed to the first cycle after)
+     - test_queue_reset, test_doorbell_after_queue_reset (a doorbell in the
+       cycle a poll of QSTATUS shows the reset has ended)
 
 Z1 and Z2 come from the requirements' paragraph on resets.
 
@@ -663,23 +940,26 @@ as late.
      - test_fp32_sum_all_queues
    * - cp_rd_slverr, cp_rd_decerr
      - a row read answered with SLVERR, with DECERR
-     - test_row_read_errors
+     - test_row_read_errors, test_random
    * - cp_rd_age_4096
      - a read outstanding for 4,096 cycles
      - test_default_watchdog (planned)
    * - cp_rd_generation_advanced
      - an index presented under a generation other than its last
-     - test_dropped_and_late_response, test_port_blocks_ar
+     - test_dropped_and_late_response, test_port_blocks_ar,
+       test_generation_wrap
    * - cp_rd_late_response
      - a late response
-     - test_dropped_and_late_response
+     - test_dropped_and_late_response, test_generation_wrap
    * - cp_rd_late_on_reissued_index
      - a late response while its index is outstanding under the new
        generation
-     - test_dropped_and_late_response (depends on timing)
+     - test_generation_wrap, test_dropped_and_late_response (both depend on
+       timing)
    * - cp_rd_index_reused_after_late
      - an index that took a late response is answered normally
-     - test_dropped_and_late_response, only if its last job misses
+     - test_generation_wrap, test_dropped_and_late_response if its last job
+       misses
    * - cp_rd0_ar_blocked_1000
      - ARVALID high and ARREADY low on port 0 for 1,000 cycles
      - test_port_blocks_ar
@@ -734,7 +1014,7 @@ as late.
      - test_perf_lane_occupancy
    * - cp_axis_poisoned
      - a poisoned packet
-     - test_row_read_errors, test_out_of_range
+     - test_row_read_errors, test_out_of_range, test_random
    * - cp_axis_partial_last_beat
      - a last beat with some TKEEP bits clear
      - test_fp32_sum_all_queues
@@ -755,7 +1035,7 @@ as late.
      - test_interrupts (planned)
    * - cp_irq_cleared
      - an interrupt falls
-     - test_queue_reset
+     - test_completion_irq, test_queue_reset
    * - cp_reset_reads_outstanding
      - reset asserted with a row read outstanding
      - test_reset_mid_traffic
@@ -774,9 +1054,14 @@ as late.
 
 The module was compiled against the port list of ``nh_top`` with Verilator
 (``--assert --coverage-user``) and slang, and run on a stub with scripted
-traffic in which every point was hit with the expected counts. None has been
-counted on the real design yet, because the top bench does not build until
-the cache lands.
+traffic in which every point was hit with the expected counts. The top bench
+now builds and runs on the design, and ``make coverage`` counts the points
+there (Coverage, section Cover points). That target runs outside CI and needs
+lcov, and no count from a run on the design is recorded in this repository.
+Ten points are expected only from planned tests (cp_rd_age_4096,
+cp_ctrl_late_read, cp_ctrl_write_error, the three output write points, the
+three stall points and cp_irq_all_queues), so ``make coverage`` is expected to
+fail on them until those tests exist.
 
 ECC matrix
 ----------
@@ -803,16 +1088,20 @@ ECC_SINGLE of its RAM. Every RAM not injected must count nothing.
    * - 1 error log
      - corrected, counted
      - the record reads with ECC set
-     - a TABLE_INVALID record must read with ECC set
-   * - 2 index and weight buffer
+     - a TABLE_INVALID record must read with ECC set, and it must be the only
+       record with ECC set
+   * - 2 offset, index and weight buffer
      - corrected, counted
-     - CSR_ECC, job REJECTED (early end)
-     - REJECTED with CSR_ECC, as an early end
+     - CSR_ECC, job REJECTED, with nothing output in the first offsets pass
+       and as an early end after it
+     - the job's first offsets word takes the flip, so it must be REJECTED
+       with CSR_ECC in the first pass, INDEX 0 and nothing output
    * - 3 cache tag
      - corrected, counted
      - CACHE_TAG_ECC, line invalidated, sector read again, outputs unchanged
-     - a fill, then two lookups of the line. One record is required (matched
-       on REASON only) and outputs must equal the model.
+     - a fill, then two lookups of the line. One record is required and up to
+       four more accepted (reason only, job fields zero, any INDEX), and
+       outputs must equal the model.
    * - 4 cache LRU
      - corrected, counted
      - LRU_ECC, ages of the set reset, outputs unchanged
@@ -827,18 +1116,30 @@ ECC_SINGLE of its RAM. Every RAM not injected must count nothing.
      - one-row bag poisoned with its record
    * - 7 accumulator
      - corrected, counted
-     - ACC_ECC, that bag poisoned
-     - bag poisoned, status ERROR with ACC_ECC, completion INDEX of 0 or of
-       either index of the bag accepted
+     - ACC_ECC, that bag poisoned, one record with INDEX zero, the job runs
+       on
+     - bag 0 poisoned with ACC_ECC and INDEX zero in the record and the
+       completion, exactly one count in ECC_DOUBLE
    * - 8 row metadata
      - corrected, counted
-     - not specified
-     - the full result, or an early end with status ERROR and the model's
-       META_ECC reason, which the specification does not list
+     - META_ECC, the row left out of its bag, the bag poisoned, one record
+       with INDEX zero, the job runs on
+     - the job's first row takes the flip: bag 0 poisoned with META_ECC,
+       exactly one count in ECC_DOUBLE
 
 The RAM numbers are those of ECC_INJECT. A corrected error writes no record.
-The test accepts 1 to 16 counts in ECC_DOUBLE for each double error, since the
-word may be read more than once before it is written again.
+For RAMs 0 to 6 the test accepts 1 to 16 counts in ECC_DOUBLE for each double
+error, since the word may be read more than once before it is written again.
+For the gather buffer this is wider than the specification, which reads each
+slot once.
+
+The test is listed in ``dv/known_issues.txt``. Every cache case looks up row 5,
+which stays cached after the first case, so the armed error lands on a later
+write. ECC_SINGLE and ECC_DOUBLE of the tag and LRU RAMs then count only in
+the following case, and those of the data RAM never do. With a fresh row per
+case, the tag single error is still never counted and the double errors are
+still counted one case late. The other cases are reported with them, so their
+outcome is in the test's log.
 
 Seeds and the watchdog
 ----------------------
@@ -849,25 +1150,28 @@ Seeds and the watchdog
 reset does not set starts random. ``SEED`` also sets ``COCOTB_RANDOM_SEED``.
 The fp, red and fin benches draw their stimulus from that seed plus a fixed
 offset per test, and the common bench from ``$urandom`` under the Verilator
-seed, so a new seed gives new stimulus. The top bench draws each
-test's stimulus from a fixed seed of its own, so its stimulus is the same in
-every run and ``SEED`` changes only the initial state. The model tests use
-fixed seeds. A failure is repeated with the same ``SEED`` and
-``COCOTB_TEST_FILTER``.
+seed, so a new seed gives new stimulus. The cache and top benches draw each
+test's stimulus from a fixed seed of its own (test_random takes seeds 1, 2
+and 3), so their stimulus is the same in every run and ``SEED`` changes only
+the initial state. The model tests use fixed seeds. A failure is repeated
+with the same ``SEED`` and ``COCOTB_TEST_FILTER``.
 
 A hung test fails, never passes:
 
 * top: the bench counts clock edges and fails a test past its own limit
-  (20,000 to 600,000 cycles). A register access fails after 2,000 cycles, a
+  (20,000 to 4,000,000 cycles). A register access fails after 2,000 cycles, a
   wait for completion records after its limit (100,000 cycles unless the test
   sets one), and STATUS.CACHE_READY must rise within 2,000 cycles of reset.
-  Each test also has a simulated-time limit, and protocol violations are
-  polled every 512 cycles.
+  Each test also has a simulated-time limit, and a protocol violation fails
+  the test as soon as the wrapper counts it.
+* cache: the bench fails a test past 200,000 cycles, and each wait for
+  answers, an invalidate or an injection has its own limit.
 * red and fin: a wait for outputs gives up after 200,000 cycles and the
   comparison then fails on the missing outputs.
 * common: tests not done after 200,000 cycles fail, and the simulator run has
   a 300-second limit.
-* every bench: the test runner kills a bench after 900 seconds and fails it,
+* every bench: the test runner kills a bench after its wall-clock limit (600
+  seconds, 900 for the cache bench and 1,800 for the top bench) and fails it,
   as it fails a bench that leaves no results file.
 
 Other checks
@@ -875,43 +1179,62 @@ Other checks
 
 Formal proofs in ``formal/`` (SymbiYosys), the Murphi models of the cache
 protocol in ``model/`` and the mutation test in ``dv/mutants`` are described
-in their own folders.
+in Formal proofs, Cache and MSHR protocol models and Mutation test.
 
 Not verified yet
 ----------------
 
-* No top-level test has run. The top bench does not build until the cache
-  unit lands (``dv/known_issues.txt``), so no cover point has been counted on
-  the design and ``make coverage`` is not built.
-* test_dispatch_rejections includes OUT_BASE = 2^48 - 128 with OUT_STRIDE = 64
-  and two rows of 64 bytes, which end exactly at 2^48. The specification
-  accepts that job and so does the model, so the test will stop at its own
-  check on the model there, and the cases after it will not run.
+* test_ecc_matrix and test_double_error_round_trip fail and are listed in
+  ``dv/known_issues.txt``, so single and double errors in the cache RAMs are
+  not shown to be counted at the top, and T4 is not met for the cache data
+  RAM (see `ECC matrix`_ and `Performance`_).
+* test_ecc_matrix does not check that a second job on a table with a
+  descriptor double error is also rejected (E5).
 * Output write errors and timeouts, completion write errors, late control
   responses, RING_TIMEOUT, DECERR on a descriptor fetch and weight read errors
   have no test.
-* Interrupts after completions, IRQ_STATUS clearing and IRQ_SUMMARY, an error
-  log of more than 32 records, register writes with partial WSTRB and
-  counters cleared by a write have no test.
-* PAUSE alone, rings that wrap, a full completion ring holding back fetches and
-  counts that wrap at 2^16 have no test.
+* Interrupts of all eight queues at once, register writes with partial WSTRB,
+  and ERR_COUNT and the ECC counters cleared by a write have no test.
+* A full completion ring holding back fetches and counts that wrap at 2^16
+  have no test. Rings wrap only in test_random, where it depends on the ring
+  sizes drawn, and no test checks a wrap.
 * A descriptor commit while jobs are in flight, tables with LAST_ROW near
-  2^32 - 1 and jobs of more than 200 bags have no test.
-* Every timeout test lowers the limit. The default of 4,096 cycles and the
-  retirement window are not checked.
-* The cache double-error target (T4) is not measured, and test_ecc_matrix
-  does not check that the sector is read again (E3) or that a second job on a
-  table with a descriptor double error is also rejected (E5).
+  2^32 - 1 and jobs of 65,535 bags have no test. The longest jobs, in
+  test_generation_wrap, have a few thousand bags.
+* Every timeout test at the top lowers the limit, so the default of 4,096
+  cycles is not run there. The retirement window is checked in the cache bench
+  at a limit of 200 cycles (test_watchdog_window) and at the top at 64 cycles
+  (test_generation_wrap).
 * Resources after an abort or a timeout (I3) are checked only by later jobs
-  completing, none of which needs all 256 MSHRs and 512 gather-buffer slots.
-* Stream and write backpressure come from 10 to 20% random pauses only, so no
+  completing and, in the cache bench, by every MSHR being free at the end of a
+  test. No job needs all 256 MSHRs and 512 gather-buffer slots after an
+  abort.
+* Stream and write backpressure come from 10 to 30% random pauses only, so no
   stall lasts long.
 * The weighted round-robin order between queues is checked only in the common
   bench (``tb_wrr_arb``). At the top the order between queues is free.
-* Queue reset has no access timed to the first cycle after it ends.
-* The specification gives no action for a double error in the row metadata
-  RAM, and does not say which job fields the cache, LRU and accumulator error
-  records carry.
-* An invalidate-range that ends inside the last sector of the address space
-  has no test.
-* The cache bench is not written (R1, R5 and R8 at unit level).
+* The formal proofs of nh_csr, nh_mshr and nh_qmgr are bounded, to 10, 9 and
+  12 cycles from reset, at small sizes (2 window slots, 4 MSHRs with 2
+  waiters and 8 ROB slots, 4 read slots). The offset check, the job ends of
+  nh_csr and the ring fetch, dispatch, abort and queue reset of nh_qmgr have
+  no proof (Formal proofs, sections Results and Not covered).
+* The specification does not say how many error records a cache tag, data or
+  LRU double error gives when several lookups meet the same bad word before
+  it is rewritten. test_ecc_matrix accepts one to five.
+* The specification does not say whether ECC_DOUBLE counts an uncorrectable
+  word once or on every read, except for gather buffer slots and rows'
+  metadata words, which are read once (section Corrected errors).
+  test_ecc_matrix accepts 1 to 16 counts in RAMs 0 to 6 but requires exactly
+  one in the accumulator, which the specification does not settle.
+* The specification does not bound the delay from MSHR allocation to the AR
+  handshake, nor how long R may be held off. The ports alone therefore do not
+  show when a row read is retired, and test_generation_wrap takes it from the
+  poisoned bags for responses that come less than LIMIT + 2 cycles after
+  their address.
+* The specification does not give the order of the error records of jobs
+  that run at once, and so which 32 are kept when the log overflows. The top
+  bench accepts any 32 of them, and test_error_log_overflow uses the
+  rejections of one queue, which are in ring order.
+* The specification does not say where ACC_ECC stands among a bag's causes
+  when the bag also has a row error, which decides the completion record's
+  first error.
