@@ -81,9 +81,8 @@ say which.
        read tags are free before its end-of-job token, and each window slot
        it held is emptied once the reads in flight in that slot are back
        (assertions in nh_csr).
-     - top ``test_control_read_errors`` (listed in ``dv/known_issues.txt``
-       until its expectations follow the early-end rule); output-write
-       timeout test (planned)
+     - top ``test_control_read_errors``, ``test_offsets_second_pass``;
+       output-write timeout test (planned)
    * - R7
      - Tag and LRU RAMs are read before they are ever written. After reset
        the first lookups see garbage as valid lines or double errors.
@@ -150,8 +149,7 @@ say which.
      - high
      - Every outstanding control transaction has its own ID, {generation,
        transaction slot}.
-     - top ``test_control_read_errors`` (listed in ``dv/known_issues.txt``
-       until its expectations follow the early-end rule)
+     - top ``test_control_read_errors``
    * - S3
      - After a reset in mid-traffic, a response to a read issued before the
        reset matches a new read with the same ID.
@@ -169,8 +167,8 @@ say which.
        can be taken for the read then waiting under its ID, as a requirement
        on the memory system.
      - cache bench ``test_dropped_then_lookup_and_late_on_reused_id``; top
-       ``test_dropped_and_late_response``; a wrap after 256 retirements is
-       not run (planned)
+       ``test_dropped_and_late_response``, ``test_generation_wrap`` (one
+       MSHR index retired 288 times with late responses on both ports)
    * - S5
      - Abort and pause named "the running job" while four jobs can be in
        flight, so software cannot tell which job ends or when the queue is
