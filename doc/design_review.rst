@@ -76,9 +76,13 @@ say which.
        fills the next job's index buffer, and a late write response is
        credited to the next job.
      - high
-     - Generation-tagged IDs on every master port.
-     - top ``test_control_read_errors``; output-write timeout test
-       (planned)
+     - Generation-tagged IDs on every master port. A job whose control read
+       fails or is retired ends early by the rule of the specification. Its
+       read tags are free before its end-of-job token, and each window slot
+       it held is emptied once the reads in flight in that slot are back
+       (assertions in nh_csr).
+     - top ``test_control_read_errors``, ``test_offsets_second_pass``;
+       output-write timeout test (planned)
    * - R7
      - Tag and LRU RAMs are read before they are ever written. After reset
        the first lookups see garbage as valid lines or double errors.
@@ -132,9 +136,12 @@ say which.
      - high
      - A read's age starts when its MSHR is allocated, unissued reads are
        retired too, and a presented AR stays presented under its old
-       generation until accepted.
+       generation until accepted. A port whose AR has held a read unaccepted
+       for 32 cycles is marked blocked and takes no new reads until it
+       accepts again, so each watchdog period does not poison a new batch.
      - message protocol model (its blocked-AR counterexample); cache bench
-       ``test_blocked_ar``; top ``test_port_blocks_ar``
+       ``test_blocked_ar``, ``test_steer_from_blocked_port``; top
+       ``test_port_blocks_ar``
    * - S2
      - Control reads of one stream share an ID. A lost response lets the next
        response fill the wrong reservation, so a job pools another job's
@@ -155,10 +162,13 @@ say which.
        late response is taken as data.
      - high
      - 8-bit generations, MSHRs and transaction slots allocated in rotation,
-       a minimum watchdog limit, and a stated bound on response delay.
+       a minimum watchdog limit, and a stated bound on response delay. The
+       specification states that a row-read response later than the bound
+       can be taken for the read then waiting under its ID, as a requirement
+       on the memory system.
      - cache bench ``test_dropped_then_lookup_and_late_on_reused_id``; top
-       ``test_dropped_and_late_response``; a wrap after 256 retirements is
-       not run (planned)
+       ``test_dropped_and_late_response``, ``test_generation_wrap`` (one
+       MSHR index retired 288 times with late responses on both ports)
    * - S5
      - Abort and pause named "the running job" while four jobs can be in
        flight, so software cannot tell which job ends or when the queue is

@@ -475,10 +475,15 @@ A ring entry is 64 bytes.
      - reserved
 
 For the invalidate-range command, words 2 and 3 hold the start byte address
-and words 4 and 5 the end byte address (exclusive). Every cached 64-byte
-sector that overlaps [start, end) is invalidated, except that an end address
-inside the last sector of the 48-bit space leaves that sector cached. The invalidate-all command
-uses only OPCODE and JOB_TAG. Bits not listed are ignored.
+and words 4 and 5 the end byte address (exclusive), 48 bits each. Every
+cached 64-byte sector that overlaps [start, end) is invalidated, at any
+address. For example, an end of 2^48 - 1 takes in the last sector of the
+space (bytes 2^48 - 64 to 2^48 - 1). A range whose end is below its start
+wraps past 2^48 - 1 and is treated as the two ranges [start, 2^48) and
+[0, end), so start 0xFFFF_FFFF_FFC8 with end 0x50 invalidates the last sector
+and the sectors at 0x0 and 0x40. A range whose end equals its start is empty
+and invalidates nothing. The invalidate-all command uses only OPCODE and
+JOB_TAG. Bits not listed are ignored.
 
 A job is checked at dispatch in this order, and the first check that fails
 gives the reason:
@@ -627,15 +632,15 @@ An error record holds REASON, QUEUE, JOB_TAG, BAG, TABLE and INDEX.
    * - Reasons
      - Fields
    * - INDEX_OOR, INDEX_SKIPPED, ROW_SLVERR, ROW_DECERR, ROW_TIMEOUT,
-       ROB_ECC, META_ECC
+       ROB_ECC
      - every field, INDEX the index value of the row
-   * - ACC_ECC
+   * - ACC_ECC, META_ECC
      - QUEUE, JOB_TAG, BAG and TABLE; INDEX zero
    * - OFFSET_RANGE, OFFSET_ORDER, BAG_TOO_LONG
      - QUEUE, JOB_TAG, TABLE; INDEX the offset position; BAG zero
    * - CSR_READ, CSR_TIMEOUT, CSR_ECC
-     - QUEUE, JOB_TAG, TABLE; INDEX the array position of an element of the
-       failed read, at most 512 bytes before the failing element; BAG zero
+     - QUEUE, JOB_TAG, TABLE; INDEX the array position p given in `Early end
+       of a job`_; BAG zero
    * - BAD_FIELD, NO_WEIGHTS, TABLE_INVALID, TABLE_ECC, ABORTED, OUT_WRITE,
        OUT_TIMEOUT
      - QUEUE, JOB_TAG, TABLE (BAG for the output errors); INDEX zero
@@ -888,7 +893,7 @@ errors increment ECC_SINGLE of their RAM and write no record.
      - Action
    * - single-bit error in any RAM
      - (none)
-     - corrected; ECC_SINGLE counts it
+     - corrected; ECC_SINGLE counts it (see `Corrected errors`_)
    * - descriptor fetch SLVERR or DECERR
      - RING_READ
      - job REJECTED; the ring advances
@@ -909,13 +914,13 @@ errors increment ECC_SINGLE of their RAM and write no record.
      - job REJECTED before any output; the next job runs
    * - offset, index or weight read SLVERR or DECERR
      - CSR_READ
-     - job REJECTED
-   * - control read timeout
+     - job REJECTED (see `Early end of a job`_)
+   * - offset, index or weight read retired by the watchdog
      - CSR_TIMEOUT
-     - job REJECTED
-   * - uncorrectable index or weight buffer word
+     - job REJECTED (see `Early end of a job`_)
+   * - uncorrectable offset, index or weight buffer word
      - CSR_ECC
-     - job REJECTED
+     - job REJECTED (see `Early end of a job`_)
    * - out-of-range index, SKIP clear
      - INDEX_OOR
      - bag poisoned
@@ -931,10 +936,10 @@ errors increment ECC_SINGLE of their RAM and write no record.
      - the row's bag poisoned, one record per row
    * - uncorrectable row metadata word
      - META_ECC
-     - the row's bag poisoned, one record per row
+     - the bag of the row poisoned, one record per word; the job runs on
    * - uncorrectable accumulator word
      - ACC_ECC
-     - that bag poisoned, one record per uncorrectable word
+     - that bag poisoned, one record per uncorrectable word; the job runs on
    * - uncorrectable cache tag or data word
      - CACHE_TAG_ECC, CACHE_DATA_ECC
      - line invalidated, sector read again; no output changes
@@ -961,20 +966,209 @@ A row read error poisons a bag once however many of its rows failed, and the
 record count is one per failed row (a row with several failed sectors gives
 one record, with the reason of its lowest-addressed failed sector). Rows of a
 bag that is already poisoned are still read, and each failed one gives its
-record. Merging never changes the number of records. ECC_SINGLE counts each
-read that corrected a word. Weights are read only under weighted sum,
-whatever HAS_WEIGHTS says. After an invalidate has completed, every lookup in
-its range reads memory again.
+record. Merging never changes the number of records. Weights are read only
+under weighted sum, whatever HAS_WEIGHTS says. After an invalidate has
+completed, every lookup in its range reads memory again.
+
+Corrected errors
+~~~~~~~~~~~~~~~~
+
+A single-bit error is corrected on every read, and whether it is counted again
+on later reads depends on whether the word is written back. The table gives,
+for one flipped bit in one word of each RAM, how often ECC_SINGLE of that RAM
+counts it and what rewrites the word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - RAM
+     - Count
+     - Rewritten by
+   * - 0 table descriptors
+     - once per job dispatch that looks the table up, until the word is
+       rewritten
+     - the next commit of that table
+   * - 1 error log
+     - once, when the record is read ahead to be shown in the registers
+     - a later record in that entry
+   * - 2 offset, index and weight buffer
+     - index and weight beats once, on the first index or weight a bag takes
+       from the beat. Offset beats once per read of the beat, by the offset
+       check or by the bag opening.
+     - the next burst landing in that entry
+   * - 3 cache tag
+     - once. The first operation of the lookup pipeline that reads the set
+       writes the corrected word back, and operations already reading the set
+       use that result instead of the RAM word.
+     - that write-back
+   * - 4 cache LRU
+     - once, as for the tag RAM
+     - that write-back
+   * - 5 cache data
+     - once. The first hit that corrects the word returns the corrected data
+       and drops the line, hits of that sector already in flight are not
+       counted, and the next lookup reads the sector from memory again.
+     - the fill of the new read
+   * - 6 gather buffer
+     - once. Each slot is read once before it is released.
+     - the next fill of the slot
+   * - 7 accumulator
+     - once. A row's read-modify-write writes the corrected word back, and the
+       word read by the check pass before output is not counted again by the
+       output pass.
+     - the next row's write-back, or the next bag in that window slot
+   * - 8 row metadata
+     - once. Each row's word is read once.
+     - the next row in that entry
+
+A bank of the cache drops at most two such lines at a time, each for about
+ten cycles. A corrected data word in a third line of the same bank found in
+that time is counted, and counted again on its next read, which then drops
+the line. A word with errors in several 64-bit granules counts once per
+corrected granule in the accumulator and once per word elsewhere. A gather
+buffer slot and a row's metadata word are each read once, so ECC_DOUBLE also
+counts an uncorrectable one once.
+
+The row metadata RAM holds the index, weight and poison state of each row the
+engine issues, and of each marker it issues in place of a row (for an empty bag
+or a poisoned one). Its word is written when the row is issued and read when
+the row's data is pooled. An uncorrectable word loses the index and the weight,
+so the row is left out of its bag and the bag is poisoned with META_ECC. The
+job goes on and completes ERROR, unless another cause rejects or aborts it. The
+first error of the job follows the rule of `Completion record`_, with the row
+standing at its own place in the bag's index order. The record holds REASON
+META_ECC, QUEUE, JOB_TAG, BAG (the row's bag) and TABLE, with INDEX zero. When
+META_ECC is the job's first error, the completion record has INDEX zero and BAG
+the bag. The row's sectors are still read, and a failed read of them writes its
+row error record with INDEX zero as well. Each job also writes one word for its
+end, which carries no row. An uncorrectable end word is counted in ECC_DOUBLE
+and has no other effect.
+
+An uncorrectable accumulator word poisons its bag with ACC_ECC, and the job
+goes on as for META_ECC. The word holds the running result of every row of
+the bag pooled so far, so no index names the error. The record holds REASON
+ACC_ECC, QUEUE, JOB_TAG, BAG and TABLE, with INDEX zero, and when ACC_ECC is
+the job's first error the completion record has INDEX zero and BAG the bag.
 
 Early end of a job
 ~~~~~~~~~~~~~~~~~~
 
-A job rejected after its first row was requested (an index or weight read
-error or timeout, or an uncorrectable index buffer word) or aborted ends early.
-Bags whose rows had all been issued are output as usual. Bags that were open
-are output poisoned. No later bag is output. So the outputs of such a job are
-bags 0 to k-1 for some k, each either correct or poisoned, and BAGS_OUT is k.
-Which bags were open depends on timing.
+The engine reads a job's offsets twice. The first pass checks all of them, and
+no bag of the job opens before it has finished. The second pass opens the bags
+into a window, in bag order, and the window prefetches each open bag's indices
+and weights and issues its rows. A bag closes when its last row has been
+issued, and bags close in bag order. The window holds at most 16 open bags, of
+one job or of several.
+
+A job that fails during the first pass (a failed or retired offsets read, an
+uncorrectable offsets buffer word or malformed offsets) has opened no bag. It
+is REJECTED and outputs nothing, so BAGS_OUT, BAGS_POISONED and SKIPPED are
+zero. An abort during the first pass gives the same outcome with status
+ABORTED.
+
+A job that fails once its bags have started to open ends early. The causes
+are:
+
+* an index or weight read answered with SLVERR or DECERR (CSR_READ), or
+  retired by the watchdog (CSR_TIMEOUT);
+* an uncorrectable word read from the index or weight buffer (CSR_ECC);
+* a failure of the second offsets pass: a failed or retired read, an
+  uncorrectable offsets buffer word, or offsets that no longer pass the checks
+  of `Offsets and indices`_ because memory changed between the passes (the
+  reason is then the check's own);
+* an abort (ABORTED), which counts only while a bag of the job has not yet
+  closed.
+
+At the early end, every bag of the job that has already closed is output as
+usual, correct or poisoned by its own rows. Every bag of the job that is open
+is output poisoned, and no later bag opens. So the outputs are bags 0 to k-1,
+where bags 0 to j-1 are as in a full run and bags j to k-1 are poisoned. Here j
+is the first bag that had not closed and k the first bag that had not opened,
+with 0 <= j <= k <= B and k - j <= 16. Rows already issued for the poisoned
+bags are still read, and their own errors (an out-of-range index, a failed row
+read and so on) are recorded as usual. The completion record is written only
+after every control read of the job has ended, with data, an error or
+retirement. The other queues, and the next job of the same queue, run normally.
+
+A job ends early once. A later failed control read or uncorrectable buffer
+word of the same job writes no record and is not counted in ERR_COUNT.
+
+Which bags were open depends on memory timing, but the error record narrows
+it down. Its INDEX holds a position p in the job's arrays, where position k is
+offset o[k], index k or the weight of index k. For a failed index or weight
+read, the read was made for one bag F, and p is the position of the read's
+first element that belongs to F. That is o[F] for the first read of the bag,
+and the position of the first element of the read's first beat for a later
+read (each read covers whole 32-byte beats). So o[F] <= p < o[F+1], and F is
+found from p. The outputs allowed for each cause are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 40 24
+
+   * - Cause
+     - INDEX of the record (p)
+     - Outputs allowed
+   * - index or weight read error or timeout
+     - the first position of the read in its bag F, as above
+     - j <= F < k
+   * - uncorrectable index or weight buffer word
+     - the position of the first row of bag F that was read from the word
+     - j <= F < k
+   * - second offsets pass: failed or retired read
+     - the position of the first offset of the read
+     - k <= max(p - 1, 0)
+   * - second offsets pass: uncorrectable offsets word
+     - the position of the word's first offset in the array
+     - k <= max(p - 1, 0)
+   * - second offsets pass: malformed offsets
+     - the offending position, as in `Offsets and indices`_
+     - k <= max(p - 1, 0)
+   * - abort
+     - zero
+     - j < B
+
+Every outcome that meets these bounds is allowed, and no other. For example,
+take 32-bit indices and bags of 10 indices each, so that bag 49 holds indices
+490 to 499 and bag 50 holds 500 to 509. A lost read that starts at the beat of
+indices 496 to 503 was either a later read of bag 49 (p = 496, F = 49) or the
+first read of bag 50 (p = 500, F = 50). With p = 500 the job records
+CSR_TIMEOUT, bags 0 to j-1 are correct for some j of at most 50, and the job
+outputs k bags with 51 <= k <= j + 16, the ones from j on poisoned.
+
+The completion record of a job ended early holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - STATUS
+     - REJECTED, or ABORTED for an abort
+   * - OPCODE, JOB_TAG
+     - those of the descriptor
+   * - REASON
+     - the cause: CSR_READ, CSR_TIMEOUT, CSR_ECC, an offsets check reason, or
+       ABORTED
+   * - BAGS_OUT
+     - k
+   * - BAGS_POISONED
+     - the poisoned bags among 0 to k-1, both those poisoned by their own rows
+       and those poisoned by the early end
+   * - SKIPPED
+     - the indices skipped among the rows issued, at most the full job's count
+   * - INDEX
+     - p, as in the error record (zero for an abort)
+   * - BAG
+     - zero
+
+The job's one error record for the cause holds REASON, QUEUE, JOB_TAG and
+TABLE of the job, INDEX p (zero for an abort) and BAG zero. A rejection in the
+first pass is recorded the same way, with p the position of the first offset
+of the failed read, the first offset of the uncorrectable word, or the
+offending position.
 
 Watchdogs and late responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -999,6 +1193,18 @@ slots are allocated in rotation, so an ID is reused under the same generation
 only after 256 retirements of it, at least 256 x LIMIT cycles. A memory system
 must not return a response later than that.
 
+For the read ports the bound is 255 x (LIMIT + 1) cycles after the AR
+handshake, with LIMIT the smaller of the two read-port limits while the
+response is outstanding. Before its ID returns under the same generation, the
+MSHR must be retired 255 more times, and each of those reads waits LIMIT + 1
+cycles. This is a requirement on the memory system, which the engine does not
+check and cannot detect when it is broken. A response that arrives later than
+the bound and finds a row read waiting under the same ID and generation is
+taken as that read's response: its data or error goes to every waiter of that
+read, and an OKAY response is written into the read's cache line. The read's
+own response is then dropped as LATE_RESPONSE when it arrives. A late response
+that finds no such read is dropped and counted as above.
+
 A limit written below 64 is stored as 64.
 
 Retired row reads take the error path of an error response (ROW_TIMEOUT).
@@ -1006,19 +1212,62 @@ Retired control reads reject their job (CSR_TIMEOUT or RING_TIMEOUT). A retired
 output write completes its job with ERROR (OUT_TIMEOUT). A retired completion
 write counts as written (CPL_WRITE).
 
+Read ports and a blocked AR channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A row read is given a read port when its MSHR is allocated and stays on that
+port until it is answered or retired. Normally it goes to the port with fewer
+row reads outstanding (MSHRs not free, counted one cycle late), ties to port
+0, and two reads allocated in one cycle take one port each.
+
+A port is marked blocked when its AR channel has held ARVALID high and ARREADY
+low for 32 cycles in a row. Counting from the first such cycle S, the mark is
+set from cycle S + 32 and clears in the cycle after the port's next AR
+handshake. A read allocated while exactly one port is marked goes to the other
+port, and so do both reads of a cycle that allocates two. While both ports are
+marked, the normal rule applies. We use a fixed 32 cycles, half of the
+smallest limit (64), so that a port is marked before any read waiting behind
+its AR can be retired, whatever the limits are. Moving reads to the other port
+during a long but healthy stall costs only balance, whereas every cycle of the
+bound can give the stalled port two more reads that will fail, so the bound is
+short and does not scale with LIMIT.
+
+Reads already given to a port stay there when it is marked. Those its AR has
+not accepted are retired at an age of exactly LIMIT + 1 (ROW_TIMEOUT) like
+any other row read, whether the read is the one presented on AR or still
+queued behind it, and the presented address stays presented. So every row
+read, accepted by AR or not, is answered or retired by an age of LIMIT + 1.
+When the AR accepts again, the port is used as before, and the response to the
+address that was presented during the block is a late response.
+
+When the AR of one port stops accepting from cycle S on while the other port
+works, the row reads that can end in ROW_TIMEOUT because of it are exactly the
+reads given to that port before cycle S + 32 that its AR had not accepted:
+those waiting for its AR at cycle S (the presented read included) and at most
+64 more, two per cycle, allocated from S to S + 31. Which of them are given to
+the stalled port depends on timing, so a test must accept any subset of them,
+and no other failure. Every read allocated from S + 32 on goes to the working
+port. Each failed read poisons the bags with a row in its sector and writes
+one record per failed row, as in `Errors`_.
+
+When both ports stop accepting, every row read allocated meanwhile is given to
+one of them and retired at LIMIT + 1, so every job with a row read in that time
+completes with ERROR and ROW_TIMEOUT records, and no job hangs. Reads allocated
+after either AR accepts again follow the rules above.
+
 Error injection
 ~~~~~~~~~~~~~~~
 
 Writing ECC_INJECT with ARM set arms RAM number RAM (0 descriptor, 1 error
-log, 2 index and weight buffer, 3 cache tag, 4 cache LRU, 5 cache data, 6
-gather buffer, 7 accumulator, 8 row metadata). The next write into that RAM
-stores its encoded word with bit BIT flipped, and with DOUBLE also bit BIT + 1
-(BIT must then be even). ARM then clears. BIT counts from bit 0 of the stored
-word, data bits first and check bits last. A BIT below 28 is a data bit in
-every RAM. Only the low bits of BIT that address the stored word are used, and
-a BIT that still lies past the word's width flips nothing.
-Arming again before the write replaces the earlier setting. The RAM numbers
-also index ECC_SINGLE and ECC_DOUBLE.
+log, 2 offset, index and weight buffer, 3 cache tag, 4 cache LRU, 5 cache
+data, 6 gather buffer, 7 accumulator, 8 row metadata). The next write into
+that RAM stores its encoded word with bit BIT flipped, and with DOUBLE also
+bit BIT + 1 (BIT must then be even). ARM then clears. BIT counts from bit 0 of
+the stored word, data bits first and check bits last. A BIT below 28 is a data
+bit in every RAM. Only the low bits of BIT that address the stored word are
+used, and a BIT that still lies past the word's width flips nothing. Arming
+again before the write replaces the earlier setting. The RAM numbers also
+index ECC_SINGLE and ECC_DOUBLE.
 
 Pause, abort and queue reset
 ----------------------------
