@@ -682,6 +682,8 @@ module nh_tb_top
   logic [32*STALL_CHANNELS-1:0] stall_stalls;
   logic [63:0] lanes_busy;
 
+  // A netlist has no unit instances to probe, so its runs count nothing here
+`ifndef NH_TB_NETLIST
   assign stall_valid = {
     u_top.u_csr.i_dispatch_valid,
     u_top.u_csr.o_ctrl_rd_req_valid,
@@ -739,6 +741,13 @@ module nh_tb_top
       lanes_busy <= lanes_busy + 64'($countones(u_top.u_deq.o_beat.lane_valid));
     end
   end
+`else
+  assign stall_valid = '0;
+  assign stall_ready = '0;
+  assign stall_transfers = '0;
+  assign stall_stalls = '0;
+  assign lanes_busy = '0;
+`endif
 
   always_comb begin
     protocol_errors = format_errors + read_port_errors[0] + read_port_errors[1];
