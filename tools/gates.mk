@@ -27,7 +27,7 @@ gates-netlist:
 gates-reset: gates-netlist
 	@files="$(gates_files)" || exit 1; \
 	$(GATES_RUN) --timeout $(GATES_TIMEOUT) --out $(BUILD)/gates-reset \
-	  --set POPPY_ARGS=-nospecify \
+	  --set POPPY_ARGS="-nospecify +define+NH_TB_NETLIST" \
 	  --set DESIGN_FILES="$$files" --set COCOTB_TEST_MODULES=test_reset_x --set COCOTB_TEST_FILTER=test_reset_from_x \
 	  --set PYTHONPATH=$(abspath syn/gates):$(abspath $(BENCH_DIR)/top):$(abspath dv/model) top
 
@@ -37,5 +37,5 @@ gates-reset: gates-netlist
 gates-top: gates-netlist
 	@files="$(gates_files)" || exit 1; \
 	$(GATES_RUN) --timeout $(GATES_TIMEOUT) --out $(BUILD)/gates-top \
-	  --set POPPY_ARGS="-nospecify --two-state=random:$(SEED) --two-state-module nh_top" \
+	  --set POPPY_ARGS="-nospecify +define+NH_TB_NETLIST --two-state=random:$(SEED) --two-state-module nh_top" \
 	  --set DESIGN_FILES="$$files" --set COCOTB_TEST_FILTER=$(GATES_TEST) top
