@@ -101,7 +101,7 @@ module nh_fv_slots #(
       track_live_prev_r <= track_live;
       track_hit_prev_r  <= track_hit;
 
-      unique case (track_r)
+      case (track_r)
         TRACK_IDLE: begin
           if (track_alloc) begin
             track_r       <= TRACK_LIVE;
@@ -200,7 +200,8 @@ module nh_fv_slots #(
 
   always_comb begin
     if (i_rst_n && !first_r) begin
-      a_slot_held : assert (!track_live || busy[track_slot_r] && sent[track_slot_r] == track_sent_r);
+      a_slot_held :
+      assert (!track_live || busy[track_slot_r] && sent[track_slot_r] == track_sent_r);
       a_no_reuse : assert (!(track_live && i_alloc && free_slot == track_slot_r));
       a_released : assert (!track_done || !busy[track_slot_r]);
       a_abort_owed : assert (!track_abort || track_owed_r);
@@ -272,8 +273,12 @@ module nh_fv_slots #(
   a_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
       track_live |-> !drain_done[track_queue_r])
-  else $error("nh_fv_slots: queue %0d drained with the job of slot %0d in flight", track_queue_r,
-              track_slot_r);
+  else
+    $error(
+        "nh_fv_slots: queue %0d drained with the job of slot %0d in flight",
+        track_queue_r,
+        track_slot_r
+    );
 `endif
 
 endmodule
