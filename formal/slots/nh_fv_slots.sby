@@ -1,5 +1,8 @@
 # nh_qmgr_slots at 2 and 4 job slots with 2 queues, and at its shipped 4 slots
-# and 8 queues, unbounded. The bmc task gives a trace when PDR finds a failure.
+# and 8 queues, unbounded. The bmc task is there for a trace when PDR finds a
+# failure. It stops at depth 10 because step 11 alone takes minutes on yices.
+# That depth is too short for a late abort, so a failure of a_abort_wait may
+# need a deeper run by hand to get its trace.
 [tasks]
 prove_s2q2 prove s2q2
 prove_s4q2 prove s4q2
@@ -11,7 +14,7 @@ bmc_s4q2 bmc s4q2
 prove: mode prove
 cover: mode cover
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 10
 cover: depth 16
 timeout 600
 
