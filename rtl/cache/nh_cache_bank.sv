@@ -83,6 +83,7 @@ module nh_cache_bank
     logic [SECTOR_ADDR_W-1:0] sector;
     logic [ROB_SLOT_W-1:0] rob_slot;
     logic retry;
+    logic drop;
   } hit_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -185,12 +186,14 @@ module nh_cache_bank
       .o_full      ()
   );
 
-  // A head marked retry re-enters the pipeline instead of going to the ROB
+  // A head marked retry or drop re-enters the pipeline instead of going to
+  // the ROB. A retry looks the sector up again as a bypass miss, a drop only
+  // invalidates the line because its refetch has already gone to an MSHR.
   logic retry_valid;
   logic take_retry;
 
-  assign retry_valid = hit_head_valid && hit_head.retry;
-  assign o_hit_valid = hit_head_valid && !hit_head.retry;
+  assign retry_valid = hit_head_valid && (hit_head.retry || hit_head.drop);
+  assign o_hit_valid = hit_head_valid && !hit_head.retry && !hit_head.drop;
   assign o_hit.slot = hit_head.rob_slot;
   assign o_hit.data = hit_head.data;
   assign o_hit.err = RD_OK;
@@ -313,11 +316,11 @@ module nh_cache_bank
       in_op.set  = inv_set_r;
       in_op.last = (inv_set_r == '1);
     end else if (take_retry) begin
-      in_op.kind = OP_LOOKUP;
+      in_op.kind = hit_head.drop ? OP_SCRUB : OP_LOOKUP;
       in_op.set = hit_head.sector[SET_W-1:1];
       in_op.sector = hit_head.sector;
       in_op.rob_slot = hit_head.rob_slot;
-      in_op.retry = 1'b1;
+      in_op.retry = !hit_head.drop;
     end else if (take_replay) begin
       in_op.kind = OP_LOOKUP;
       in_op.set = replay_head.sector[SET_W-1:1];
@@ -461,8 +464,8 @@ module nh_cache_bank
   logic      [ FWD_DEPTH-1:0] fwd_valid_r;
   fwd_t      [ FWD_DEPTH-1:0] fwd_data_r;
   fwd_t      [ FWD_DEPTH-1:0] fwd;
-  logic      [CACHE_WAYS-1:0] filling_r     [BANK_SETS];
-  logic      [CACHE_WAYS-1:0] filling_clr   [BANK_SETS];
+  logic      [CACHE_WAYS-1:0] filling_r       [BANK_SETS];
+  logic      [CACHE_WAYS-1:0] filling_clr     [BANK_SETS];
   logic      [CACHE_WAYS-1:0] filling_add;
   dec_kind_e                  dec_kind;
   logic      [     WAY_W-1:0] dec_way;
@@ -477,6 +480,10 @@ module nh_cache_bank
   logic                       lru_double;
   logic                       hit_credit;
   logic      [    HALVES-1:0] fill_full;
+  logic                       decide_alloc_ok;
+  logic                       decide_take;
+  logic                       refetch_take;
+  logic                       refetch_pend_r;
 
   nh_cache_decide #(
       .BANK(BANK)
@@ -494,7 +501,7 @@ module nh_cache_bank
       .i_fwd        (fwd),
       .i_filling    (filling_r[s3_op_r.set]),
       .i_inv        (inv_req_r),
-      .i_alloc_ok   (i_alloc_ok),
+      .i_alloc_ok   (decide_alloc_ok),
       .i_alloc_idx  (i_alloc_idx),
       .i_hit_credit (hit_credit),
       .i_fill_full  (fill_full[s3_op_r.set[0]]),
@@ -506,7 +513,7 @@ module nh_cache_bank
       .o_write_tag  (dec_write_tag),
       .o_write_lru  (dec_write_lru),
       .o_filling_add(filling_add),
-      .o_alloc_take (o_alloc_take),
+      .o_alloc_take (decide_take),
       .o_tag_single (tag_single),
       .o_tag_double (tag_double),
       .o_lru_single (lru_single),
@@ -642,13 +649,34 @@ module nh_cache_bank
   assign o_tag_we = tag_we;
   assign o_lru_we = lru_we;
 
-  // MSHR messages
-  assign o_alloc_valid = s4_valid_r && (s4_r.kind == DEC_ALLOC || s4_r.kind == DEC_BYPASS);
-  assign o_alloc.mshr = s4_r.mshr;
-  assign o_alloc.sector = s4_r.sector;
-  assign o_alloc.way = s4_r.way;
-  assign o_alloc.bypass = s4_r.kind == DEC_BYPASS;
-  assign o_alloc.rob_slot = s4_r.rob_slot;
+  // MSHR messages. A refetch takes its candidate and allocates it in the same
+  // cycle, in one where neither the decide stage nor the write stage uses the
+  // candidate port.
+  logic                     s4_alloc;
+  logic [SECTOR_ADDR_W-1:0] refetch_sector;
+  logic [   ROB_SLOT_W-1:0] refetch_slot;
+
+  assign s4_alloc = s4_valid_r && (s4_r.kind == DEC_ALLOC || s4_r.kind == DEC_BYPASS);
+  assign o_alloc_take = decide_take || refetch_take;
+  assign o_alloc_valid = s4_alloc || refetch_take;
+
+  always_comb begin
+    if (refetch_take) begin
+      o_alloc.mshr = i_alloc_idx;
+      o_alloc.sector = refetch_sector;
+      o_alloc.way = '0;
+      o_alloc.bypass = 1'b1;
+      o_alloc.refetch = 1'b1;
+      o_alloc.rob_slot = refetch_slot;
+    end else begin
+      o_alloc.mshr = s4_r.mshr;
+      o_alloc.sector = s4_r.sector;
+      o_alloc.way = s4_r.way;
+      o_alloc.bypass = s4_r.kind == DEC_BYPASS;
+      o_alloc.refetch = 1'b0;
+      o_alloc.rob_slot = s4_r.rob_slot;
+    end
+  end
 
   assign o_merge_valid = s4_valid_r && s4_r.kind == DEC_MERGE;
   assign o_merge.mshr = s4_r.mshr;
@@ -747,12 +775,52 @@ module nh_cache_bank
     end
   end
 
-  // A double error sends the lookup round again as a bypass miss
+  // Refetch of a data word with a double error. The decode result allocates
+  // the bank's MSHR candidate straight away, as a bypass read that the MSHR
+  // loads into a free AR register in the same cycle, and the line is dropped
+  // by an op that follows through the lookup pipeline. When the decide or
+  // write stage uses the candidate port in that cycle, the refetch waits in a
+  // register and the decide stage gets no candidate until it has gone. A
+  // double error that finds the register still full goes round the pipeline
+  // as a bypass miss instead.
+  logic                     refetch_now;
+  logic                     refetch_pend_go;
+  logic                     refetch_accept;
+  logic [SECTOR_ADDR_W-1:0] refetch_pend_sector_r;
+  logic [   ROB_SLOT_W-1:0] refetch_pend_slot_r;
+
+  assign decide_alloc_ok = i_alloc_ok && !refetch_pend_r;
+  assign refetch_now = read_valid && read_double && !refetch_pend_r && i_alloc_ok && !decide_take
+      && !s4_alloc;
+  assign refetch_pend_go = refetch_pend_r && i_alloc_ok && !s4_alloc;
+  assign refetch_take = refetch_now || refetch_pend_go;
+  assign refetch_accept = read_valid && read_double && (!refetch_pend_r || refetch_pend_go);
+  assign refetch_sector = refetch_pend_r ? refetch_pend_sector_r : read_sector;
+  assign refetch_slot = refetch_pend_r ? refetch_pend_slot_r : read_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refetch_pend_r <= 1'b0;
+    end else begin
+      refetch_pend_r <= (refetch_accept && !refetch_now) || (refetch_pend_r && !refetch_pend_go);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (refetch_accept && !refetch_now) begin
+      refetch_pend_sector_r <= read_sector;
+      refetch_pend_slot_r   <= read_slot;
+    end
+  end
+
+  // A double error drops the line after its refetch, or sends the lookup
+  // round again as a bypass miss
   assign hit_push = read_valid;
   assign hit_push_data.data = read_data;
   assign hit_push_data.sector = read_sector;
   assign hit_push_data.rob_slot = read_slot;
-  assign hit_push_data.retry = read_double;
+  assign hit_push_data.retry = read_double && !refetch_accept;
+  assign hit_push_data.drop = read_double && refetch_accept;
 
   assign data_event_push = read_valid && read_double;
   always_comb begin
@@ -837,6 +905,14 @@ module nh_cache_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scrub_valid && !i_tagop_valid |-> take_scrub)
   else $error("nh_cache_bank: scrub op held back");
+
+  a_refetch_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(refetch_take && decide_take))
+  else $error("nh_cache_bank: refetch and decide stage took one candidate");
+
+  a_refetch_not_with_s4 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(refetch_take && s4_alloc))
+  else $error("nh_cache_bank: refetch allocation met one from the write stage");
 
   a_no_lookup_during_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

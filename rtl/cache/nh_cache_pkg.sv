@@ -82,6 +82,7 @@ package nh_cache_pkg;
     logic [SECTOR_ADDR_W-1:0] sector;
     logic [WAY_W-1:0] way;
     logic bypass;
+    logic refetch;  // data double error, loads AR without waiting for the pick
     logic [ROB_SLOT_W-1:0] rob_slot;
   } mshr_alloc_t;
 

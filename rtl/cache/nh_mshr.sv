@@ -135,6 +135,11 @@ module nh_mshr
   logic        [         PORTS-1:0]                    tagop_want;
   logic        [         PORTS-1:0]                    tagop_grant;
   logic        [         PORTS-1:0]                    ar_load;
+  logic        [         PORTS-1:0]                    ar_free;
+  logic        [         PORTS-1:0]                    direct_valid;
+  logic        [         PORTS-1:0][       MSHR_W-1:0] direct_mshr;
+  logic        [         PORTS-1:0][SECTOR_ADDR_W-1:0] direct_sector;
+  logic        [   CACHE_BANKS-1:0]                    direct_go;
   logic        [         PORTS-1:0][       MSHR_W-1:0] ar_pick;
   logic        [         PORTS-1:0]                    ar_pick_found;
   logic        [         PORTS-1:0][       MSHR_W-1:0] ar_mshr_r;
@@ -269,6 +274,24 @@ module nh_mshr
   assign steer = ar_blocked[0] != ar_blocked[1];
   assign alloc_port[0] = steer ? ar_blocked[0] : fewer_port;
   assign alloc_port[1] = steer ? ar_blocked[0] : (i_alloc_valid[0] ? !fewer_port : fewer_port);
+
+  // A refetch goes into its port's AR register in its allocation cycle when
+  // the register is free, bank 0 first. Otherwise it issues as any other read.
+  always_comb begin
+    direct_valid  = '0;
+    direct_mshr   = '0;
+    direct_sector = '0;
+    direct_go     = '0;
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      if (i_alloc_valid[bank] && i_alloc[bank].refetch && ar_free[alloc_port[bank]]
+          && !direct_valid[alloc_port[bank]]) begin
+        direct_go[bank] = 1'b1;
+        direct_valid[alloc_port[bank]] = 1'b1;
+        direct_mshr[alloc_port[bank]] = i_alloc[bank].mshr;
+        direct_sector[alloc_port[bank]] = i_alloc[bank].sector;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Merges: accepted while the MSHR still waits for, or holds, its data and
@@ -410,6 +433,11 @@ module nh_mshr
         .i_pick_id      ({gen_r[ar_pick[port]], ar_pick[port]}),
         .i_pick_addr    ({sector_r[ar_pick[port]], SECTOR_OFFSET_W'(0)}),
         .o_ar_load      (ar_load[port]),
+        .o_ar_free      (ar_free[port]),
+        .i_direct_valid (direct_valid[port]),
+        .i_direct_mshr  (direct_mshr[port]),
+        .i_direct_id    ({gen_r[direct_mshr[port]], direct_mshr[port]}),
+        .i_direct_addr  ({direct_sector[port], SECTOR_OFFSET_W'(0)}),
         .o_ar_accept    (ar_accept[port]),
         .o_ar_mshr      (ar_mshr_r[port]),
         .o_ar_blocked   (ar_blocked[port]),
@@ -568,7 +596,8 @@ module nh_mshr
         sector_nxt[i_alloc[bank].mshr] = i_alloc[bank].sector;
         way_nxt[i_alloc[bank].mshr] = i_alloc[bank].way;
         err_nxt[i_alloc[bank].mshr] = RD_OK;
-        issue_nxt[i_alloc[bank].mshr] = 1'b1;
+        issue_nxt[i_alloc[bank].mshr] = !direct_go[bank];
+        on_ar_nxt[i_alloc[bank].mshr] = direct_go[bank];
         landed_nxt[i_alloc[bank].mshr] = 1'b0;
         tag_done_nxt[i_alloc[bank].mshr] = 1'b0;
         reserved_nxt[i_alloc[bank].mshr] = 1'b0;
@@ -695,10 +724,12 @@ module nh_mshr
 
 `ifndef SYNTHESIS
   for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_bank_checks
+    // A refetch takes its candidate and allocates it in one cycle
     a_alloc_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_alloc_valid[bank] |-> state_r[i_alloc[bank].mshr] == M_FREE
-        && reserved_r[i_alloc[bank].mshr])
+        && (reserved_r[i_alloc[bank].mshr] || (i_alloc[bank].refetch && i_alloc_take[bank]
+        && i_alloc[bank].mshr == cand_idx_r[bank])))
     else $error("nh_mshr: allocation of an MSHR that was not reserved");
 
     a_take_valid :
@@ -707,7 +738,8 @@ module nh_mshr
 
     a_take_then_alloc :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_alloc_take[bank] |=> i_alloc_valid[bank] && i_alloc[bank].mshr == $past(
+        i_alloc_take[bank] && !(i_alloc_valid[bank] && i_alloc[bank].refetch)
+        |=> i_alloc_valid[bank] && i_alloc[bank].mshr == $past(
         cand_idx_r[bank]
     ))
     else $error("nh_mshr: a taken candidate was not allocated in the next cycle");

@@ -19,6 +19,11 @@ module nh_mshr_port
     input  logic [READ_ID_W-1:0] i_pick_id,
     input  logic [   ADDR_W-1:0] i_pick_addr,
     output logic                 o_ar_load,
+    output logic                 o_ar_free,
+    input  logic                 i_direct_valid,
+    input  logic [   MSHR_W-1:0] i_direct_mshr,
+    input  logic [READ_ID_W-1:0] i_direct_id,
+    input  logic [   ADDR_W-1:0] i_direct_addr,
     output logic                 o_ar_accept,
     output logic [   MSHR_W-1:0] o_ar_mshr,
     output logic                 o_ar_blocked,
@@ -77,7 +82,8 @@ module nh_mshr_port
   } record_t;
 
   // ---------------------------------------------------------------------------
-  // AR: one read presented at a time, held until accepted
+  // AR: one read presented at a time, held until accepted. A direct read (a
+  // refetch in its allocation cycle) goes ahead of the pick.
 
   logic                 ar_valid_r;
   logic [READ_ID_W-1:0] ar_id_r;
@@ -85,12 +91,13 @@ module nh_mshr_port
   logic [   MSHR_W-1:0] ar_mshr_r;
 
   assign o_ar_accept = ar_valid_r && i_arready;
-  assign o_ar_load   = i_pick_found && (!ar_valid_r || i_arready);
+  assign o_ar_free   = !ar_valid_r || i_arready;
+  assign o_ar_load   = i_pick_found && o_ar_free && !i_direct_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_valid_r <= 1'b0;
-    end else if (o_ar_load) begin
+    end else if (o_ar_load || i_direct_valid) begin
       ar_valid_r <= 1'b1;
     end else if (o_ar_accept) begin
       ar_valid_r <= 1'b0;
@@ -98,7 +105,11 @@ module nh_mshr_port
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_ar_load) begin
+    if (i_direct_valid) begin
+      ar_mshr_r <= i_direct_mshr;
+      ar_id_r   <= i_direct_id;
+      ar_addr_r <= i_direct_addr;
+    end else if (o_ar_load) begin
       ar_mshr_r <= i_pick_mshr;
       ar_id_r   <= i_pick_id;
       ar_addr_r <= i_pick_addr;
@@ -248,6 +259,10 @@ module nh_mshr_port
   end
 
 `ifndef SYNTHESIS
+  a_direct_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_direct_valid |-> o_ar_free)
+  else $error("nh_mshr_port: direct read while AR was held");
+
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_arvalid && !i_arready |=> o_arvalid && $stable(
