@@ -54,15 +54,25 @@ class Result:
 BENCH_ENV = {name: value for name, value in os.environ.items()
              if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL")}
 
+# Compiler cache for the C++ that Verilator writes. A copy compiles from its
+# own folder with its design files named relative to it, so that the C++ of
+# every copy names the same paths and an unchanged file is a cache hit. The
+# sloppiness lets ccache take Verilator's precompiled headers.
+CACHE_ENV = {
+    "OBJCACHE": "ccache",
+    "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+    "CCACHE_NOHASHDIR": "1",
+}
 
-def run_make(arguments, log, limit):
+
+def run_make(arguments, log, limit, env=None):
     """Run make in its own process group; return its exit code, or None
     when the wall-clock limit ran out."""
     with open(log, "a") as handle:
         handle.write("$ " + " ".join(arguments) + "\n")
         handle.flush()
         process = subprocess.Popen(arguments, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
-                                   env=BENCH_ENV)
+                                   env=env or BENCH_ENV)
         try:
             return process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
@@ -83,6 +93,41 @@ def make_variable(bench, name, overrides, work):
     return result.stdout.split()
 
 
+def bench_tests(field):
+    """Bench of a row and the tests it names: 'top' or 'top:test_top.test_a,test_random.test_random'."""
+    bench, _, tests = field.partition(":")
+    return bench, [name for name in tests.split(",") if name]
+
+
+def test_filter(tests):
+    """cocotb test filter for the named tests, quoted for the shell of cocotb's makefile."""
+    names = "|".join(name.replace(".", r"\.") for name in tests)
+    return f"COCOTB_TEST_FILTER='^({names})$'"
+
+
+def test_modules(tests):
+    return "COCOTB_TEST_MODULES=" + ",".join(sorted({name.split(".")[0] for name in tests}))
+
+
+def bench_copy(bench, copy):
+    """Give the copy a folder of the bench that links to the bench's own
+    files, and links to the rest of dv/, so the bench runs from the copy."""
+    real = BENCH_DIR / bench
+    folder = copy / "dv/tests" / bench
+    folder.mkdir(parents=True, exist_ok=True)
+    for entry in real.iterdir():
+        if entry.name in ("sim_build", "results.xml", "__pycache__") or (folder / entry.name).exists():
+            continue
+        (folder / entry.name).symlink_to(entry)
+    for entry in (ROOT / "dv/tests").iterdir():
+        if entry.is_dir() and not (copy / "dv/tests" / entry.name).exists():
+            (copy / "dv/tests" / entry.name).symlink_to(entry)
+    for entry in (ROOT / "dv").iterdir():
+        if entry.name != "tests" and not (copy / "dv" / entry.name).exists():
+            (copy / "dv" / entry.name).symlink_to(entry)
+    return folder
+
+
 def failed_tests(results):
     """Names of the failed test cases in a results file, and the count of all."""
     cases = list(ET.parse(results).getroot().iter("testcase"))
@@ -90,8 +135,10 @@ def failed_tests(results):
     return failed, len(cases)
 
 
-def run_bench(bench, copy, mutated_file, build_limit, run_limit):
-    """Build and run one bench against the copy. Returns (outcome, detail)."""
+def run_bench(bench, tests, copy, mutated_file, build_limit, run_limit, build_jobs, cache_dir):
+    """Build and run one bench, or the named tests of it, against the copy.
+    Returns (outcome, detail)."""
+    env = None
     log = copy / "bench.log"
     log.write_text("")
     bench_path = BENCH_DIR / bench
@@ -116,11 +163,19 @@ def run_bench(bench, copy, mutated_file, build_limit, run_limit):
         verilog = make_variable(bench, "VERILOG_SOURCES", [], copy)
         rtl = str(ROOT / "rtl") + "/"
         sources = [str(copy / "rtl" / name[len(rtl):]) if name.startswith(rtl) else name for name in verilog]
+        folder = bench_copy(bench, copy)
+        # Design files by their path from the bench folder of the copy, which
+        # is the same text in every copy
+        relative = [os.path.relpath(name, folder) if name.startswith(str(copy) + "/") else name for name in sources]
         results = copy / "results.xml"
-        overrides = [f"SIM_BUILD={copy}/sim_build", f"COCOTB_RESULTS_FILE={results}",
-                     "VERILOG_SOURCES=" + " ".join(sources)]
-        build_goal = f"{copy}/sim_build/Vtop"
+        overrides = ["SIM_BUILD=sim_build", f"COCOTB_RESULTS_FILE={results}", f"BUILD_JOBS={build_jobs}",
+                     "DESIGN_FILES=" + " ".join(relative), "VERILOG_SOURCES=" + " ".join(relative)]
+        if tests:
+            overrides += [test_modules(tests), test_filter(tests)]
+        bench_path = folder
+        build_goal = "sim_build/Vtop"
         test_goal = str(results)
+        env = dict(BENCH_ENV, **CACHE_ENV, CCACHE_DIR=str(cache_dir))
 
     if mutated_file is not None and str(copy / mutated_file) not in sources:
         return NOT_RUN, f"bench {bench} does not compile {mutated_file}"
@@ -129,12 +184,12 @@ def run_bench(bench, copy, mutated_file, build_limit, run_limit):
         return NOT_RUN, f"bench {bench} still reads design files outside the copy: {outside[0]}"
 
     command = ["make", "-C", str(bench_path), *overrides]
-    code = run_make(command + [build_goal], log, build_limit)
+    code = run_make(command + [build_goal], log, build_limit, env)
     if code is None:
         return TIMEOUT, f"build passed the {build_limit:.0f} s limit"
     if code != 0:
         return NO_BUILD, f"build exited {code}"
-    code = run_make(command + [test_goal], log, run_limit)
+    code = run_make(command + [test_goal], log, run_limit, env)
     if code is None:
         return TIMEOUT, f"run passed the {run_limit:.0f} s limit"
 
@@ -196,35 +251,51 @@ def tidy(copy, keep):
     for name in ("sim_build", "build"):
         if (copy / name).exists():
             shutil.rmtree(copy / name, ignore_errors=True)
+    for folder in (copy / "dv/tests").glob("*/sim_build"):
+        shutil.rmtree(folder, ignore_errors=True)
 
 
-def baseline(bench, out, build_limit, run_limit, keep):
+def baseline(bench, tests, out, args):
     copy = out / f"baseline-{bench}"
     fresh_copy(copy)
     start = time.monotonic()
     try:
-        outcome, detail = run_bench(bench, copy, None, build_limit, run_limit)
+        outcome, detail = run_bench(bench, tests, copy, None, args.build_timeout, args.timeout or 3600,
+                                    args.build_jobs, args.cache)
     except RuntimeError as error:
         outcome, detail = NOT_RUN, str(error)
-    tidy(copy, keep)
+    tidy(copy, args.keep)
     # A baseline passes or fails, it does not survive or get killed
     outcome = {SURVIVED: PASSED, KILLED: "failed"}.get(outcome, outcome)
     return Result(f"baseline-{bench}", bench, outcome, time.monotonic() - start, detail)
 
 
-def mutant(row, out, build_limit, run_limit, keep):
+def mutant(row, out, run_limit, args):
     copy = out / row.id
     fresh_copy(copy)
     start = time.monotonic()
     problem = apply(row, copy)
     if problem:
         return Result(row.id, row.bench, LINE_GONE, 0.0, problem)
+    bench, tests = bench_tests(row.bench)
     try:
-        outcome, detail = run_bench(row.bench, copy, row.file, build_limit, run_limit)
+        outcome, detail = run_bench(bench, tests, copy, row.file, args.build_timeout, run_limit, args.build_jobs,
+                                    args.cache)
     except RuntimeError as error:
         outcome, detail = NOT_RUN, str(error)
-    tidy(copy, keep)
+    tidy(copy, args.keep)
     return Result(row.id, row.bench, outcome, time.monotonic() - start, detail)
+
+
+def cache_stats(cache):
+    """Hits and misses of the compiler cache since its counters were zeroed."""
+    result = subprocess.run(["ccache", "--print-stats"], capture_output=True, text=True,
+                            env=dict(BENCH_ENV, CCACHE_DIR=str(cache)))
+    if result.returncode != 0:
+        return None
+    stats = dict(line.split("\t", 1) for line in result.stdout.splitlines() if "\t" in line)
+    hits = int(stats.get("direct_cache_hit", 0)) + int(stats.get("preprocessed_cache_hit", 0))
+    return hits, int(stats.get("cache_miss", 0))
 
 
 def main():
@@ -233,16 +304,18 @@ def main():
     parser.add_argument("--ids", help="comma-separated row ids to run")
     parser.add_argument("--table", type=Path, default=mutant_table.TABLE)
     parser.add_argument("--out", type=Path, default=ROOT / "build/mutants")
-    parser.add_argument("--build-timeout", type=float, default=1200, help="seconds to build one copy")
+    parser.add_argument("--build-timeout", type=float, default=2400, help="seconds to build one copy")
     parser.add_argument("--timeout", type=float, help="seconds to run one mutant (default: six times the "
                         "unmutated build and run, at least 300)")
     parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
+    parser.add_argument("--build-jobs", type=int, help="compile jobs of each build (default: the cores over --jobs)")
+    parser.add_argument("--cache", type=Path, help="compiler cache folder (default: ccache/ under --out)")
     parser.add_argument("--keep", action="store_true", help="keep the simulator builds of each copy")
     args = parser.parse_args()
 
     rows = mutant_table.read(args.table)
     if args.benches:
-        rows = [row for row in rows if row.bench in args.benches]
+        rows = [row for row in rows if bench_tests(row.bench)[0] in args.benches]
     if args.ids:
         wanted = set(args.ids.split(","))
         unknown = wanted - {row.id for row in rows}
@@ -253,17 +326,29 @@ def main():
         print("no mutant selected, so nothing was checked")
         print("0 passed, 0 failed")
         return 1
+    if shutil.which("ccache") is None:
+        raise SystemExit("ccache is not on PATH (apt-get install ccache)")
     out = args.out.resolve()
     out.mkdir(parents=True, exist_ok=True)
+    args.cache = (args.cache or out / "ccache").resolve()
+    args.cache.mkdir(parents=True, exist_ok=True)
+    args.build_jobs = args.build_jobs or max(1, (os.cpu_count() or 1) // max(1, args.jobs))
+    started = time.monotonic()
 
-    # Each bench must pass on the unmutated tree before its mutants count
-    benches = sorted({row.bench for row in rows})
+    # Each bench must pass on the unmutated tree, with every test that one of
+    # its rows names, before its mutants count
+    wanted_tests = {}
+    for row in rows:
+        bench, tests = bench_tests(row.bench)
+        if bench in wanted_tests and wanted_tests[bench] is None:
+            continue
+        wanted_tests[bench] = None if not tests else sorted(set(wanted_tests.get(bench) or []) | set(tests))
+    benches = sorted(wanted_tests)
     for bench in args.benches:
         if bench not in benches:
             print(f"bench {bench} has no row in the table")
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(lambda bench: baseline(bench, out, args.build_timeout, args.timeout or 3600,
-                                                       args.keep), benches))
+        results = list(pool.map(lambda bench: baseline(bench, wanted_tests[bench], out, args), benches))
     limits = {}
     for base in results:
         verdict = "passes" if base.outcome == PASSED else f"FAILS ({base.outcome})"
@@ -271,12 +356,14 @@ def main():
         if base.outcome == PASSED:
             limits[base.bench] = args.timeout or max(300.0, 6 * base.seconds)
 
-    ready = [row for row in rows if row.bench in limits]
-    blocked = [Result(row.id, row.bench, NOT_RUN, 0.0, f"bench {row.bench} did not pass unmutated")
-               for row in rows if row.bench not in limits]
+    # The baselines filled the compiler cache; count the mutants' hits alone
+    subprocess.run(["ccache", "--zero-stats"], capture_output=True, env=dict(BENCH_ENV, CCACHE_DIR=str(args.cache)))
+    ready = [row for row in rows if bench_tests(row.bench)[0] in limits]
+    blocked = [Result(row.id, row.bench, NOT_RUN, 0.0, f"bench {bench_tests(row.bench)[0]} did not pass unmutated")
+               for row in rows if bench_tests(row.bench)[0] not in limits]
 
     def one(row):
-        result = mutant(row, out, args.build_timeout, limits[row.bench], args.keep)
+        result = mutant(row, out, limits[bench_tests(row.bench)[0]], args)
         print(f"{row.id} {row.bench} {row.file}:{row.line} {row.operator}: {result.outcome} "
               f"({result.seconds:.0f} s, {result.detail})", flush=True)
         return result
@@ -286,6 +373,11 @@ def main():
     by_id = {result.name: result for result in done + blocked}
     for result in blocked:
         print(f"{result.name} {result.bench}: {result.outcome} ({result.detail})")
+    stats = cache_stats(args.cache)
+    if stats and sum(stats):
+        print(f"compiler cache over the mutant builds: {stats[0]} hits, {stats[1]} misses "
+              f"({100 * stats[0] / sum(stats):.0f}% hit rate)")
+    print(f"wall time {time.monotonic() - started:.0f} s")
 
     # Tally, with waivers and proofs from the table
     passed = failed = 0
