@@ -1,17 +1,15 @@
 #!/usr/bin/env bash
-# Usage: dv/coverage/coverage.sh [--out DIR] [--benches DIR] [--known FILE] [--no-run] BENCH... [-- RUNNER_ARGS]
+# Usage: dv/coverage/coverage.sh [--results DIR] [--out DIR] [--known FILE] BENCH...
 set -uo pipefail
 cd "$(dirname "$0")/../.." || exit 1
 root=$PWD
 here=dv/coverage
-out=build/coverage benches=dv/tests known=dv/known_issues.txt run=1 names=() runner=()
+out=build/coverage results=build/test known=dv/known_issues.txt names=()
 while (($#)); do
   case $1 in
     --out) out=$2; shift ;;
-    --benches) benches=$2; shift ;;
+    --results) results=$2; shift ;;
     --known) known=$2; shift ;;
-    --no-run) run=0 ;;
-    --) shift; runner=("$@"); break ;;
     *) names+=("$1") ;;
   esac
   shift
@@ -26,27 +24,30 @@ command -v verilator_coverage >/dev/null || { echo "coverage: verilator_coverage
   { echo "coverage: lcov 2.x is not on PATH (apt-get install lcov)" >&2; exit 1; }
 ((${#names[@]})) || fail "no bench named"
 
-# Bench runs, each from an empty folder: the cocotb rules rebuild only when a
-# source is newer than the build, and would miss a file added to a list.
+# Coverage files of the last make test. dv/run_tests.py writes extra.mk when
+# it starts a bench, so the results and coverage file of that run are newer.
 rel=()
+rm -rf "$out/rel"
 mkdir -p "$out/rel"
 for bench in "${names[@]}"; do
-  data=$out/run/$bench/sim_build/coverage.dat
-  if ((run)); then
-    rm -rf "$out/run/$bench"
-    makefile=$benches/$bench/Makefile
-    if grep -q 'cocotb-config --makefiles' "$makefile" 2>/dev/null; then
-      switch=(--include $here/bench.mk)
-    elif grep -q '^COVERAGE *?=' "$makefile" 2>/dev/null; then
-      switch=(--set COVERAGE=1 --set "BUILD=$out/run/$bench/sim_build")
-    else
-      fail "bench $bench: its Makefile has no coverage switch"; continue
-    fi
-    echo "coverage: running $bench"
-    "${PYTHON:-python3}" dv/run_tests.py --benches "$benches" --known "$known" --out "$out/run" \
-      "${switch[@]}" "${runner[@]}" "$bench" || fail "bench $bench: tests failed, see $out/run/$bench/log.txt"
-  fi
-  [[ -f $data ]] || { fail "bench $bench: no coverage data"; continue; }
+  dir=$results/$bench data=$results/$bench/coverage.dat
+  [[ -f $dir/extra.mk ]] || { fail "bench $bench: no run in $dir, run make test"; continue; }
+  [[ -f $dir/results.xml && $dir/results.xml -nt $dir/extra.mk ]] ||
+    { fail "bench $bench: no results file from its last run"; continue; }
+  [[ -f $data && $data -nt $dir/extra.mk ]] ||
+    { fail "bench $bench: no coverage file from its last run (a build without coverage is not rebuilt: remove it)"; continue; }
+  # A failed test that is not a known issue fails the check as it fails make test
+  "${PYTHON:-python3}" - "$dir/results.xml" "$known" "$bench" <<'PY' || fail "bench $bench: tests failed, see $dir/log.txt"
+import sys, xml.etree.ElementTree as ET
+results, known, bench = sys.argv[1:]
+listed = {tuple(line.split("#")[0].split(None, 2)[:2]) for line in open(known) if line.split("#")[0].strip()}
+cases = list(ET.parse(results).getroot().iter("testcase"))
+bad = [case.get("name") for case in cases
+       if (case.find("failure") is not None or case.find("error") is not None) and (bench, case.get("name")) not in listed]
+for name in bad:
+    print(f"coverage: failed test {bench} {name}")
+sys.exit(1 if bad or not cases else 0)
+PY
   # Some benches name sources from the root, some by absolute path: one spelling, one lcov record
   sed "s|\x01f\x02$root/|\x01f\x02|g" "$data" > "$out/rel/$bench.dat"
   rel+=("$out/rel/$bench.dat")
@@ -78,5 +79,4 @@ awk 'NR == FNR { sub(/#.*/, ""); if ($1 != "") listed[++n] = $1; next }
 
 echo "coverage: summary in $out/lcov.log, per file in $out/files.txt, sources in $out/annotated"
 ((status == 0)) || { echo "coverage: FAILED"; exit 1; }
-((run)) || { echo "coverage: --no-run checked no test result, so this is no pass"; exit 1; }
 echo "coverage: passed"

@@ -1,8 +1,13 @@
 # Mutation test, included by the root Makefile
 
-# A bench joins in the landing where its own tests first pass
-MUTANT_BENCHES ?= common fp red fin cache
-MUTANT_JOBS ?= 3
+MUTANT_BENCHES ?= common fp red fin cache top
+REQUIRED_TOOLS += ccache
+
+# Mutants run four at a time with two compile jobs each. Every copy of the top
+# bench is built again, and the compiler cache that the unmutated build fills
+# gives back every C++ file that the fault leaves unchanged.
+MUTANT_JOBS ?= 4
+MUTANT_BUILD_JOBS ?= 2
 
 # A mutant that hangs a bench runs until each test's cycle watchdog ends it,
 # which took over 700 s for one red mutant on a loaded machine, so the
@@ -13,4 +18,5 @@ MUTANT_TIMEOUT ?= 2400
 
 mutants:
 	@test -n "$(strip $(MUTANT_BENCHES))" || { echo "make $@: MUTANT_BENCHES is empty, so no mutant ran" >&2; exit 1; }
-	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) $(MUTANT_BENCHES)
+	$(PYTHON) dv/mutants/run.py --out $(BUILD)/mutants --jobs $(MUTANT_JOBS) --build-jobs $(MUTANT_BUILD_JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) $(MUTANT_BENCHES)

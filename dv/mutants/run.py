@@ -308,7 +308,9 @@ def main():
     parser.add_argument("--timeout", type=float, help="seconds to run one mutant (default: six times the "
                         "unmutated build and run, at least 300)")
     parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
-    parser.add_argument("--build-jobs", type=int, help="compile jobs of each build (default: the cores over --jobs)")
+    parser.add_argument("--build-jobs", type=int, help="compile jobs of each mutant build (default: the cores over --jobs)")
+    parser.add_argument("--baseline-build-jobs", type=int, help="compile jobs of each unmutated build, which "
+                        "fills the compiler cache (default: all cores)")
     parser.add_argument("--cache", type=Path, help="compiler cache folder (default: ccache/ under --out)")
     parser.add_argument("--keep", action="store_true", help="keep the simulator builds of each copy")
     args = parser.parse_args()
@@ -333,6 +335,8 @@ def main():
     args.cache = (args.cache or out / "ccache").resolve()
     args.cache.mkdir(parents=True, exist_ok=True)
     args.build_jobs = args.build_jobs or max(1, (os.cpu_count() or 1) // max(1, args.jobs))
+    mutant_build_jobs = args.build_jobs
+    args.build_jobs = args.baseline_build_jobs or os.cpu_count() or 1
     started = time.monotonic()
 
     # Each bench must pass on the unmutated tree, with every test that one of
@@ -355,6 +359,8 @@ def main():
         print(f"{base.name}: {verdict} in {base.seconds:.0f} s, {base.detail}", flush=True)
         if base.outcome == PASSED:
             limits[base.bench] = args.timeout or max(300.0, 6 * base.seconds)
+
+    args.build_jobs = mutant_build_jobs
 
     # The baselines filled the compiler cache; count the mutants' hits alone
     subprocess.run(["ccache", "--zero-stats"], capture_output=True, env=dict(BENCH_ENV, CCACHE_DIR=str(args.cache)))
