@@ -100,9 +100,10 @@ def bench_tests(field):
 
 
 def test_filter(tests):
-    """cocotb test filter for the named tests, quoted for the shell of cocotb's makefile."""
+    """cocotb test filter for the named tests, quoted for the shell of cocotb's
+    makefile, with the end anchor doubled for make."""
     names = "|".join(name.replace(".", r"\.") for name in tests)
-    return f"COCOTB_TEST_FILTER='^({names})$'"
+    return f"COCOTB_TEST_FILTER='^({names})$$'"
 
 
 def test_modules(tests):
