@@ -1,17 +1,19 @@
 # Coverage settings for every bench of make test, read after the bench's own Makefile
 
 # A run writes its coverage file next to its results file and removes the old
-# one first, so a coverage file found after the run came from that run.
-COVERAGE_FILE := $(dir $(COCOTB_RESULTS_FILE))coverage.dat
+# one first, so a coverage file found after the run came from that run. The
+# top bench keeps the results file it merges in RESULTS.
+COVERAGE_RESULTS := $(or $(RESULTS),$(COCOTB_RESULTS_FILE))
+COVERAGE_DATA := $(dir $(COVERAGE_RESULTS))coverage.dat
 
 # The library bench has its own Verilator rule, the others are cocotb benches
 ifdef LIB_FILES
 VERILATOR_FLAGS += --coverage-line --coverage-user
-SIM_FLAGS += +verilator+coverage+file+$(COVERAGE_FILE)
+SIM_FLAGS += +verilator+coverage+file+$(COVERAGE_DATA)
 COVERAGE_BUILD := $(OBJ)/tb_common
 else
 COMPILE_ARGS += --coverage-line --coverage-user
-COCOTB_PLUSARGS += +verilator+coverage+file+$(COVERAGE_FILE)
+COCOTB_PLUSARGS += +verilator+coverage+file+$(COVERAGE_DATA)
 COVERAGE_BUILD := $(SIM_BUILD)/Vtop.mk
 endif
 
@@ -21,6 +23,6 @@ $(dir $(COVERAGE_BUILD))coverage.stamp:
 	mkdir -p $(@D) && touch $@
 
 .PHONY: coverage-clear
-$(COCOTB_RESULTS_FILE): | coverage-clear
+$(COVERAGE_RESULTS): | coverage-clear
 coverage-clear:
-	rm -f $(COVERAGE_FILE)
+	rm -f $(COVERAGE_DATA)
