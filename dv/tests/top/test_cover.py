@@ -6,6 +6,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from nh_model import Fmt, Reason
 from nhtb import regs
 from nhtb.env import Env
+from nhtb.scoreboard import Scoreboard
 
 
 def tag_counter(start):
@@ -81,4 +82,53 @@ async def test_row_read_timeout_at_reset_limit(dut):
     while env.cycle < late.due + 100:
         await ClockCycles(dut.clk, 100)
     await env.submit(0, env.make_job(0, [[5, 1]], next(tags)))
+    await env.finish()
+
+
+async def reset_and_check(env, queues):
+    """Global reset, then the queue registers read their reset values and the bench forgets the old jobs."""
+    await env.reset(wait_ready=False)
+    env.axis.pause = False
+    env.out_write.b_channel.pause = False
+    await env.wait_cache_ready()
+    for queue in queues:
+        for offset in (regs.RING_HEAD, regs.RING_TAIL, regs.CPL_TAIL, regs.QCTRL):
+            if await env.qread(queue, offset):
+                env.fail(f"queue {queue} register {offset:#x} not cleared by reset")
+    env.scoreboard = Scoreboard(env)
+    env.tables.clear()
+    await ClockCycles(env.dut.clk, 2_000)
+    for queue in queues:
+        await env.setup_queue(queue)
+    await env.write_table(0, env.new_table(32, 128, Fmt.FP32))
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_reset_mid_packet_with_writes_outstanding(dut):
+    """Global reset while output writes wait for their responses, and again while a stream packet waits."""
+    env = await Env.create(dut, seed=33, max_cycles=100_000)
+    queues = range(2)
+    for queue in queues:
+        await env.setup_queue(queue)
+    await env.write_table(0, env.new_table(32, 128, Fmt.FP32))
+    tags = tag_counter(0x500)
+
+    # Output write responses held, then a reset
+    env.out_write.b_channel.pause = True
+    bags = [[env.rng.randrange(32) for _ in range(4)] for _ in range(3)]
+    await env.submit(0, env.make_job(0, bags, next(tags), dest=0))
+    await wait_high(env, dut.m_out_wvalid, 20_000, "an output write beat")
+    await ClockCycles(dut.clk, 100)
+    await reset_and_check(env, queues)
+
+    # The stream held, then a reset
+    env.axis.pause = True
+    await env.submit(1, env.make_job(0, bags, next(tags), dest=1))
+    await wait_high(env, dut.m_axis_tvalid, 20_000, "a stream beat")
+    await ClockCycles(dut.clk, 100)
+    await reset_and_check(env, queues)
+
+    # Nothing of the old jobs comes out, and new ones run
+    for queue in queues:
+        await env.submit(queue, env.make_job(0, [[1, 2], [3]], next(tags), dest=queue))
     await env.finish()
