@@ -69,7 +69,7 @@ echo "RTL files with no figure (not compiled, no coverage point, or all excluded
 # Cover points: hits of every name listed in cover_points.txt, summed over instances
 verilator_coverage --filter-type user --write "$out/user.dat" "$out/merged.dat" || fail "verilator_coverage exited $?"
 awk 'NR == FNR { sub(/#.*/, ""); if ($1 != "") listed[++n] = $1; next }
-     /^C / { match($0, /\001o\002[^\001\047]*/); name = substr($0, RSTART + 2, RLENGTH - 2); seen[name] = 1; hits[name] += $NF }
+     /^C / { match($0, /\001o\002[^\001\047]*/); name = substr($0, RSTART + 3, RLENGTH - 3); seen[name] = 1; hits[name] += $NF }
      END { if (!n) { print "coverage: cover_points.txt lists no cover point, so none was checked"; exit }
            for (i = 1; i <= n; i++) { p = listed[i]; printf "%-40s %s\n", p, (p in seen) ? hits[p] : "absent"; bad += !(hits[p] > 0) || p !~ /^cp_/ }
            if (bad) { printf "coverage: FAIL %d of %d cover points absent, never hit or misnamed\n", bad, n; exit 1 }
