@@ -2,6 +2,7 @@
 
 import cocotb
 
+from nh_model import Fmt, JobDesc, Status
 from nhtb import regs
 from nhtb.env import Env
 
@@ -52,4 +53,38 @@ async def test_register_read_back(dut):
     await env.write(regs.ECC_INJECT, 0)
     for queue in range(8):
         await env.qwrite(queue, regs.IRQ_EN, 0)
+    await env.finish()
+
+
+def offsets_job(env, table, tag, offsets, idx64=0):
+    """A job with the offsets as given, at a 64-byte aligned address, and indices enough for them."""
+    size = 8 if idx64 else 4
+    offsets_at = env.alloc(size * len(offsets), 64)
+    env.mem.write(offsets_at, b"".join((o & ((1 << 8 * size) - 1)).to_bytes(size, "little") for o in offsets))
+    count = max([o for o in offsets if 0 <= o < 1 << 20] + [1])
+    indices_at = env.alloc(size * count, 64)
+    env.mem.write(indices_at, b"".join((k % 8).to_bytes(size, "little") for k in range(count)))
+    return JobDesc(opcode=1, table=table, tag=tag, bags=len(offsets) - 1, offsets=offsets_at, indices=indices_at,
+                   idx64=idx64, dest=1)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_offsets_order_at_beat_start(dut):
+    """An offset below its predecessor in the first lane of a 32-byte beat is OFFSET_ORDER, in both widths."""
+    env = await Env.create(dut, seed=22, max_cycles=100_000)
+    await env.setup_queue(0)
+    await env.write_table(0, env.new_table(8, 8, Fmt.FP32))
+    tag = 0x600
+    good = list(range(0, 41, 2))
+    # Lane 0 of the second and third beat: offsets 8 and 16 of int32, 4 and 8 of int64
+    for idx64, positions in ((0, (8, 16)), (1, (4, 8))):
+        for position in positions:
+            bad = list(good)
+            bad[position] = bad[position - 1] - 1
+            tag += 1
+            job = await env.submit(0, offsets_job(env, 0, tag, bad, idx64))
+            if job.results[0].completion.status != Status.REJECTED:
+                env.fail(f"offsets {bad} are not malformed in the model")
+            tag += 1
+            await env.submit(0, env.make_job(0, [[1, 2], [3]], tag, dest=1))
     await env.finish()
