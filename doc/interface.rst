@@ -475,10 +475,15 @@ A ring entry is 64 bytes.
      - reserved
 
 For the invalidate-range command, words 2 and 3 hold the start byte address
-and words 4 and 5 the end byte address (exclusive). Every cached 64-byte
-sector that overlaps [start, end) is invalidated, except that an end address
-inside the last sector of the 48-bit space leaves that sector cached. The invalidate-all command
-uses only OPCODE and JOB_TAG. Bits not listed are ignored.
+and words 4 and 5 the end byte address (exclusive), 48 bits each. Every
+cached 64-byte sector that overlaps [start, end) is invalidated, at any
+address. For example, an end of 2^48 - 1 takes in the last sector of the
+space (bytes 2^48 - 64 to 2^48 - 1). A range whose end is below its start
+wraps past 2^48 - 1 and is treated as the two ranges [start, 2^48) and
+[0, end), so start 0xFFFF_FFFF_FFC8 with end 0x50 invalidates the last sector
+and the sectors at 0x0 and 0x40. A range whose end equals its start is empty
+and invalidates nothing. The invalidate-all command uses only OPCODE and
+JOB_TAG. Bits not listed are ignored.
 
 A job is checked at dispatch in this order, and the first check that fails
 gives the reason:
@@ -888,7 +893,7 @@ errors increment ECC_SINGLE of their RAM and write no record.
      - Action
    * - single-bit error in any RAM
      - (none)
-     - corrected; ECC_SINGLE counts it
+     - corrected; ECC_SINGLE counts it (see `Corrected errors`_)
    * - descriptor fetch SLVERR or DECERR
      - RING_READ
      - job REJECTED; the ring advances
@@ -961,10 +966,69 @@ A row read error poisons a bag once however many of its rows failed, and the
 record count is one per failed row (a row with several failed sectors gives
 one record, with the reason of its lowest-addressed failed sector). Rows of a
 bag that is already poisoned are still read, and each failed one gives its
-record. Merging never changes the number of records. ECC_SINGLE counts each
-read that corrected a word. Weights are read only under weighted sum,
-whatever HAS_WEIGHTS says. After an invalidate has completed, every lookup in
-its range reads memory again.
+record. Merging never changes the number of records. Weights are read only
+under weighted sum, whatever HAS_WEIGHTS says. After an invalidate has
+completed, every lookup in its range reads memory again.
+
+Corrected errors
+~~~~~~~~~~~~~~~~
+
+A single-bit error is corrected on every read, and whether it is counted again
+on later reads depends on whether the word is written back. The table gives,
+for one flipped bit in one word of each RAM, how often ECC_SINGLE of that RAM
+counts it and what rewrites the word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - RAM
+     - Count
+     - Rewritten by
+   * - 0 table descriptors
+     - once per job dispatch that looks the table up, until the word is
+       rewritten
+     - the next commit of that table
+   * - 1 error log
+     - once, when the record is read ahead to be shown in the registers
+     - a later record in that entry
+   * - 2 offset, index and weight buffer
+     - index and weight beats once, on the first index or weight a bag takes
+       from the beat. Offset beats once per read of the beat, by the offset
+       check or by the bag opening.
+     - the next burst landing in that entry
+   * - 3 cache tag
+     - once. The first operation of the lookup pipeline that reads the set
+       writes the corrected word back, and operations already reading the set
+       use that result instead of the RAM word.
+     - that write-back
+   * - 4 cache LRU
+     - once, as for the tag RAM
+     - that write-back
+   * - 5 cache data
+     - once. The first hit that corrects the word returns the corrected data
+       and drops the line, hits of that sector already in flight are not
+       counted, and the next lookup reads the sector from memory again.
+     - the fill of the new read
+   * - 6 gather buffer
+     - once. Each slot is read once before it is released.
+     - the next fill of the slot
+   * - 7 accumulator
+     - once. A row's read-modify-write writes the corrected word back, and the
+       word read by the check pass before output is not counted again by the
+       output pass.
+     - the next row's write-back, or the next bag in that window slot
+   * - 8 row metadata
+     - once. Each row's word is read once.
+     - the next row in that entry
+
+A bank of the cache drops at most two such lines at a time, each for about
+ten cycles. A corrected data word in a third line of the same bank found in
+that time is counted, and counted again on its next read, which then drops
+the line. A word with errors in several 64-bit granules counts once per
+corrected granule in the accumulator and once per word elsewhere. A gather
+buffer slot and a row's metadata word are each read once, so ECC_DOUBLE also
+counts an uncorrectable one once.
 
 The row metadata RAM holds the index, weight and poison state of each row the
 engine issues, and of each marker it issues in place of a row (for an empty bag
@@ -1129,6 +1193,18 @@ slots are allocated in rotation, so an ID is reused under the same generation
 only after 256 retirements of it, at least 256 x LIMIT cycles. A memory system
 must not return a response later than that.
 
+For the read ports the bound is 255 x (LIMIT + 1) cycles after the AR
+handshake, with LIMIT the smaller of the two read-port limits while the
+response is outstanding. Before its ID returns under the same generation, the
+MSHR must be retired 255 more times, and each of those reads waits LIMIT + 1
+cycles. This is a requirement on the memory system, which the engine does not
+check and cannot detect when it is broken. A response that arrives later than
+the bound and finds a row read waiting under the same ID and generation is
+taken as that read's response: its data or error goes to every waiter of that
+read, and an OKAY response is written into the read's cache line. The read's
+own response is then dropped as LATE_RESPONSE when it arrives. A late response
+that finds no such read is dropped and counted as above.
+
 A limit written below 64 is stored as 64.
 
 Retired row reads take the error path of an error response (ROW_TIMEOUT).
@@ -1183,15 +1259,15 @@ Error injection
 ~~~~~~~~~~~~~~~
 
 Writing ECC_INJECT with ARM set arms RAM number RAM (0 descriptor, 1 error
-log, 2 index and weight buffer, 3 cache tag, 4 cache LRU, 5 cache data, 6
-gather buffer, 7 accumulator, 8 row metadata). The next write into that RAM
-stores its encoded word with bit BIT flipped, and with DOUBLE also bit BIT + 1
-(BIT must then be even). ARM then clears. BIT counts from bit 0 of the stored
-word, data bits first and check bits last. A BIT below 28 is a data bit in
-every RAM. Only the low bits of BIT that address the stored word are used, and
-a BIT that still lies past the word's width flips nothing.
-Arming again before the write replaces the earlier setting. The RAM numbers
-also index ECC_SINGLE and ECC_DOUBLE.
+log, 2 offset, index and weight buffer, 3 cache tag, 4 cache LRU, 5 cache
+data, 6 gather buffer, 7 accumulator, 8 row metadata). The next write into
+that RAM stores its encoded word with bit BIT flipped, and with DOUBLE also
+bit BIT + 1 (BIT must then be even). ARM then clears. BIT counts from bit 0 of
+the stored word, data bits first and check bits last. A BIT below 28 is a data
+bit in every RAM. Only the low bits of BIT that address the stored word are
+used, and a BIT that still lies past the word's width flips nothing. Arming
+again before the write replaces the earlier setting. The RAM numbers also
+index ECC_SINGLE and ECC_DOUBLE.
 
 Pause, abort and queue reset
 ----------------------------

@@ -16,6 +16,8 @@ RAM_TAG, RAM_LRU, RAM_DATA = 3, 4, 5
 ROB_SLOTS = 512
 SETS = 512
 WAYS = 8
+AR_BLOCK_CYCLES = 32
+SECTOR_SPACE = 1 << 42
 
 
 class BenchError(Exception):
@@ -30,6 +32,28 @@ def sector_data(sector, version=0):
 
 def set_of(sector):
     return sector % SETS
+
+
+def inv_command(start, end):
+    """The cache's (all, start, limit) for an invalidate of the bytes [start, end) of the
+    48-bit space: a range with end below start wraps, one with end equal to start is empty."""
+    first = start >> 6
+    if end == start:
+        return False, first, first
+    limit = -(-end // 64)
+    if end < start:
+        limit += SECTOR_SPACE
+    if limit - first >= SECTOR_SPACE:
+        return True, 0, 0
+    return False, first, limit % SECTOR_SPACE
+
+
+def in_inv_range(sector, everything, start, limit):
+    if everything:
+        return True
+    if limit < start:
+        return sector >= start or sector < limit
+    return start <= sector < limit
 
 
 @dataclass
@@ -60,6 +84,7 @@ class PortModel:
     blocked: bool = False
     pending: list = field(default_factory=list)
     current: Read = None
+    stall_start: int = None
 
 
 class CacheBench:
@@ -97,6 +122,7 @@ class CacheBench:
 
         # Observed events
         self.rob_ready_prob = 1.0
+        self.err_ready = 3
         self.late_events = 0
         self.cache_events = []
         self.ecc = {name: 0 for name in ("tag_single", "tag_double", "lru_single", "lru_double",
@@ -106,6 +132,7 @@ class CacheBench:
         self.failures = []
         self.limit = 4096
         self.issue_log = {}
+        self.allocs = []
 
         self._idle_inputs()
         cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start(start_high=False))
@@ -152,6 +179,7 @@ class CacheBench:
         for port in self.ports:
             port.pending.clear()
             port.current = None
+            port.stall_start = None
         for queue in self.queues:
             queue.clear()
         self.outstanding.clear()
@@ -291,6 +319,8 @@ class CacheBench:
                     rresp[port.index].value = port.current.resp
             dut.arready.value = arready
             dut.rvalid.value = rvalid
+            err_ready = self.err_ready
+            dut.err_ready.value = err_ready
 
             await read_only
 
@@ -319,9 +349,10 @@ class CacheBench:
                 if port.current is not None and (rready >> port.index) & 1:
                     self.r_sent.append((self.cycle, port.current))
                     port.current = None
+            self._check_steering(arvalid, arready)
 
             # Error events and ECC counts
-            err_valid = int(dut.err_valid.value)
+            err_valid = int(dut.err_valid.value) & err_ready
             if err_valid & 1:
                 self.cache_events.append((self.cycle, int(dut.err_reason0.value), int(dut.err_index0.value)))
             if err_valid & 2:
@@ -333,6 +364,32 @@ class CacheBench:
             self.inject_done |= int(dut.inject_done.value)
             if int(dut.inv_done.value):
                 self.inv_done_cycles.append(self.cycle)
+
+    def _check_steering(self, arvalid, arready):
+        """A port is marked blocked from 32 cycles after its AR stall began until the
+        cycle after its next AR handshake, and while one port alone is marked no new
+        read goes to it."""
+        marked = []
+        for port in self.ports:
+            expect = port.stall_start is not None and self.cycle >= port.stall_start + AR_BLOCK_CYCLES
+            marked.append(expect)
+            seen = (int(self.dut.port_blocked.value) >> port.index) & 1
+            if seen != expect:
+                self.fail(f"port {port.index}: blocked mark is {seen} at cycle {self.cycle}, stall began at "
+                          f"{port.stall_start}")
+            if (arvalid >> port.index) & 1 and not (arready >> port.index) & 1:
+                if port.stall_start is None:
+                    port.stall_start = self.cycle
+            else:
+                port.stall_start = None
+        alloc = int(self.dut.mshr_alloc.value)
+        alloc_port = int(self.dut.mshr_alloc_port.value)
+        for bank in range(2):
+            if (alloc >> bank) & 1:
+                port = (alloc_port >> bank) & 1
+                self.allocs.append((self.cycle, port))
+                if marked[port] and not marked[1 - port]:
+                    self.fail(f"cycle {self.cycle}: new read given to port {port}, which is marked blocked")
 
     def _rob_write(self, lane, slot, data, err):
         req = self.outstanding.pop(slot, None)
@@ -406,8 +463,12 @@ class CacheBench:
             await self.wait_for(lambda: len(self.inv_done_cycles) > done, 2000, "invalidate done")
             # Requests from here on must see memory as it is now
             for sector in self.version:
-                if everything or start <= sector < limit:
+                if in_inv_range(sector, everything, start, limit):
                     self.min_version[sector] = self.version[sector]
+
+    async def invalidate_bytes(self, start, end):
+        everything, first, limit = inv_command(start, end)
+        await self.invalidate(first, limit, everything)
 
     def arm_injection(self, ram, bit, double):
         """Flip one bit (two with double) of the next write of a RAM."""
@@ -420,4 +481,6 @@ class CacheBench:
     async def injected(self, ram):
         index = {RAM_TAG: 0, RAM_LRU: 1, RAM_DATA: 2}[ram]
         await self.wait_for(lambda: (self.inject_done >> index) & 1, 5000, "ECC injection")
+        # ARM low for a cycle, or an injection armed right after would not take
         self.dut.inject_arm.value = 0
+        await self.cycles(1)

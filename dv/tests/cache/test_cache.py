@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from cache_env import (ERR_CACHE_DATA_ECC, ERR_CACHE_TAG_ECC, ERR_LRU_ECC, RAM_DATA, RAM_LRU, RAM_TAG,
-                       RD_DECERR, RD_OK, RD_SLVERR, RD_TIMEOUT, SETS, WAYS, CacheBench, set_of)
+                       RD_DECERR, RD_OK, RD_SLVERR, RD_TIMEOUT, SECTOR_SPACE, SETS, WAYS, CacheBench, set_of)
 
 
 def same_set(base, count):
@@ -240,6 +240,37 @@ async def test_invalidate_during_misses(dut):
 
 
 @cocotb.test()
+async def test_invalidate_top_of_space(dut):
+    """Ranges that end in the last sector of the 48-bit space, at 2^48 - 1, or wrap
+    past it drop exactly the sectors they overlap."""
+    bench = await start(dut, seed=47)
+    top = SECTOR_SPACE - 1
+    space = 1 << 48
+    watch = [top - 3, top - 2, top - 1, top, 0, 1, 2, 3]
+    cases = [
+        ((top - 1) * 64 + 5, space - 10, {top - 1, top}),
+        (top * 64, space - 1, {top}),
+        ((top - 3) * 64, space - 1, {top - 3, top - 2, top - 1, top}),
+        ((top - 2) * 64, space - 64, {top - 2, top - 1}),
+        ((top - 1) * 64 + 8, 0x50, {top - 1, top, 0, 1}),
+        (top * 64, 0x40, {top, 0}),
+        (0, space - 1, set(watch)),
+        (0x1050, 0x1040, set(watch)),
+        (0x80, 0x80, set()),
+    ]
+    for start_byte, end_byte, expected in cases:
+        await bench.run_requests(watch)
+        reads = {sector: len(bench.reads_of(sector)) for sector in watch}
+        for sector in watch:
+            bench.host_write(sector)
+        await bench.invalidate_bytes(start_byte, end_byte)
+        await bench.run_requests(watch)
+        refetched = {sector for sector in watch if len(bench.reads_of(sector)) > reads[sector]}
+        assert refetched == expected, (f"[{start_byte:#x}, {end_byte:#x}): refetched "
+                                       f"{sorted(refetched)}, expected {sorted(expected)}")
+
+
+@cocotb.test()
 async def test_dropped_then_lookup_and_late_on_reused_id(dut):
     """A dropped read times out, the sector is looked up again, and a late
     response on the reused ID is dropped."""
@@ -299,6 +330,74 @@ async def test_blocked_ar(dut):
     slots = await bench.run_requests(more)
     assert set(errors_of(bench, slots).values()) == {RD_OK}
     assert {read.port for read in bench.ar_log if read.sector in more} == {0, 1}
+
+
+@cocotb.test()
+async def test_steer_from_blocked_port(dut):
+    """New reads leave a port whose AR is stuck 32 cycles after the stall began and
+    come back once it accepts; with both ports stuck every read retires, then
+    traffic resumes. The bench checks the mark and every allocation each cycle."""
+    bench = await start(dut, seed=43)
+    bench.set_watchdog(200)
+    bench.latency = (20, 40)
+
+    async def trickle(sectors, gap=2):
+        slots = []
+        for sector in sectors:
+            slots.append(bench.request(sector))
+            await bench.cycles(gap)
+        return slots
+
+    # Port 0 stalls: only reads waiting for its AR when the stall began, or
+    # given to it in the 32 cycles after, may fail
+    port = bench.ports[0]
+    port.blocked = True
+    first = len(bench.allocs)
+    slots = await trickle([0x20000 + k for k in range(400)])
+    await bench.wait_for(lambda: not bench.outstanding, 3000, "every request answered")
+    allocs = bench.allocs[first:]
+    stall = port.stall_start
+    late_to_port0 = [cycle for cycle, number in allocs if number == 0 and cycle >= stall + 32]
+    assert not late_to_port0, f"reads given to the stuck port after the mark: {late_to_port0[:4]}"
+    before_mark = [cycle for cycle, number in allocs if number == 0 and cycle >= stall]
+    outcomes = list(errors_of(bench, slots).values())
+    failed = outcomes.count(RD_TIMEOUT)
+    waiting = sum(1 for cycle, number in allocs if number == 0 and cycle < stall) - len(
+        [read for read in bench.ar_log if read.port == 0 and read.sector >= 0x20000])
+    dut._log.info(f"steering: stall at {stall}, {len(before_mark)} reads to port 0 before the mark, "
+                  f"{failed} timed out, {outcomes.count(RD_OK)} answered")
+    assert 1 <= failed <= waiting + len(before_mark), (failed, waiting, len(before_mark))
+    assert len(before_mark) <= 64
+    assert outcomes.count(RD_OK) + failed == len(slots)
+    assert int(dut.port_blocked.value) == 1, "the mark did not hold while AR stayed stuck"
+
+    # Release: the presented read goes out and its response is late, and the
+    # port takes new reads again
+    late = bench.late_events
+    port.blocked = False
+    await bench.drain()
+    assert bench.late_events == late + 1
+    reads = len(bench.ar_log)
+    slots = await bench.run_requests([0x21000 + k for k in range(200)])
+    assert set(errors_of(bench, slots).values()) == {RD_OK}
+    assert {read.port for read in bench.ar_log[reads:]} == {0, 1}, "the released port got no reads"
+
+    # Both ports stall: every read retires, nothing hangs, then both work again
+    for each in bench.ports:
+        each.blocked = True
+    slots = await trickle([0x22000 + k for k in range(120)])
+    await bench.wait_for(lambda: not bench.outstanding, 3000, "every request retired")
+    assert set(errors_of(bench, slots).values()) == {RD_TIMEOUT}
+    assert int(dut.port_blocked.value) == 3
+    late = bench.late_events
+    for each in bench.ports:
+        each.blocked = False
+    await bench.drain()
+    assert bench.late_events == late + 2
+    reads = len(bench.ar_log)
+    slots = await bench.run_requests([0x23000 + k for k in range(200)])
+    assert set(errors_of(bench, slots).values()) == {RD_OK}
+    assert {read.port for read in bench.ar_log[reads:]} == {0, 1}
 
 
 @cocotb.test()
@@ -386,6 +485,82 @@ async def test_ecc_recovery(dut):
     await bench.run_requests([0x246])
     assert bench.ecc["data_single"] == single_before + 1
     assert len(bench.reads_of(0x246)) == 1
+
+
+@cocotb.test()
+async def test_ecc_single_counted_once(dut):
+    """One flipped bit in a cached data, tag or LRU word is corrected and counted
+    once however often the line is hit, back to back or spaced out."""
+    bench = await start(dut, seed=53)
+
+    async def hammer(sector):
+        slots = await bench.run_requests([sector] * 40)
+        for _ in range(12):
+            slots += await bench.run_requests([sector])
+        assert set(errors_of(bench, slots).values()) == {RD_OK}
+
+    # Data: the line is dropped and read again once, and the data is right throughout
+    bench.arm_injection(RAM_DATA, 9, False)
+    await bench.run_requests([0x4242])
+    await bench.injected(RAM_DATA)
+    await hammer(0x4242)
+    assert bench.ecc["data_single"] == 1, bench.ecc
+    assert len(bench.reads_of(0x4242)) == 2
+    await bench.run_requests([0x4242])
+    assert len(bench.reads_of(0x4242)) == 2, "the refetched line was not kept"
+
+    # Tag: the corrected set is written back by the first lookup that reads it
+    bench.arm_injection(RAM_TAG, 6, False)
+    await bench.run_requests([0x5353])
+    await bench.injected(RAM_TAG)
+    await hammer(0x5353)
+    assert bench.ecc["tag_single"] == 1, bench.ecc
+    assert len(bench.reads_of(0x5353)) == 1
+
+    # LRU: likewise
+    bench.arm_injection(RAM_LRU, 3, False)
+    await bench.run_requests([0x6464])
+    await bench.injected(RAM_LRU)
+    await hammer(0x6464)
+    assert bench.ecc["lru_single"] == 1, bench.ecc
+    assert len(bench.reads_of(0x6464)) == 1
+
+    # Two lines of one bank with a flipped bit each, hit alternately: two counts
+    for sector, bit in ((0x7070, 12), (0x7270, 40)):
+        bench.arm_injection(RAM_DATA, bit, False)
+        await bench.run_requests([sector])
+        await bench.injected(RAM_DATA)
+    await bench.run_requests([0x7070, 0x7270] * 20)
+    assert bench.ecc["data_single"] == 3, bench.ecc
+    assert bench.ecc["data_double"] == 0 and bench.ecc["tag_double"] == 0 and bench.ecc["lru_double"] == 0
+
+
+@cocotb.test()
+async def test_data_events_with_error_port_held(dut):
+    """The cache's error port is held back while two data double errors wait and
+    lookups of another corrupted line keep coming: new requests wait for room in
+    the event FIFO, so each of the lookups in flight and their retries report
+    without overflowing it."""
+    bench = await start(dut, seed=59)
+    first, second = 0x1A0, 0x2C4
+    for sector in (first, second):
+        bench.arm_injection(RAM_DATA, 4, True)
+        await bench.run_requests([sector])
+        await bench.injected(RAM_DATA)
+    bench.err_ready = 2
+    bench.request(first)
+    bench.request(first)
+    await bench.cycles(40)
+    slots = [bench.request(second) for _ in range(8)]
+    await bench.cycles(300)
+    assert bench.queues[0], "requests were taken with no room left for their error events"
+    bench.err_ready = 3
+    await bench.drain()
+    assert set(errors_of(bench, slots).values()) == {RD_OK}
+    events = [index for _, reason, index in bench.cache_events if reason == ERR_CACHE_DATA_ECC]
+    assert events.count(first) == 2, events
+    assert 1 <= events.count(second) <= 8, events
+    assert bench.ecc["data_double"] == len(events)
 
 
 @cocotb.test()
