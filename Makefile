@@ -80,7 +80,7 @@ help:
 	@echo "make coverage      line, branch and cover point coverage (needs lcov)"
 	@echo "make pnr           layout of every unit at two corners, with equivalence (outside CI)"
 	@echo "make gates         the nh_top netlist through reset from x and one top test (outside CI)"
-	@echo "CI runs: make lint test elab mutants"
+	@echo "CI runs: make lint elab && make -j2 --output-sync=target test coverage formal && make mutants"
 
 check-tools:
 	@missing=; for t in $(REQUIRED_TOOLS); do command -v $$t >/dev/null || missing="$$missing $$t"; done; \

@@ -8,7 +8,7 @@
 # check it carries was exercised.
 FORMAL_PROOFS ?= fifo rr_arb wrr_arb find_first2 secded elog rob out csr mshr qmgr slots
 FORMAL_TIMEOUT ?= 900
-FORMAL_JOBS ?= 2
+FORMAL_JOBS ?= 4
 FORMAL_SIM_TIMEOUT ?= 600
 
 include tools/formal_sim.mk

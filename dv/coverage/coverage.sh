@@ -66,15 +66,23 @@ lcov --config-file /dev/null --rc branch_coverage=1 --list "$out/rtl.info" > "$o
 echo "RTL files with no figure (not compiled, no coverage point, or all excluded):" \
   $(comm -23 <(find rtl -name '*.sv' ! -path 'rtl/macros/*' | sort) <(awk -F: '/^SF:/ {f = $2} /^DA:/ {print f}' "$out/rtl.info" | sort -u))
 
-# Cover points: hits of every name listed in cover_points.txt, summed over instances
+# Cover points: hits of every name listed in cover_points.txt, summed over
+# instances. A point that no test reaches yet stays listed, and a line
+# "coverage <point> <reason>" in the known issues keeps it from failing the
+# check, as a known failing test does.
 verilator_coverage --filter-type user --write "$out/user.dat" "$out/merged.dat" || fail "verilator_coverage exited $?"
-awk 'NR == FNR { sub(/#.*/, ""); if ($1 != "") listed[++n] = $1; next }
+awk 'FILENAME == ARGV[1] { sub(/#.*/, ""); if ($1 == "coverage" && $2 != "") known[$2] = 1; next }
+     FILENAME == ARGV[2] { sub(/#.*/, ""); if ($1 != "") listed[++n] = $1; next }
      /^C / { match($0, /\001o\002[^\001\047]*/); name = substr($0, RSTART + 3, RLENGTH - 3); seen[name] = 1; hits[name] += $NF }
-     END { if (!n) { print "coverage: cover_points.txt lists no cover point, so none was checked"; exit }
-           for (i = 1; i <= n; i++) { p = listed[i]; printf "%-40s %s\n", p, (p in seen) ? hits[p] : "absent"; bad += !(hits[p] > 0) || p !~ /^cp_/ }
+     END { if (!n) { print "coverage: cover_points.txt lists no cover point, so none was checked"; exit 1 }
+           for (i = 1; i <= n; i++) {
+             p = listed[i]; hit = hits[p] > 0 && p ~ /^cp_/
+             note = (!hit && (p in known)) ? "  (known issue, not counted below)" : ((hit && (p in known)) ? "  (hit, so its known-issues line can go)" : "")
+             printf "%-40s %s%s\n", p, (p in seen) ? hits[p] : "absent", note
+             bad += !hit && !(p in known); open += !hit && (p in known) }
            if (bad) { printf "coverage: FAIL %d of %d cover points absent, never hit or misnamed\n", bad, n; exit 1 }
-           printf "coverage: %d cover points, all hit\n", n }' \
-  $here/cover_points.txt "$out/user.dat" | tee "$out/cover_points.txt"
+           printf "coverage: %d cover points, %d hit, %d listed as known issues\n", n, n - open, open }' \
+  "$known" $here/cover_points.txt "$out/user.dat" | tee "$out/cover_points.txt"
 ((PIPESTATUS[0] == 0)) || status=1
 
 echo "coverage: summary in $out/lcov.log, per file in $out/files.txt, sources in $out/annotated"
