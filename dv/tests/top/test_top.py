@@ -3,7 +3,8 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from nh_model import CompletionRecord, EarlyEnd, ErrorRecord, Fmt, JobDesc, OutFmt, Pool, Ram, Reason, Status, TableDesc
+from nh_model import (CompletionRecord, EarlyEnd, ErrorRecord, Fmt, JobDesc, OutFmt, Pool, Ram, Reason, Status,
+                      TableDesc, sectors)
 from nhtb import perf, regs
 from nhtb.env import Env
 from nhtb.scoreboard import Scoreboard
@@ -757,6 +758,9 @@ async def test_mean_long_bag(dut):
 async def ecc_case(env, ram, double, tags, table_number):
     """Inject one error into a RAM, run the traffic that writes and reads it, and say what is expected."""
     bit = 2 * (env.rng.randrange(8))
+    if ram in CACHE_REASONS:
+        await ecc_cache_case(env, ram, double, bit, tags, table_number)
+        return
     await env.write(regs.ECC_INJECT, ram | (int(double) << 8) | (bit << 16) | (1 << 31))
     if await env.read(regs.ECC_INJECT) >> 31 != 1 and ram not in (Ram.DESC,):
         env.dut._log.info(f"RAM {ram}: ARM already consumed")
@@ -792,17 +796,6 @@ async def ecc_case(env, ram, double, tags, table_number):
         desc = env.make_job(table_number, [[1, 2], [3]], next(tags))
         failure = (Reason.CSR_ECC, 0) if double else None
         await env.submit(queue, desc, results=[env.model.run(desc, queue, base, offsets_failure=failure)])
-    elif ram in (Ram.TAG, Ram.LRU, Ram.DATA):
-        # The first job fills a line, the second looks it up
-        env.hbm.set_latency(20)
-        await env.submit(queue, env.make_job(table_number, [[5]], next(tags)))
-        await env.check()
-        await env.submit(queue, env.make_job(table_number, [[5], [5]], next(tags)))
-        if double:
-            reason = {Ram.TAG: Reason.CACHE_TAG_ECC, Ram.LRU: Reason.LRU_ECC, Ram.DATA: Reason.CACHE_DATA_ECC}[ram]
-            # The record carries only the sector address, one of the row's sectors
-            env.expected_errors.append(ErrorRecord(reason, 0, 0, 0, 0, None))
-            env.optional_errors += [ErrorRecord(reason, 0, 0, 0, 0, None)] * 4
     elif ram == Ram.ROB:
         env.hbm.set_latency(20)
         desc = env.make_job(table_number, [[6]], next(tags))
@@ -830,6 +823,81 @@ async def ecc_case(env, ram, double, tags, table_number):
         await env.submit(queue, desc)
         env.model.failed_rows = {}
     await env.check()
+
+
+CACHE_REASONS = {Ram.TAG: Reason.CACHE_TAG_ECC, Ram.LRU: Reason.LRU_ECC, Ram.DATA: Reason.CACHE_DATA_ECC}
+
+
+async def ecc_cache_case(env, ram, double, bit, tags, table_number):
+    """One error in a cache word: a job fills row 5's line with the error armed, the next one looks it up."""
+    queue = 0
+    row = 5
+    table = env.tables[table_number]
+    reason = CACHE_REASONS[ram]
+    row_sectors = sectors(table.row_address(row), table.row_size)
+    env.hbm.set_latency(20)
+
+    # Earlier cases read row 5, so its line leaves the cache before the arm
+    start = table.row_address(row)
+    await env.submit(queue, JobDesc(opcode=2, tag=next(tags), inv_start=start, inv_end=start + table.row_size))
+    await env.check()
+    single_before = await env.read(regs.ecc_single(ram))
+    double_before = await env.read(regs.ecc_double(ram))
+
+    await env.write(regs.ECC_INJECT, ram | (int(double) << 8) | (bit << 16) | (1 << 31))
+    mark = len(env.hbm.log)
+    await env.submit(queue, env.make_job(table_number, [[row]], next(tags)))
+    await env.wait_jobs()
+    problems = []
+    filled = sorted({read.address // 64 for read in env.hbm.log[mark:]})
+    if filled != row_sectors:
+        problems.append(f"the fill job read sectors {[hex(s) for s in filled]}, expected row {row}'s "
+                        f"{[hex(s) for s in row_sectors]}")
+    if await env.read(regs.ECC_INJECT) >> 31:
+        problems.append(f"ARM is still set after the job that filled row {row}'s line")
+
+    # Each bag looks up every sector of the row once. The specification does not
+    # settle how many of these lookups meet a double error before the word is
+    # rewritten or the line dropped, only that each one that does is counted and
+    # logged, so we accept one to all of them.
+    lookups = 2 * len(row_sectors)
+    low_single, low_double, high_double = env.expected_ecc.get(ram, (0, 0, 0))
+    if double:
+        env.expected_ecc[ram] = (low_single, low_double + 1, high_double + lookups)
+        env.expected_errors.append(ErrorRecord(reason, 0, 0, 0, 0, None))
+        env.optional_errors += [ErrorRecord(reason, 0, 0, 0, 0, None)] * (lookups - 1)
+    else:
+        env.expected_ecc[ram] = (low_single + 1, low_double, high_double)
+    mark = len(env.hbm.log)
+    await env.submit(queue, env.make_job(table_number, [[row], [row]], next(tags)))
+    await env.check()
+
+    # Counters and records of this case alone
+    singles = await env.read(regs.ecc_single(ram)) - single_before
+    doubles = await env.read(regs.ecc_double(ram)) - double_before
+    found = [record for record, _ in env.records if record.reason == reason]
+    reread = {read.address // 64 for read in env.hbm.log[mark:]}
+    env.dut._log.info(f"RAM {ram.name} {'double' if double else 'single'}, bit {bit}: row {row} in sectors "
+                      f"{[hex(s) for s in row_sectors]}, ECC_SINGLE +{singles}, ECC_DOUBLE +{doubles}, "
+                      f"records at {[hex(record.index) for record in found]}, sectors read by the lookups "
+                      f"{[hex(s) for s in sorted(reread)]}")
+    if double:
+        if singles:
+            problems.append(f"ECC_SINGLE rose by {singles} after a double error")
+        if doubles != len(found):
+            problems.append(f"ECC_DOUBLE rose by {doubles} with {len(found)} {reason.name} records")
+        # The ages an LRU double error resets do not show at the ports, so that case
+        # is checked by its records, counters and output only
+        for record in found:
+            if record.index not in row_sectors:
+                problems.append(f"{reason.name} record INDEX {record.index:#x} is not a sector of row {row} "
+                                f"{[hex(s) for s in row_sectors]}")
+            elif ram != Ram.LRU and record.index not in reread:
+                problems.append(f"sector {record.index:#x} of the {reason.name} record was not read again")
+    elif singles != 1:
+        problems.append(f"ECC_SINGLE rose by {singles} after one single error, expected exactly 1")
+    if problems:
+        env.fail(f"RAM {ram.name} {'double' if double else 'single'}: " + "; ".join(problems))
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
