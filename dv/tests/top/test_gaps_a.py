@@ -1,0 +1,418 @@
+"""Top-level tests of descriptor errors and commits, the reset watchdog, the largest batch and table, and index beats."""
+
+import cocotb
+from cocotb.triggers import ClockCycles
+from cocotb.utils import get_sim_time
+
+from nh_model import EarlyEnd, Fmt, Pool, Ram, Reason, Status, TableDesc
+from nhtb import regs
+from nhtb.ctrl import Fault
+from nhtb.env import PERIOD_PS, Env
+
+RESET_LIMIT = 4096
+TOP_ROW = (1 << 32) - 1
+WIDEST_STRIDE = 0xFFFC
+
+
+def tag_counter(start):
+    value = start
+    while True:
+        value = (value + 1) & 0xFFFF
+        yield value
+
+
+async def wait_until(env, predicate, max_cycles, what, poll=8):
+    start = env.cycle
+    while not predicate():
+        if env.cycle - start > max_cycles:
+            env.fail(f"{what} not seen within {max_cycles} cycles")
+        await ClockCycles(env.dut.clk, poll)
+
+
+def now_cycle(env, time_ns, anchor):
+    """Bench cycle of a simulation time, from an (env.cycle, time in ns) pair taken together."""
+    cycle, at_ns = anchor
+    return cycle + round((time_ns - at_ns) * 1000 / PERIOD_PS)
+
+
+def ctrl_reads_over(env, start, end):
+    return [read for read in env.ctrl_reads if read[2] < end and start < read[2] + 32 * read[3]]
+
+
+async def ecc_counts(env, ram):
+    return await env.read(regs.ecc_single(ram)), await env.read(regs.ecc_double(ram))
+
+
+# Descriptor double error
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_descriptor_double_error_until_rewrite(dut):
+    """A descriptor double error: TABLE_ECC, a later job TABLE_INVALID, another table unaffected, and a rewrite runs."""
+    env = await Env.create(dut, seed=41, max_cycles=60_000)
+    await env.setup_queue(0)
+    table = env.new_table(32, 16, Fmt.FP32)
+    other = env.new_table(32, 8, Fmt.FP32)
+    await env.write_table(1, other)
+    tags = tag_counter(0x4100)
+
+    # The commit stores the word with two bits flipped; its staged values are valid
+    bit = 2 * env.rng.randrange(8)
+    await env.write(regs.ECC_INJECT, Ram.DESC | (1 << 8) | (bit << 16) | (1 << 31))
+    await env.write_table(0, table)
+    if await env.read(regs.ECC_INJECT) >> 31:
+        env.fail("ARM still set after the commit that should have taken the error")
+    env.expected_ecc[Ram.DESC] = (0, 1, 16)
+
+    # The first job that looks the table up finds the error and clears the valid bit
+    desc = env.make_job(0, [[1, 2], [3]], next(tags), dest=1)
+    await env.submit(0, desc, results=[env.model.run(desc, 0, None, Reason.TABLE_ECC)])
+    await env.check()
+    env.tables[0] = None
+    if await env.read(regs.TD_VALID_LO) & 1:
+        env.fail("table 0 still valid after a job was rejected with TABLE_ECC")
+    first_double = (await ecc_counts(env, Ram.DESC))[1]
+
+    # Until the next commit every job on the table is rejected, jobs on other tables run
+    await env.submit(0, env.make_job(1, [[4, 5, 6], [], [7]], next(tags), dest=1))
+    for _ in range(2):
+        desc = env.make_job(0, [[env.rng.randrange(32) for _ in range(3)]], next(tags), dest=1)
+        await env.submit(0, desc, results=[env.model.run(desc, 0, None, Reason.TABLE_INVALID)])
+    await env.check()
+    later_double = (await ecc_counts(env, Ram.DESC))[1]
+    dut._log.info(f"ECC_DOUBLE[0] {first_double} after the TABLE_ECC job, {later_double} after two TABLE_INVALID "
+                  f"jobs")
+
+    # A rewrite of the same descriptor makes the table usable again, with a clean word
+    await env.write_table(0, table)
+    await env.submit(0, env.make_job(0, [[9, 10], [11], []], next(tags), dest=1))
+    await env.submit(0, env.make_job(0, [[12, 12, 13]], next(tags), pool=Pool.MEAN, dest=0))
+    await env.finish()
+
+
+# Reset watchdog
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_default_watchdog(dut):
+    """Row reads at the reset limit of 4,096 cycles: one answered inside it, one late and one never answered."""
+    env = await Env.create(dut, seed=42, max_cycles=60_000)
+    for address in (regs.WDOG_RD0, regs.WDOG_RD1):
+        value = await env.read(address)
+        if value != RESET_LIMIT:
+            env.fail(f"watchdog register {address:#06x} reads {value}, expected its reset value {RESET_LIMIT}")
+    await env.setup_queue(0)
+    env.hbm.set_fixed_latency(40)
+    table = env.new_table(64, 16, Fmt.FP32, stride=64, base=env.alloc(64 * 64, 64))
+    await env.write_table(0, table)
+
+    def sector(row):
+        return table.row_address(row) // 64
+
+    # The inside answer comes 3,640 cycles after its address, the late one 4,340 after
+    inside, late, lost = 3, 9, 17
+    env.hbm.delays[sector(inside)] = 3_600
+    env.hbm.delays[sector(late)] = 4_300
+    env.hbm.drops[sector(lost)] = 1
+    env.model.row_faults = {sector(late): Reason.ROW_TIMEOUT, sector(lost): Reason.ROW_TIMEOUT}
+    bags = [[1, inside, 2], [late, 4], [5], [lost], [6, 7]]
+    desc = env.make_job(0, bags, 0x4201, dest=1)
+    anchor = (env.cycle, get_sim_time("ns"))
+    mark = len(env.hbm.log)
+    job = await env.submit(0, desc)
+    await env.wait_jobs(max_cycles=20_000)
+    env.model.row_faults = {}
+
+    reads = {row: [read for read in env.hbm.log[mark:] if read.address // 64 == sector(row)]
+             for row in (inside, late, lost)}
+    for row, found in reads.items():
+        if len(found) != 1:
+            env.fail(f"row {row} was read {len(found)} times, expected once")
+    await wait_until(env, lambda: hasattr(reads[late][0], "answered"), 2_000, "the late response taken")
+    env.expected_late = (1, 1)
+
+    # A row read is allocated after its index arrives, so no later than its
+    # index read's address plus the age at the answer bounds that age from above
+    position = {row: next(k for k, index in enumerate(i for bag in bags for i in bag) if index == row)
+                for row in reads}
+    index_at = {row: now_cycle(env, ctrl_reads_over(env, desc.indices + 4 * position[row],
+                                                    desc.indices + 4 * position[row] + 4)[0][0], anchor)
+                for row in reads}
+    inside_read, late_read, lost_read = reads[inside][0], reads[late][0], reads[lost][0]
+    inside_age = inside_read.answered - index_at[inside]
+    late_after = late_read.answered - late_read.accepted
+    dut._log.info(f"inside answer at most {inside_age} cycles after allocation, late answer {late_after} cycles "
+                  f"after its address, lost read's address at cycle {lost_read.accepted}, completion at cycle "
+                  f"{job.record_cycle}")
+    if inside_age >= RESET_LIMIT - 4:
+        env.fail(f"the inside answer came {inside_age} cycles after its index read, too late to require its use")
+    if late_after < RESET_LIMIT + 2:
+        env.fail(f"the late answer came {late_after} cycles after its address, too early to require a time-out")
+
+    # The lost read cannot be retired before LIMIT + 1 cycles after its allocation
+    if job.record_cycle < index_at[lost] + RESET_LIMIT + 1:
+        env.fail(f"completion at cycle {job.record_cycle}, before the lost read can have been retired "
+                 f"(index read at {index_at[lost]})")
+    await env.check()
+
+    # The failed rows are read from memory again and used
+    await env.submit(0, env.make_job(0, [[late, lost], [inside]], 0x4202, dest=1))
+    await env.finish()
+
+
+# Largest batch
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_largest_batch(dut):
+    """One job of 65,535 bags, most of them empty or of one row, the last one poisoned."""
+    env = await Env.create(dut, seed=43, max_cycles=2_000_000)
+    await env.setup_queue(0)
+    await env.write_table(0, env.new_table(64, 4, Fmt.FP32))
+    rng = env.rng
+    bags = []
+    for bag in range(65535):
+        if bag % 512 == 0:
+            bags.append([rng.randrange(64) for _ in range(3)])
+        elif bag % 8 == 0:
+            bags.append([rng.randrange(64)])
+        else:
+            bags.append([])
+    bags[-2] = [63]
+    bags[-1] = [5, 64]
+    desc = env.make_job(0, bags, 0xFFFF, dest=1)
+    job = await env.submit(0, desc)
+    expected = job.results[0].completion
+    if (expected.bags_out, expected.bags_poisoned, expected.bag) != (65535, 1, 65534):
+        env.fail(f"model record {expected}, expected 65,535 bags with bag 65,534 poisoned")
+    start = env.cycle
+    await env.finish(max_cycles=1_800_000, records=None)
+    dut._log.info(f"65,535 bags in {job.record_cycle - start} cycles")
+
+
+# Largest table
+
+async def top_tables(env):
+    """An FP32 and an INT8 table of 2^32 rows at the widest stride, each ending at the top of memory."""
+    tables = []
+    for number, (fmt, dim) in enumerate([(Fmt.FP32, 8), (Fmt.INT8, 128)]):
+        size = TableDesc(fmt=fmt, dim=dim).row_size
+        base = (1 << 48) - TOP_ROW * WIDEST_STRIDE - size
+        # Four bytes higher the last row would end past 2^48
+        await env.write_table(number, TableDesc(base=base + 4, last_row=TOP_ROW, stride=WIDEST_STRIDE, dim=dim,
+                                                fmt=fmt))
+        table = TableDesc(base=base, last_row=TOP_ROW, stride=WIDEST_STRIDE, dim=dim, fmt=fmt)
+        for row in (0, 1, 5, (1 << 31) - 1, 1 << 31, TOP_ROW - 1, TOP_ROW):
+            env.mem.write(table.row_address(row), env.random_row(fmt, dim))
+        await env.write_table(number, table)
+        tables.append(number)
+    return tables
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_last_row_at_top(dut):
+    """LAST_ROW = 2^32 - 1: the top rows, the first index past them and int32 indices that wrap, poison and skip."""
+    env = await Env.create(dut, seed=44, max_cycles=100_000)
+    await env.setup_queue(0)
+    await env.setup_queue(1)
+    tables = await top_tables(env)
+    tags = tag_counter(0x4400)
+
+    # int64: the top rows, 2^32 and beyond, and values that only a truncated compare takes
+    wide = [[TOP_ROW], [TOP_ROW - 1, TOP_ROW], [TOP_ROW + 1], [TOP_ROW, TOP_ROW + 6], [1 << 31, (1 << 31) - 1],
+            [(1 << 63) - 1], [-1], [0, TOP_ROW], [1 << 33, 5], []]
+    # int32: the largest index is 2^31 - 1, and 0xFFFFFFFF (LAST_ROW's bits) is -1
+    narrow = [[(1 << 31) - 1], [(1 << 31) - 1, 1], [-1], [-(1 << 31)], [0, -1, (1 << 31) - 1], [5, -2]]
+    for number in tables:
+        for skip in (0, 1):
+            for idx64, bags in ((1, wide), (0, narrow)):
+                pool = Pool.MAX if skip else Pool.SUM
+                await env.submit(number, env.make_job(number, bags, next(tags), pool=pool, idx64=idx64, skip=skip,
+                                                      dest=number))
+        await env.check()
+    await env.finish()
+
+
+# Descriptor commit with jobs in flight
+
+async def commit(env, number, table, disable=False):
+    """TD_COMMIT of a table; returns the simulation times just before the write and after its response."""
+    before = get_sim_time("ns")
+    await env.write_table(number, table, disable=disable, check=False)
+    after = get_sim_time("ns")
+    bits = await env.read(regs.TD_VALID_LO)
+    valid = table.is_valid() and not disable
+    if (bits >> number) & 1 != int(valid):
+        env.fail(f"table {number} valid bit {(bits >> number) & 1} after the commit, expected {int(valid)}")
+    return before, after
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_descriptor_commit_in_flight(dut):
+    """Commits while jobs on the table are in flight: those dispatched before keep their snapshot, later ones take the new one."""
+    env = await Env.create(dut, seed=45, max_cycles=150_000)
+    for queue in range(8):
+        await env.setup_queue(queue)
+    env.hbm.set_fixed_latency(100)
+    rng = env.rng
+    old = env.new_table(256, 8, Fmt.FP32, stride=32)
+    new = env.new_table(256, 16, Fmt.FP16, stride=64)
+    filler = env.new_table(256, 16, Fmt.FP32)
+    await env.write_table(3, old)
+    await env.write_table(0, filler)
+    tags = tag_counter(0x4500)
+    slow_rows = iter(range(200, 256, 8))
+
+    async def submit_slow(queue, number, table):
+        """A job with one row answered 3,000 cycles late (inside the watchdog); returns it and that row's sector."""
+        row = next(slow_rows)
+        sector = table.row_address(row) // 64
+        env.hbm.delays[sector] = 3_000
+        bags = [[rng.randrange(190) for _ in range(3)] for _ in range(5)] + [[rng.randrange(190), row]]
+        return await env.submit(queue, env.make_job(number, bags, next(tags), dest=1)), sector
+
+    async def hold_in_flight(jobs):
+        # The slow row is read only once the job is dispatched, and keeps it in flight
+        sectors = [sector for _, sector in jobs]
+        await wait_until(env, lambda: all(any(read.address // 64 == s for read in env.hbm.log) for s in sectors),
+                         5_000, "the slow row read of every job held in flight")
+        return [job for job, _ in jobs]
+
+    def quick_bags():
+        return [[rng.randrange(190) for _ in range(rng.randint(1, 4))] for _ in range(4)]
+
+    # Four jobs in flight, one of them on table 3, so no other job can be dispatched
+    slow = [await submit_slow(0, 3, old)]
+    for queue in (4, 5, 6):
+        slow.append(await submit_slow(queue, 0, filler))
+    in_flight = await hold_in_flight(slow)
+
+    # A job fetched now waits for a slot, so it is dispatched after the commit
+    desc = env.make_job(3, quick_bags(), next(tags), dest=1)
+    waiting = await env.submit(1, desc, results=[env.model.run(desc, 1, new)])
+    ring = env.queues[1]["ring"]
+    await wait_until(env, lambda: ctrl_reads_over(env, ring, ring + 64), 2_000, "the fetch of the waiting job")
+    _, committed = await commit(env, 3, new)
+    finished = [job.label for job in in_flight if job.record is not None]
+    if finished:
+        env.fail(f"{', '.join(finished)} completed before the commit ended, so the case was not set up")
+    await env.submit(0, env.make_job(3, quick_bags(), next(tags), dest=0))
+    await env.submit(2, env.make_job(3, quick_bags(), next(tags), dest=1))
+    await env.check()
+    dut._log.info(f"commit response at {committed} ns, first completion after it at "
+                  f"{min(job.record_time for job in in_flight + [waiting])} ns")
+
+    # A job rung just before TD_COMMIT may take either descriptor, but whole,
+    # and the new one if its descriptor was fetched after the write response
+    holder = await hold_in_flight([await submit_slow(0, 3, new)])
+    for name, value in old.reg_words().items():
+        await env.write(getattr(regs, name), value)
+    desc = env.make_job(3, quick_bags(), next(tags), dest=1)
+    either = [env.model.run(desc, 2, new), env.model.run(desc, 2, old)]
+    state = env.queues[2]
+    ring_entry = state["ring"] + 64 * (state["tail"] % (1 << state["log2"]))
+    racing = await env.submit(2, desc, results=list(either))
+    before = get_sim_time("ns")
+    await env.write(regs.TD_COMMIT, 3)
+    after = get_sim_time("ns")
+    env.tables[3] = old
+    if holder[0].record is not None:
+        env.fail("the job held in flight completed before the commit ended")
+    await env.wait_jobs()
+    fetched = [read[0] for read in ctrl_reads_over(env, ring_entry, ring_entry + 64)]
+    if fetched and fetched[-1] > after:
+        racing.results = [either[1]]
+    await env.check()
+    taken = "the committed" if bin(racing.packets[0].keeps[0]).count("1") == 4 * old.dim else "the previous"
+    dut._log.info(f"racing job: commit from {before} to {after} ns, descriptor fetched at {fetched} ns, "
+                  f"{'the committed descriptor required' if len(racing.results) == 1 else 'either allowed'}, "
+                  f"{taken} descriptor taken")
+
+    # A disable and an invalid commit leave the job in flight as it was
+    invalid = TableDesc(base=old.base, last_row=old.last_row, stride=old.stride, dim=6, fmt=old.fmt)
+    for change in ("disable", "invalid"):
+        holder = await hold_in_flight([await submit_slow(0, 3, old)])
+        if change == "disable":
+            await commit(env, 3, old, disable=True)
+        else:
+            await commit(env, 3, invalid)
+        if holder[0].record is not None:
+            env.fail(f"the job held in flight completed before the {change} commit ended")
+        desc = env.make_job(3, quick_bags(), next(tags), dest=1)
+        await env.submit(1, desc, results=[env.model.run(desc, 1, None, Reason.TABLE_INVALID)])
+        await env.check()
+        await env.write_table(3, old)
+    await env.submit(1, env.make_job(3, quick_bags(), next(tags), dest=1))
+    await env.finish()
+
+
+# Index beat double error
+
+class StartsIn(Fault):
+    """A fault for every read that starts in a byte range."""
+
+    def matches(self, number, address, length):
+        return self.start <= address < self.end
+
+
+async def index_beat_case(env, queue, tags, idx64):
+    """Bag 0 starts inside the second beat of the index array, and that beat takes a double error.
+
+    Every index read is held until the offsets passes are done, the error is
+    armed, and the reads are released oldest first. The first is bag 0's first
+    read, so the record's INDEX must be o[0], not the start of the beat.
+    """
+    size = 8 if idx64 else 4
+    per_beat = 32 // size
+    first = per_beat + per_beat // 2 + 1
+    lengths = [27, 6, 30, 4]
+    offsets = [first]
+    for length in lengths:
+        offsets.append(offsets[-1] + length)
+    indices = [env.rng.randrange(64) for _ in range(offsets[-1])]
+    offsets_at = env.alloc(size * len(offsets), 64)
+    indices_at = env.alloc(size * len(indices), 64)
+    mask = (1 << 8 * size) - 1
+    env.mem.write(offsets_at, b"".join((o & mask).to_bytes(size, "little") for o in offsets))
+    env.mem.write(indices_at, b"".join((i & mask).to_bytes(size, "little") for i in indices))
+    desc = env.make_job(0, [[]] * len(lengths), next(tags), idx64=idx64, dest=1)
+    desc.offsets, desc.indices = offsets_at, indices_at
+
+    early = EarlyEnd(Status.REJECTED, Reason.CSR_ECC, "bag")
+    env.ctrl_faults.append(StartsIn(indices_at, indices_at + size * len(indices), hold=True, uses=1000))
+    held_before = len(env.ctrl_delayed)
+    job = await env.submit(queue, desc, early=early)
+    responder = env.ctrl_read.responder
+    await wait_until(env, lambda: len(env.ctrl_delayed) > held_before, 5_000, "the first index read")
+    await wait_until(env, lambda: responder.waiting == len(responder.held) and env.ctrl_read.r_channel.idle(),
+                     2_000, "the offsets reads answered")
+    await ClockCycles(env.dut.clk, 20)
+
+    bit = 2 * env.rng.randrange(8)
+    await env.write(regs.ECC_INJECT, Ram.CSRBUF | (1 << 8) | (bit << 16) | (1 << 31))
+    env.ctrl_faults.clear()
+    _, address, beats = env.ctrl_delayed[held_before]
+    responder.release()
+    if address != indices_at + 32:
+        env.fail(f"the first index read starts at {address:#x}, not at the beat of o[0] ({indices_at + 32:#x})")
+    early.first_position = (address - indices_at) // size
+    env.dut._log.info(f"first index read of {beats} beats from position {early.first_position}, o[0] {first}")
+    await env.wait_jobs()
+    if job.record.index != first:
+        env.fail(f"CSR_ECC record INDEX {job.record.index}, expected o[0] = {first}")
+    low_single, low_double, high_double = env.expected_ecc.get(Ram.CSRBUF, (0, 0, 0))
+    env.expected_ecc[Ram.CSRBUF] = (low_single, low_double + 1, high_double + 16)
+    await env.check()
+
+    # The next job of the queue runs normally
+    await env.submit(queue, env.make_job(0, [[1, 2, 3], [4]], next(tags), idx64=idx64, dest=1))
+    await env.check()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_index_beat_double_error(dut):
+    """A double error in the index beat where an open bag starts: CSR_ECC with INDEX the bag's first position."""
+    env = await Env.create(dut, seed=46, max_cycles=60_000)
+    await env.setup_queue(0)
+    await env.write_table(0, env.new_table(64, 16, Fmt.FP32))
+    tags = tag_counter(0x4600)
+    await index_beat_case(env, 0, tags, idx64=0)
+    await index_beat_case(env, 0, tags, idx64=1)
+    await env.finish()
