@@ -222,15 +222,36 @@ Jobs and results
        it otherwise.
      - X8, T3
      - R10
-   * - test_descriptor_rewrite (planned)
-     - A table committed again while jobs on it are in flight. Jobs
-       dispatched before keep their snapshot.
+   * - test_descriptor_commit_in_flight (``test_gaps_a.py``)
+     - Table 3 is committed again (FP32, D = 8 to FP16, D = 16 at another
+       base) while four jobs are held in flight by one row each answered
+       3,000 cycles late, one of them on table 3. That job must keep the old
+       descriptor. A job fetched before the commit, which cannot be dispatched
+       until one of the four completes after the write response, and jobs
+       rung after it must take the new one. A job rung just before TD_COMMIT
+       must match one of the two descriptors whole, and the new one if its
+       descriptor fetch came after the write response. A DISABLE commit and
+       an invalid one (D = 6) leave a job in flight unchanged, and the next
+       job is rejected with TABLE_INVALID.
      - X1
      -
-   * - test_large_table (planned)
-     - LAST_ROW = 2^32 - 1 with indices near it and the widest stride, and a
-       job of 65,535 bags.
-     - X1, X5
+   * - test_last_row_at_top (``test_gaps_a.py``)
+     - An FP32 (D = 8) and an INT8 (D = 128, three sectors) table of 2^32
+       rows at the widest stride (65,532 bytes), each with its last row ending
+       at 2^48. The same table 4 bytes higher must commit invalid. int64
+       indices 2^32 - 1, 2^32 - 2, 2^31, 2^31 - 1, the first index past the
+       table (2^32), 2^32 + 6, 2^33, 2^63 - 1 and -1, and int32 indices
+       2^31 - 1, -1 (the bits of LAST_ROW), -2 and -2^31, each under poison
+       (sum) and skip (max).
+     - X1, X5, E8
+     -
+   * - test_largest_batch (``test_gaps_a.py``)
+     - One job of 65,535 bags to the stream, 7 of 8 bags empty and the rest of
+       one or three rows, the last bag poisoned by an out-of-range index.
+       Every packet, the completion record (BAGS_OUT 65,535, BAG 65,534) and
+       the INDEX_OOR record are compared with the model. 150,000 cycles, about
+       75 s.
+     - X1, I1
      -
    * - test_output_backpressure (planned)
      - TREADY and WREADY held low for 64 and then 1,000 cycles with reads in
@@ -352,10 +373,17 @@ Row errors and timeouts
        read correct data from memory.
      - E7, C3, I3
      - S4
-   * - test_default_watchdog (planned)
-     - A dropped read at the default 4,096-cycle limit, retired within the
-       window the specification gives.
-     - E7
+   * - test_default_watchdog (``test_gaps_a.py``)
+     - The read-port limits at their reset value of 4,096 cycles, never
+       written. In one job a row read is answered 3,640 cycles after its
+       address, one 4,340 cycles after and one never. The first must be used,
+       because it came less than 4,096 cycles after its index read and so
+       before the read's MSHR can have reached that age. The other two must
+       fail with ROW_TIMEOUT, and the completion record may not come before
+       4,097 cycles after the index read of the unanswered row. The late
+       response must count once in LATE_RESPONSE, and both rows are then read
+       again from memory.
+     - E7, C3
      - R8
 
 Output and completion errors
@@ -588,6 +616,37 @@ ECC errors
 reports all failing cases together (items E1 to E5). It fails and is listed in
 ``dv/known_issues.txt``, for the cache cases (see `ECC matrix`_).
 
+Two tests in ``test_gaps_a.py`` go further than the matrix for the
+descriptor and buffer RAMs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_descriptor_double_error_until_rewrite
+     - A commit takes a double error. The first job on the table is rejected
+       with TABLE_ECC, after which TD_VALID shows the table invalid, a job on
+       another table runs, and two more jobs on the table are rejected with
+       TABLE_INVALID. A commit of the same descriptor makes the table usable
+       again, and two jobs on it must match the model.
+     - E5, E1
+     -
+   * - test_index_beat_double_error
+     - A job whose offsets start at o[0] = 13 (int32) or 7 (int64), inside
+       the second beat of the index array. Every index read is held until
+       both offsets passes have been answered, the double error is armed, and
+       the reads are released oldest first, so the first index beat written
+       is the one where bag 0 starts. The job must end early (CSR_ECC) within
+       the bounds of the specification's section Early end of a job, with
+       INDEX o[0] in the record and the completion, not the start of the
+       beat. The next job of the queue must run normally.
+     - E1
+     -
+
 Unit test cases
 ---------------
 
@@ -792,8 +851,8 @@ Items are numbered in the order of their section of the requirements.
      - jobs as a CSR pair of up to 65,535 bags, int32 or int64
      - test_fp32_sum_all_queues, test_random,
        test_dimensions_and_index_widths, test_empty_bags_and_zero_bag_jobs,
-       model test_offsets.py. Planned: test_large_table,
-       test_descriptor_rewrite.
+       test_largest_batch, test_last_row_at_top,
+       test_descriptor_commit_in_flight, model test_offsets.py
    * - X2
      - optional FP32 weights
      - test_pool_modes_and_formats, test_random, test_out_of_range, red
@@ -809,7 +868,7 @@ Items are numbered in the order of their section of the requirements.
    * - X5
      - dimension 4 to 512, up to 2^32 rows
      - test_dimensions_and_index_widths, test_back_to_back_tables,
-       test_random. Planned: test_large_table for the row count.
+       test_random, test_last_row_at_top (2^32 rows)
    * - X6
      - dequantization with one rounding
      - fp dequant_edges and dequant_random, model test_int8_single_rounding,
@@ -844,7 +903,7 @@ Items are numbered in the order of their section of the requirements.
      - test_ecc_matrix, red ecc_injection
    * - E5
      - descriptor double error rejects the table's jobs until rewritten
-     - test_ecc_matrix (one job only, see `Not verified yet`_)
+     - test_descriptor_double_error_until_rewrite, test_ecc_matrix
    * - E6
      - row read error poisons the bag, control read error rejects the job
      - test_row_read_errors, test_random, test_control_read_errors,
@@ -854,11 +913,13 @@ Items are numbered in the order of their section of the requirements.
      - test_dropped_and_late_response, test_port_blocks_ar,
        test_generation_wrap, test_random, test_control_read_errors, cache
        test_watchdog_window and test_dropped_then_lookup_and_late_on_reused_id,
-       test_control_late_response, test_output_write_timeout and
-       test_completion_write_errors. Planned: test_default_watchdog.
+       test_control_late_response, test_output_write_timeout,
+       test_completion_write_errors and test_default_watchdog (the reset
+       limit)
    * - E8
      - out-of-range index poisons or is skipped, per job
-     - test_out_of_range, test_random, red slot_patterns
+     - test_out_of_range, test_random, test_last_row_at_top, red
+       slot_patterns
    * - E9
      - malformed CSR rejected with its position, next job runs
      - test_malformed_offsets, test_dispatch_rejections,
@@ -1213,8 +1274,6 @@ in Formal proofs, Cache and MSHR protocol models and Mutation test.
 Not verified yet
 ----------------
 
-* test_ecc_matrix does not check that a second job on a table with a
-  descriptor double error is also rejected (E5).
 * Every test of output write errors fails one write per job. When several
   writes of a job fail, the specification takes the first to be found, which
   depends on timing, and the model takes the one of the lowest bag, so such a
@@ -1224,13 +1283,16 @@ Not verified yet
 * A full completion ring holding back fetches and counts that wrap at 2^16
   have no test. Rings wrap only in test_random, where it depends on the ring
   sizes drawn, and no test checks a wrap.
-* A descriptor commit while jobs are in flight, tables with LAST_ROW near
-  2^32 - 1 and jobs of 65,535 bags have no test. The longest jobs, in
-  test_generation_wrap, have a few thousand bags.
-* Every timeout test at the top lowers the limit, so the default of 4,096
-  cycles is not run there. The retirement window is checked in the cache bench
-  at a limit of 200 cycles (test_watchdog_window) and at the top at 64 cycles
-  (test_generation_wrap).
+* The specification does not say which descriptor a job takes when it is
+  dispatched while a commit of its table is in progress, between the
+  TD_COMMIT write's handshake and its response, nor that the snapshot is
+  whole. test_descriptor_commit_in_flight accepts either descriptor, whole,
+  for a job rung just before the commit.
+* At the default limit of 4,096 cycles the ports only bound the retirement
+  of a row read, since they do not show its MSHR allocation
+  (test_default_watchdog). The retirement at an age of exactly LIMIT + 1 is
+  checked in the cache bench at a limit of 200 cycles (test_watchdog_window)
+  and at the top at 64 cycles (test_generation_wrap).
 * Resources after an abort or a timeout (I3) are checked only by later jobs
   completing and, in the cache bench, by every MSHR being free at the end of a
   test. No job needs all 256 MSHRs and 512 gather-buffer slots after an
