@@ -119,6 +119,7 @@ module nh_mshr
   logic        [WAITER_COUNT_W-1:0]                    count_nxt          [NUM_MSHRS];
   logic        [    ROB_SLOT_W-1:0]                    link_r             [ROB_SLOTS];
   logic        [     NUM_MSHRS-1:0]                    free_vec;
+  logic        [     NUM_MSHRS-1:0]                    wait_vec;
   logic        [     NUM_MSHRS-1:0]                    expired;
 
   // ---------------------------------------------------------------------------
@@ -327,7 +328,8 @@ module nh_mshr
 
   always_comb begin
     for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
-      expired[mshr] = state_r[mshr] == M_WAIT && age_r[mshr] >= i_wdog_read[port_r[mshr]];
+      wait_vec[mshr] = state_r[mshr] == M_WAIT;
+      expired[mshr]  = wait_vec[mshr] && age_r[mshr] >= i_wdog_read[port_r[mshr]];
     end
   end
 
@@ -427,7 +429,7 @@ module nh_mshr
     end
 
     assign rx_mshr[port] = rx_id[port][MSHR_W-1:0];
-    assign rx_match[port] = state_r[rx_mshr[port]] == M_WAIT
+    assign rx_match[port] = wait_vec[rx_mshr[port]]
         && gen_r[rx_mshr[port]] == rx_id[port][READ_ID_W-1:MSHR_W];
 
     nh_mshr_port u_port (
@@ -576,7 +578,7 @@ module nh_mshr
       count_nxt[mshr] = count_r[mshr];
 
       // Aging saturates at the top
-      if (state_r[mshr] == M_WAIT && age_r[mshr] != '1) begin
+      if (wait_vec[mshr] && age_r[mshr] != '1) begin
         age_nxt[mshr] = age_r[mshr] + 1'b1;
       end
 

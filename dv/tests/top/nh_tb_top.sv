@@ -749,6 +749,37 @@ module nh_tb_top
   assign lanes_busy = '0;
 `endif
 
+  // Resource probes: every one reads its idle value once the engine has
+  // drained, after an abort or a watchdog retirement too
+`ifndef NH_TB_NETLIST
+  localparam int CTRL_READS_W = $clog2(nh_qmgr_pkg::RD_SLOTS + 1);
+  localparam int CTRL_WRITES_W = $clog2(nh_qmgr_pkg::WR_SLOTS + 1);
+  localparam int OUT_WRITES_W = OUT_TXN_W + 1;
+  localparam int JOB_SLOTS_W = $clog2(NUM_JOB_SLOTS + 1);
+
+  logic [     ROB_SLOT_W:0] probe_rob_free;
+  logic [         MSHR_W:0] probe_mshr_busy;
+  logic [         MSHR_W:0] probe_read_ids_busy;
+  logic [ CTRL_READS_W-1:0] probe_ctrl_reads_busy;
+  logic [CTRL_WRITES_W-1:0] probe_ctrl_writes_busy;
+  logic [ OUT_WRITES_W-1:0] probe_out_writes_busy;
+  logic [  JOB_SLOTS_W-1:0] probe_job_slots_busy;
+
+  // A read ID is outstanding from its AR handshake until its answer is taken
+  // or the watchdog retires it
+  logic [    NUM_MSHRS-1:0] read_ids_busy;
+
+  assign read_ids_busy = u_top.u_mshr.wait_vec & ~u_top.u_mshr.issue_r & ~u_top.u_mshr.on_ar_r;
+
+  assign probe_rob_free = u_top.u_rob.o_free_count;
+  assign probe_mshr_busy = (MSHR_W + 1)'(NUM_MSHRS - $countones(u_top.u_mshr.free_vec));
+  assign probe_read_ids_busy = (MSHR_W + 1)'($countones(read_ids_busy));
+  assign probe_ctrl_reads_busy = CTRL_READS_W'($countones(u_top.u_qmgr.u_rd.slot_busy));
+  assign probe_ctrl_writes_busy = CTRL_WRITES_W'($countones(u_top.u_qmgr.u_cpl.ws_busy));
+  assign probe_out_writes_busy = OUT_WRITES_W'($countones(u_top.u_out.txn_busy_r));
+  assign probe_job_slots_busy = JOB_SLOTS_W'($countones(u_top.u_qmgr.u_slots.busy_r));
+`endif
+
   always_comb begin
     protocol_errors = format_errors + read_port_errors[0] + read_port_errors[1];
     for (int i = 0; i < 12; i++) begin
