@@ -229,8 +229,9 @@ Jobs and results
        descriptor. A job fetched before the commit, which cannot be dispatched
        until one of the four completes after the write response, and jobs
        rung after it must take the new one. A job rung just before TD_COMMIT
-       must match one of the two descriptors whole, and the new one if its
-       descriptor fetch came after the write response. A DISABLE commit and
+       must match one of the two descriptors whole, as the specification allows
+       for a job dispatched between the write and its response, and the new
+       one if its descriptor fetch came after the response. A DISABLE commit and
        an invalid one (D = 6) leave a job in flight unchanged, and the next
        job is rejected with TABLE_INVALID.
      - X1
@@ -383,7 +384,7 @@ Row errors and timeouts
        4,097 cycles after the index read of the unanswered row. The late
        response must count once in LATE_RESPONSE, and both rows are then read
        again from memory.
-     - E7, C3
+     - E7, C3, I3
      - R8
 
 Output and completion errors
@@ -616,8 +617,10 @@ ECC errors
 reports all failing cases together (items E1 to E5). It fails and is listed in
 ``dv/known_issues.txt``, for the cache cases (see `ECC matrix`_).
 
-Two tests in ``test_gaps_a.py`` go further than the matrix for the
-descriptor and buffer RAMs.
+Three tests in ``test_gaps_a.py`` go further than the matrix for the
+descriptor and buffer RAMs. Like every test of that module, each ends by
+requiring every bench-top resource probe at its idle value once the ports
+are idle.
 
 .. list-table::
    :header-rows: 1
@@ -633,6 +636,17 @@ descriptor and buffer RAMs.
        another table runs, and two more jobs on the table are rejected with
        TABLE_INVALID. A commit of the same descriptor makes the table usable
        again, and two jobs on it must match the model.
+     - E5, E1
+     -
+   * - test_commit_meets_descriptor_double_error
+     - 48 times, a commit takes a double error, a job on the table is rung,
+       and after 0 to 47 idle cycles the same descriptor is committed again
+       with one TD_COMMIT write. The job must either be rejected with
+       TABLE_ECC or match the model with the new descriptor, and both
+       outcomes must occur over the spacings. Once the commit's response has
+       come, TD_VALID must show the table valid whatever the job found, and
+       the next job must run. The job took the new descriptor at spacings 0
+       to 5 and found the old word from 6 on.
      - E5, E1
      -
    * - test_index_beat_double_error
@@ -956,8 +970,10 @@ Items are numbered in the order of their section of the requirements.
      - every ROB slot, MSHR and ID free after abort or timeout
      - test_dropped_and_late_response and test_generation_wrap (MSHR indices
        used again), test_port_blocks_ar and test_abort (a later job
-       completes), cache bench (every MSHR free at the end of a test).
-       Planned: test_resources_after_abort.
+       completes), cache bench (every MSHR free at the end of a test),
+       test_default_watchdog and test_index_beat_double_error (every
+       bench-top resource probe at its idle value after the time-outs and
+       after the early end). Planned: test_resources_after_abort.
    * - C1
      - row across a 4 KiB boundary
      - test_row_across_4k
@@ -1283,11 +1299,12 @@ Not verified yet
 * A full completion ring holding back fetches and counts that wrap at 2^16
   have no test. Rings wrap only in test_random, where it depends on the ring
   sizes drawn, and no test checks a wrap.
-* The specification does not say which descriptor a job takes when it is
-  dispatched while a commit of its table is in progress, between the
-  TD_COMMIT write's handshake and its response, nor that the snapshot is
-  whole. test_descriptor_commit_in_flight accepts either descriptor, whole,
-  for a job rung just before the commit.
+* test_commit_meets_descriptor_double_error steps the commit one cycle at a
+  time across the job's descriptor lookup and passed on a design in which a
+  TABLE_ECC clear of the old word, decoded in the cycle after the commit's
+  RAM write, still cleared the new valid bit (a fault found by reading the
+  RTL). The steps therefore do not reach that cycle, and the fault has no
+  test at the ports.
 * At the default limit of 4,096 cycles the ports only bound the retirement
   of a row read, since they do not show its MSHR allocation
   (test_default_watchdog). The retirement at an age of exactly LIMIT + 1 is

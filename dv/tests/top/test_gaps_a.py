@@ -8,6 +8,7 @@ from nh_model import EarlyEnd, Fmt, Pool, Ram, Reason, Status, TableDesc
 from nhtb import regs
 from nhtb.ctrl import Fault
 from nhtb.env import PERIOD_PS, Env
+from nhtb.resources import check_idle_resources
 
 RESET_LIMIT = 4096
 TOP_ROW = (1 << 32) - 1
@@ -87,6 +88,53 @@ async def test_descriptor_double_error_until_rewrite(dut):
     await env.submit(0, env.make_job(0, [[9, 10], [11], []], next(tags), dest=1))
     await env.submit(0, env.make_job(0, [[12, 12, 13]], next(tags), pool=Pool.MEAN, dest=0))
     await env.finish()
+    await check_idle_resources(env)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_commit_meets_descriptor_double_error(dut):
+    """A job meets a descriptor double error while a clean commit of the table arrives, at 48 spacings.
+
+    The job either finds the old word (TABLE_ECC) or takes the new
+    descriptor. Either way the valid bit must read as the commit set it once
+    the commit's response has come, and the next job must run.
+    """
+    env = await Env.create(dut, seed=47, max_cycles=250_000)
+    await env.setup_queue(0)
+    table = env.new_table(32, 8, Fmt.FP32)
+    tags = tag_counter(0x4700)
+    outcomes = []
+    rejected = 0
+    for spacing in range(48):
+        bit = 2 * env.rng.randrange(8)
+        await env.write(regs.ECC_INJECT, Ram.DESC | (1 << 8) | (bit << 16) | (1 << 31))
+        await env.write_table(0, table, check=False)
+
+        # The staging registers still hold the table, so the commit is one write
+        desc = env.make_job(0, [[1, 2], [3]], next(tags), dest=1)
+        job = await env.submit(0, desc, ring=False)
+        await env.qwrite(0, regs.RING_TAIL, env.queues[0]["tail"] & 0xFFFF)
+        if spacing:
+            await env.idle(spacing)
+        await env.write(regs.TD_COMMIT, 0)
+        valid = await env.read(regs.TD_VALID_LO) & 1
+        await env.wait_jobs()
+        if job.record.status == Status.REJECTED:
+            job.results = [env.model.run(desc, 0, None, Reason.TABLE_ECC)]
+            rejected += 1
+        outcomes.append("E" if job.record.status == Status.REJECTED else ".")
+        if not valid:
+            env.fail(f"spacing {spacing}: table 0 reads invalid after the commit's response "
+                     f"(job {'rejected' if outcomes[-1] == 'E' else 'ran'})")
+        await env.submit(0, env.make_job(0, [[4, 5]], next(tags), dest=1))
+        env.expected_ecc[Ram.DESC] = (0, rejected, 16 * rejected)
+        if spacing % 8 == 7:
+            await env.check()
+    dut._log.info(f"job outcomes by spacing 0 to 47 (E TABLE_ECC, . new descriptor): {''.join(outcomes)}")
+    if "E" not in outcomes or "." not in outcomes:
+        env.fail("the spacings did not take the job across the commit, so the case was not reached")
+    await env.finish()
+    await check_idle_resources(env)
 
 
 # Reset watchdog
@@ -152,10 +200,12 @@ async def test_default_watchdog(dut):
         env.fail(f"completion at cycle {job.record_cycle}, before the lost read can have been retired "
                  f"(index read at {index_at[lost]})")
     await env.check()
+    await check_idle_resources(env)
 
     # The failed rows are read from memory again and used
     await env.submit(0, env.make_job(0, [[late, lost], [inside]], 0x4202, dest=1))
     await env.finish()
+    await check_idle_resources(env)
 
 
 # Largest batch
@@ -184,6 +234,7 @@ async def test_largest_batch(dut):
         env.fail(f"model record {expected}, expected 65,535 bags with bag 65,534 poisoned")
     start = env.cycle
     await env.finish(max_cycles=1_800_000, records=None)
+    await check_idle_resources(env)
     dut._log.info(f"65,535 bags in {job.record_cycle - start} cycles")
 
 
@@ -228,6 +279,7 @@ async def test_last_row_at_top(dut):
                                                       dest=number))
         await env.check()
     await env.finish()
+    await check_idle_resources(env)
 
 
 # Descriptor commit with jobs in flight
@@ -341,6 +393,7 @@ async def test_descriptor_commit_in_flight(dut):
         await env.write_table(3, old)
     await env.submit(1, env.make_job(3, quick_bags(), next(tags), dest=1))
     await env.finish()
+    await check_idle_resources(env)
 
 
 # Index beat double error
@@ -400,6 +453,7 @@ async def index_beat_case(env, queue, tags, idx64):
     low_single, low_double, high_double = env.expected_ecc.get(Ram.CSRBUF, (0, 0, 0))
     env.expected_ecc[Ram.CSRBUF] = (low_single, low_double + 1, high_double + 16)
     await env.check()
+    await check_idle_resources(env)
 
     # The next job of the queue runs normally
     await env.submit(queue, env.make_job(0, [[1, 2, 3], [4]], next(tags), idx64=idx64, dest=1))
@@ -416,3 +470,4 @@ async def test_index_beat_double_error(dut):
     await index_beat_case(env, 0, tags, idx64=0)
     await index_beat_case(env, 0, tags, idx64=1)
     await env.finish()
+    await check_idle_resources(env)
