@@ -46,10 +46,10 @@ async def ecc_counts(env, ram):
 
 # Descriptor double error
 
-@cocotb.test(timeout_time=5, timeout_unit="ms")
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_descriptor_double_error_until_rewrite(dut):
     """A descriptor double error: TABLE_ECC, a later job TABLE_INVALID, another table unaffected, and a rewrite runs."""
-    env = await Env.create(dut, seed=41, max_cycles=60_000)
+    env = await Env.create(dut, seed=41, max_cycles=20_000)
     await env.setup_queue(0)
     table = env.new_table(32, 16, Fmt.FP32)
     other = env.new_table(32, 8, Fmt.FP32)
@@ -91,7 +91,7 @@ async def test_descriptor_double_error_until_rewrite(dut):
     await check_idle_resources(env)
 
 
-@cocotb.test(timeout_time=10, timeout_unit="ms")
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_commit_meets_descriptor_double_error(dut):
     """A job meets a descriptor double error while a clean commit of the table arrives, at 48 spacings.
 
@@ -99,7 +99,7 @@ async def test_commit_meets_descriptor_double_error(dut):
     descriptor. Either way the valid bit must read as the commit set it once
     the commit's response has come, and the next job must run.
     """
-    env = await Env.create(dut, seed=47, max_cycles=250_000)
+    env = await Env.create(dut, seed=47, max_cycles=40_000)
     await env.setup_queue(0)
     table = env.new_table(32, 8, Fmt.FP32)
     tags = tag_counter(0x4700)
@@ -139,10 +139,10 @@ async def test_commit_meets_descriptor_double_error(dut):
 
 # Reset watchdog
 
-@cocotb.test(timeout_time=5, timeout_unit="ms")
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_default_watchdog(dut):
     """Row reads at the reset limit of 4,096 cycles: one answered inside it, one late and one never answered."""
-    env = await Env.create(dut, seed=42, max_cycles=60_000)
+    env = await Env.create(dut, seed=42, max_cycles=25_000)
     for address in (regs.WDOG_RD0, regs.WDOG_RD1):
         value = await env.read(address)
         if value != RESET_LIMIT:
@@ -210,10 +210,12 @@ async def test_default_watchdog(dut):
 
 # Largest batch
 
-@cocotb.test(timeout_time=8, timeout_unit="ms")
+# The bench starts the tests with the longest time limit first, so this one,
+# which takes over a minute, has a limit well above its cycle limit (1.1 ms)
+@cocotb.test(timeout_time=30, timeout_unit="ms")
 async def test_largest_batch(dut):
     """One job of 65,535 bags, most of them empty or of one row, the last one poisoned."""
-    env = await Env.create(dut, seed=43, max_cycles=2_000_000)
+    env = await Env.create(dut, seed=43, max_cycles=450_000)
     await env.setup_queue(0)
     await env.write_table(0, env.new_table(64, 4, Fmt.FP32))
     rng = env.rng
@@ -233,7 +235,7 @@ async def test_largest_batch(dut):
     if (expected.bags_out, expected.bags_poisoned, expected.bag) != (65535, 1, 65534):
         env.fail(f"model record {expected}, expected 65,535 bags with bag 65,534 poisoned")
     start = env.cycle
-    await env.finish(max_cycles=1_800_000, records=None)
+    await env.finish(max_cycles=400_000)
     await check_idle_resources(env)
     dut._log.info(f"65,535 bags in {job.record_cycle - start} cycles")
 
@@ -257,10 +259,10 @@ async def top_tables(env):
     return tables
 
 
-@cocotb.test(timeout_time=5, timeout_unit="ms")
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_last_row_at_top(dut):
     """LAST_ROW = 2^32 - 1: the top rows, the first index past them and int32 indices that wrap, poison and skip."""
-    env = await Env.create(dut, seed=44, max_cycles=100_000)
+    env = await Env.create(dut, seed=44, max_cycles=20_000)
     await env.setup_queue(0)
     await env.setup_queue(1)
     tables = await top_tables(env)
@@ -296,10 +298,10 @@ async def commit(env, number, table, disable=False):
     return before, after
 
 
-@cocotb.test(timeout_time=10, timeout_unit="ms")
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_descriptor_commit_in_flight(dut):
     """Commits while jobs on the table are in flight: those dispatched before keep their snapshot, later ones take the new one."""
-    env = await Env.create(dut, seed=45, max_cycles=150_000)
+    env = await Env.create(dut, seed=45, max_cycles=60_000)
     for queue in range(8):
         await env.setup_queue(queue)
     env.hbm.set_fixed_latency(100)
@@ -460,10 +462,10 @@ async def index_beat_case(env, queue, tags, idx64):
     await env.check()
 
 
-@cocotb.test(timeout_time=5, timeout_unit="ms")
+@cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_index_beat_double_error(dut):
     """A double error in the index beat where an open bag starts: CSR_ECC with INDEX the bag's first position."""
-    env = await Env.create(dut, seed=46, max_cycles=60_000)
+    env = await Env.create(dut, seed=46, max_cycles=20_000)
     await env.setup_queue(0)
     await env.write_table(0, env.new_table(64, 16, Fmt.FP32))
     tags = tag_counter(0x4600)
