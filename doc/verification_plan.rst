@@ -650,14 +650,17 @@ are idle.
      - E5, E1
      -
    * - test_index_beat_double_error
-     - A job whose offsets start at o[0] = 13 (int32) or 7 (int64), inside
+     - Jobs whose offsets start at o[0] = 13 (int32) or 7 (int64), inside
        the second beat of the index array. Every index read is held until
        both offsets passes have been answered, the double error is armed, and
        the reads are released oldest first, so the first index beat written
        is the one where bag 0 starts. The job must end early (CSR_ECC) within
        the bounds of the specification's section Early end of a job, with
        INDEX o[0] in the record and the completion, not the start of the
-       beat. The next job of the queue must run normally.
+       beat. A weighted sum does the same with its weight reads held, after
+       every index read has been answered. The next job of the queue must run
+       normally. The test fails if any other control read comes while the
+       error is armed.
      - E1
      -
 

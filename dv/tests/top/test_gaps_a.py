@@ -407,48 +407,63 @@ class StartsIn(Fault):
         return self.start <= address < self.end
 
 
-async def index_beat_case(env, queue, tags, idx64):
-    """Bag 0 starts inside the second beat of the index array, and that beat takes a double error.
+async def index_beat_case(env, queue, tags, idx64, held="indices"):
+    """Bag 0 starts inside a beat of the index or weight array, and that beat takes a double error.
 
-    Every index read is held until the offsets passes are done, the error is
-    armed, and the reads are released oldest first. The first is bag 0's first
-    read, so the record's INDEX must be o[0], not the start of the beat.
+    Every read of the held array waits until the reads before it are
+    answered, the error is armed, and the reads are released oldest first.
+    The first is bag 0's first read, so the record's INDEX must be o[0], not
+    the start of the beat.
     """
     size = 8 if idx64 else 4
-    per_beat = 32 // size
-    first = per_beat + per_beat // 2 + 1
+    element = size if held == "indices" else 4
+    first = 32 // size + 32 // size // 2 + 1
     lengths = [27, 6, 30, 4]
     offsets = [first]
     for length in lengths:
         offsets.append(offsets[-1] + length)
     indices = [env.rng.randrange(64) for _ in range(offsets[-1])]
+    weights = [env.rng.getrandbits(1) << 31 | env.rng.randint(118, 130) << 23 | env.rng.getrandbits(23)
+               for _ in indices]
     offsets_at = env.alloc(size * len(offsets), 64)
     indices_at = env.alloc(size * len(indices), 64)
+    weights_at = env.alloc(4 * len(weights), 64)
     mask = (1 << 8 * size) - 1
     env.mem.write(offsets_at, b"".join((o & mask).to_bytes(size, "little") for o in offsets))
     env.mem.write(indices_at, b"".join((i & mask).to_bytes(size, "little") for i in indices))
-    desc = env.make_job(0, [[]] * len(lengths), next(tags), idx64=idx64, dest=1)
-    desc.offsets, desc.indices = offsets_at, indices_at
+    env.mem.write(weights_at, b"".join(w.to_bytes(4, "little") for w in weights))
+    if held == "indices":
+        desc = env.make_job(0, [[]] * len(lengths), next(tags), idx64=idx64, dest=1)
+    else:
+        desc = env.make_job(0, [[]] * len(lengths), next(tags), pool=Pool.WSUM, idx64=idx64, weights=[], dest=1)
+    desc.offsets, desc.indices, desc.weights = offsets_at, indices_at, weights_at
+    array = getattr(desc, held)
+    beat_of_first = array + first * element // 32 * 32
 
     early = EarlyEnd(Status.REJECTED, Reason.CSR_ECC, "bag")
-    env.ctrl_faults.append(StartsIn(indices_at, indices_at + size * len(indices), hold=True, uses=1000))
+    env.ctrl_faults.append(StartsIn(array, array + element * len(indices), hold=True, uses=1000))
     held_before = len(env.ctrl_delayed)
     job = await env.submit(queue, desc, early=early)
     responder = env.ctrl_read.responder
-    await wait_until(env, lambda: len(env.ctrl_delayed) > held_before, 5_000, "the first index read")
+    await wait_until(env, lambda: len(env.ctrl_delayed) > held_before, 5_000, f"the first read of the {held}")
     await wait_until(env, lambda: responder.waiting == len(responder.held) and env.ctrl_read.r_channel.idle(),
-                     2_000, "the offsets reads answered")
+                     2_000, "the reads before it answered")
     await ClockCycles(env.dut.clk, 20)
 
     bit = 2 * env.rng.randrange(8)
+    armed_at = get_sim_time("ns")
     await env.write(regs.ECC_INJECT, Ram.CSRBUF | (1 << 8) | (bit << 16) | (1 << 31))
     env.ctrl_faults.clear()
     _, address, beats = env.ctrl_delayed[held_before]
+    held_reads = {(rid, start) for rid, start, _ in env.ctrl_delayed[held_before:]}
+    others = [read for read in env.ctrl_reads if read[0] >= armed_at and (read[1], read[2]) not in held_reads]
     responder.release()
-    if address != indices_at + 32:
-        env.fail(f"the first index read starts at {address:#x}, not at the beat of o[0] ({indices_at + 32:#x})")
-    early.first_position = (address - indices_at) // size
-    env.dut._log.info(f"first index read of {beats} beats from position {early.first_position}, o[0] {first}")
+    if others:
+        env.fail(f"a control read at {others[0][2]:#x} came while the error was armed, so it may have taken it")
+    if address != beat_of_first:
+        env.fail(f"the first {held} read starts at {address:#x}, not at the beat of o[0] ({beat_of_first:#x})")
+    early.first_position = (address - array) // element
+    env.dut._log.info(f"first {held} read of {beats} beats from position {early.first_position}, o[0] {first}")
     await env.wait_jobs()
     if job.record.index != first:
         env.fail(f"CSR_ECC record INDEX {job.record.index}, expected o[0] = {first}")
@@ -464,12 +479,13 @@ async def index_beat_case(env, queue, tags, idx64):
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_index_beat_double_error(dut):
-    """A double error in the index beat where an open bag starts: CSR_ECC with INDEX the bag's first position."""
+    """A double error in the index or weight beat where an open bag starts: CSR_ECC with INDEX the bag's first position."""
     env = await Env.create(dut, seed=46, max_cycles=20_000)
     await env.setup_queue(0)
     await env.write_table(0, env.new_table(64, 16, Fmt.FP32))
     tags = tag_counter(0x4600)
     await index_beat_case(env, 0, tags, idx64=0)
     await index_beat_case(env, 0, tags, idx64=1)
+    await index_beat_case(env, 0, tags, idx64=0, held="weights")
     await env.finish()
     await check_idle_resources(env)
