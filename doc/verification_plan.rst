@@ -241,7 +241,7 @@ Jobs and results
        rows at the widest stride (65,532 bytes), each with its last row ending
        at 2^48. The same table 4 bytes higher must commit invalid. int64
        indices 2^32 - 1, 2^32 - 2, 2^31, 2^31 - 1, the first index past the
-       table (2^32), 2^32 + 6, 2^33, 2^63 - 1 and -1, and int32 indices
+       table (2^32), 2^32 + 5, 2^33, 2^63 - 1 and -1, and int32 indices
        2^31 - 1, -1 (the bits of LAST_ROW), -2 and -2^31, each under poison
        (sum) and skip (max).
      - X1, X5, E8

@@ -30,7 +30,7 @@ async def wait_until(env, predicate, max_cycles, what, poll=8):
         await ClockCycles(env.dut.clk, poll)
 
 
-def now_cycle(env, time_ns, anchor):
+def cycle_at(time_ns, anchor):
     """Bench cycle of a simulation time, from an (env.cycle, time in ns) pair taken together."""
     cycle, at_ns = anchor
     return cycle + round((time_ns - at_ns) * 1000 / PERIOD_PS)
@@ -177,11 +177,11 @@ async def test_default_watchdog(dut):
     await wait_until(env, lambda: hasattr(reads[late][0], "answered"), 2_000, "the late response taken")
     env.expected_late = (1, 1)
 
-    # A row read is allocated after its index arrives, so no later than its
-    # index read's address plus the age at the answer bounds that age from above
+    # A row read's MSHR is allocated only after its index has arrived, so the
+    # cycles from the index read's address to the answer bound its age from above
     position = {row: next(k for k, index in enumerate(i for bag in bags for i in bag) if index == row)
                 for row in reads}
-    index_at = {row: now_cycle(env, ctrl_reads_over(env, desc.indices + 4 * position[row],
+    index_at = {row: cycle_at(ctrl_reads_over(env, desc.indices + 4 * position[row],
                                                     desc.indices + 4 * position[row] + 4)[0][0], anchor)
                 for row in reads}
     inside_read, late_read, lost_read = reads[inside][0], reads[late][0], reads[lost][0]
