@@ -206,15 +206,40 @@ module nh_cache
     end
   end
 
-  // ECC counts of the cycle, both banks added
+  // ECC counts, both banks added. The counts are registered here because
+  // the data decode reaches them in the same cycle, and a counter loses
+  // nothing by a cycle of delay.
+  ecc_count_t count_tag_nxt;
+  ecc_count_t count_lru_nxt;
+  ecc_count_t count_data_nxt;
+  ecc_count_t count_tag_r;
+  ecc_count_t count_lru_r;
+  ecc_count_t count_data_r;
+
   always_comb begin
-    o_ecc_count_tag.single  = 2'(bank_single[0][0]) + 2'(bank_single[1][0]);
-    o_ecc_count_tag.double  = 2'(bank_double[0][0]) + 2'(bank_double[1][0]);
-    o_ecc_count_lru.single  = 2'(bank_single[0][1]) + 2'(bank_single[1][1]);
-    o_ecc_count_lru.double  = 2'(bank_double[0][1]) + 2'(bank_double[1][1]);
-    o_ecc_count_data.single = 2'(bank_single[0][2]) + 2'(bank_single[1][2]);
-    o_ecc_count_data.double = 2'(bank_double[0][2]) + 2'(bank_double[1][2]);
+    count_tag_nxt.single  = 2'(bank_single[0][0]) + 2'(bank_single[1][0]);
+    count_tag_nxt.double  = 2'(bank_double[0][0]) + 2'(bank_double[1][0]);
+    count_lru_nxt.single  = 2'(bank_single[0][1]) + 2'(bank_single[1][1]);
+    count_lru_nxt.double  = 2'(bank_double[0][1]) + 2'(bank_double[1][1]);
+    count_data_nxt.single = 2'(bank_single[0][2]) + 2'(bank_single[1][2]);
+    count_data_nxt.double = 2'(bank_double[0][2]) + 2'(bank_double[1][2]);
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_tag_r  <= '0;
+      count_lru_r  <= '0;
+      count_data_r <= '0;
+    end else begin
+      count_tag_r  <= count_tag_nxt;
+      count_lru_r  <= count_lru_nxt;
+      count_data_r <= count_data_nxt;
+    end
+  end
+
+  assign o_ecc_count_tag  = count_tag_r;
+  assign o_ecc_count_lru  = count_lru_r;
+  assign o_ecc_count_data = count_data_r;
 
   // Error injection, one flip on the next write of each RAM
   nh_ecc_inject #(
