@@ -947,10 +947,11 @@ errors increment ECC_SINGLE of their RAM and write no record.
      - that bag poisoned, one record per uncorrectable word; the job runs on
    * - uncorrectable cache tag or data word
      - CACHE_TAG_ECC, CACHE_DATA_ECC
-     - line invalidated, sector read again; no output changes
+     - line invalidated, sector read again; no output changes; one record
+       per word (see `Corrected errors`_)
    * - uncorrectable LRU word
      - LRU_ECC
-     - that set's ages reset; no output changes
+     - that set's ages reset; no output changes; one record per word
    * - output write SLVERR, DECERR
      - OUT_WRITE
      - job completes ERROR
@@ -985,8 +986,8 @@ in the cycle after that. It does not go round the lookup pipeline again, and the
 is invalidated by an operation that follows through the pipeline. In both cases the sector is
 read as a bypass miss and is not kept, so the next lookup of it misses once
 more and fills the line. Hits of the sector decided before the line is
-invalidated read the same word, and each is counted and read again in the
-same way.
+invalidated read the same word, and each reads the sector again in the same
+way, but only the first one is logged and counted.
 
 Corrected errors
 ~~~~~~~~~~~~~~~~
@@ -1040,13 +1041,31 @@ counts it and what rewrites the word.
      - once. Each row's word is read once.
      - the next row in that entry
 
-A bank of the cache drops at most two such lines at a time, each for about
-ten cycles. A corrected data word in a third line of the same bank found in
-that time is counted, and counted again on its next read, which then drops
-the line. A word with errors in several 64-bit granules counts once per
-corrected granule in the accumulator and once per word elsewhere. A gather
-buffer slot and a row's metadata word are each read once, so ECC_DOUBLE also
-counts an uncorrectable one once.
+A word with errors in several 64-bit granules counts once per corrected
+granule in the accumulator and once per word elsewhere. A gather buffer slot
+and a row's metadata word are each read once, so ECC_DOUBLE also counts an
+uncorrectable one once.
+
+An uncorrectable word of a cache RAM gives one error record (CACHE_TAG_ECC,
+LRU_ECC or CACHE_DATA_ECC) and one count in ECC_DOUBLE of its RAM, however
+many lookups meet it before it is rewritten. The first operation of the lookup
+pipeline that reads a tag or LRU word with a double error writes the set back,
+with that way invalid or the set's ages reset, and operations already reading
+the set use that result. The first hit that reads a data word with a double
+error drops the line, as for a corrected word, and hits of the sector already
+in flight read the sector from memory again without a record or a count. A
+word that is rewritten before anything reads it gives neither. The record's
+INDEX is the sector of the lookup that found the word, which for a tag word
+can be another line of the set than the one with the error. An invalidate walk
+or an error-fill tag update that finds a tag or LRU word gives the set's
+lowest sector (its tag bits zero).
+
+A bank of the cache drops at most two lines at a time for corrected and
+uncorrectable data words together, each for about ten cycles. A data word
+with an error in a third line of the same bank found in that time is counted,
+and logged if it is uncorrectable, on each read until one of its reads finds
+room, which then drops the line. This needs words with errors in three lines
+of one bank, so one injected error at a time always counts once.
 
 The row metadata RAM holds the index, weight and poison state of each row the
 engine issues, and of each marker it issues in place of a row (for an empty bag

@@ -753,12 +753,19 @@ fixed seed of its own.
        again. Two lines of one bank with a flipped bit each, hit alternately,
        count once each.
      -
+   * - test_ecc_double_counted_once
+     - A double error in a cached data, tag or LRU word, hit 52 times back to
+       back and spaced out, gives one event with the sector as INDEX and one
+       ECC_DOUBLE count, and every answer is correct. A tag and an LRU word
+       with a double error found first by the invalidate walk give one event
+       each with INDEX the set's lowest sector.
+     -
    * - test_data_events_with_error_port_held
      - The error port is held back while two data double errors wait and
        eight lookups of another corrupted line arrive. New requests wait for
-       room in the event FIFO, every answer is correct, the first line
-       reports once per lookup (two), the second 1 to 8 times, and
-       ECC_DOUBLE counts every event.
+       room in the event FIFO, every answer is correct, and each line reports
+       once (two lookups of the first, eight of the second), with one
+       ECC_DOUBLE count each.
      -
    * - test_random_mixed
      - 2,400 random requests over about 200 sectors with SLVERR, DECERR,

@@ -83,7 +83,6 @@ module nh_cache_bank
     logic [SECTOR_ADDR_W-1:0] sector;
     logic [ROB_SLOT_W-1:0] rob_slot;
     logic retry;
-    logic drop;
   } hit_entry_t;
 
   // ---------------------------------------------------------------------------
@@ -186,14 +185,13 @@ module nh_cache_bank
       .o_full      ()
   );
 
-  // A head marked retry or drop re-enters the pipeline instead of going to
-  // the ROB. A retry looks the sector up again as a bypass miss, a drop only
-  // invalidates the line because its refetch has already gone to an MSHR.
+  // A head marked retry looks its sector up again as a bypass miss instead of
+  // going to the ROB
   logic retry_valid;
   logic take_retry;
 
-  assign retry_valid = hit_head_valid && (hit_head.retry || hit_head.drop);
-  assign o_hit_valid = hit_head_valid && !hit_head.retry && !hit_head.drop;
+  assign retry_valid = hit_head_valid && hit_head.retry;
+  assign o_hit_valid = hit_head_valid && !hit_head.retry;
   assign o_hit.slot = hit_head.rob_slot;
   assign o_hit.data = hit_head.data;
   assign o_hit.err = RD_OK;
@@ -251,6 +249,7 @@ module nh_cache_bank
   logic                     scrub_valid;
   logic [SECTOR_ADDR_W-1:0] scrub_sector;
   logic                     data_single;
+  logic                     data_double;
 
   assign o_err_valid = tag_event_valid || data_event_valid;
   assign o_err_event = tag_event_valid ? tag_event_head : data_event_head;
@@ -316,11 +315,11 @@ module nh_cache_bank
       in_op.set  = inv_set_r;
       in_op.last = (inv_set_r == '1);
     end else if (take_retry) begin
-      in_op.kind = hit_head.drop ? OP_SCRUB : OP_LOOKUP;
+      in_op.kind = OP_LOOKUP;
       in_op.set = hit_head.sector[SET_W-1:1];
       in_op.sector = hit_head.sector;
       in_op.rob_slot = hit_head.rob_slot;
-      in_op.retry = !hit_head.drop;
+      in_op.retry = 1'b1;
     end else if (take_replay) begin
       in_op.kind = OP_LOOKUP;
       in_op.set = replay_head.sector[SET_W-1:1];
@@ -696,12 +695,13 @@ module nh_cache_bank
   assign replay_push_data.rob_slot = s4_r.rob_slot;
   assign replay_push_data.retry = s4_r.retry;
 
-  // Tag and LRU error events carry the sector of the lookup
+  // Tag and LRU error events carry the sector of the lookup. A walk or tag op
+  // has a zero sector, which gives the set's lowest sector.
   assign tag_event_push = s4_valid_r && (s4_r.tag_double || s4_r.lru_double);
   always_comb begin
     tag_event_data = '0;
     tag_event_data.reason = s4_r.tag_double ? ERR_CACHE_TAG_ECC : ERR_LRU_ECC;
-    tag_event_data.index = INDEX_W'({s4_r.sector[SECTOR_ADDR_W-1:1], 1'(BANK)});
+    tag_event_data.index = INDEX_W'({s4_r.sector[SECTOR_ADDR_W-1:SET_W], s4_r.set, 1'(BANK)});
   end
 
   // ---------------------------------------------------------------------------
@@ -778,10 +778,9 @@ module nh_cache_bank
   // Refetch of a data word with a double error. The decode result is held in
   // a register, and from the next cycle it allocates the bank's MSHR candidate
   // as a bypass read that the MSHR loads into a free AR register in the same
-  // cycle. The line is dropped by an op that follows through the lookup
-  // pipeline. While the register is full the decide stage gets no candidate,
-  // and a double error that finds it full and not leaving goes round the
-  // pipeline as a bypass miss instead.
+  // cycle. The scrub drops the line. While the register is full the decide
+  // stage gets no candidate, and a double error that finds it full and not
+  // leaving goes round the pipeline as a bypass miss instead.
   //
   // The register costs a cycle but keeps the ECC decode off o_alloc. Without
   // it the decode and the select of o_alloc missed the clock by 232 ps at
@@ -808,16 +807,15 @@ module nh_cache_bank
     end
   end
 
-  // A double error drops the line after its refetch, or sends the lookup
-  // round again as a bypass miss
-  assign hit_push = read_valid;
+  // A double error is answered by its refetch, or goes round again as a
+  // bypass miss
+  assign hit_push = read_valid && !refetch_accept;
   assign hit_push_data.data = read_data;
   assign hit_push_data.sector = read_sector;
   assign hit_push_data.rob_slot = read_slot;
-  assign hit_push_data.retry = read_double && !refetch_accept;
-  assign hit_push_data.drop = read_double && refetch_accept;
+  assign hit_push_data.retry = read_double;
 
-  assign data_event_push = read_valid && read_double;
+  assign data_event_push = data_double;
   always_comb begin
     data_event_data = '0;
     data_event_data.reason = ERR_CACHE_DATA_ECC;
@@ -836,24 +834,24 @@ module nh_cache_bank
   assign hit_credit = int'(hit_count) + int'(hit_in_s4) + int'(hit_in_s5_r) + int'(read_valid)
       < HIT_DEPTH;
 
-  // A corrected data word drops its line, counted once
+  // A data word with an error drops its line, counted and logged once
   nh_cache_scrub u_scrub (
       .i_clk,
       .i_rst_n,
-      .i_read_valid (read_valid),
-      .i_read_single(read_single),
-      .i_read_sector(read_sector),
-      .o_count      (data_single),
-      .o_op_valid   (scrub_valid),
-      .o_op_sector  (scrub_sector),
-      .i_op_taken   (take_scrub)
+      .i_read_valid  (read_valid),
+      .i_read_single (read_single),
+      .i_read_double (read_double),
+      .i_read_sector (read_sector),
+      .o_count_single(data_single),
+      .o_count_double(data_double),
+      .o_op_valid    (scrub_valid),
+      .o_op_sector   (scrub_sector),
+      .i_op_taken    (take_scrub)
   );
 
   // ECC counts of this cycle
   assign o_ecc_single = {data_single, s4_valid_r && s4_r.lru_single, s4_valid_r && s4_r.tag_single};
-  assign o_ecc_double = {
-    read_valid && read_double, s4_valid_r && s4_r.lru_double, s4_valid_r && s4_r.tag_double
-  };
+  assign o_ecc_double = {data_double, s4_valid_r && s4_r.lru_double, s4_valid_r && s4_r.tag_double};
 
 `ifndef SYNTHESIS
   a_req_bank :

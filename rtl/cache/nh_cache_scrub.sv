@@ -1,8 +1,9 @@
-// Scrub of corrected words in a bank's data RAM. The first corrected read of
-// a sector takes a slot and sends an op down the lookup pipeline that drops
-// the line, so the sector is read again from memory. Corrected reads of a
-// sector that holds a slot are not counted, and the slot is held until every
-// hit decided before the drop has read the RAM, so one upset counts once.
+// Scrub of data RAM words with an error in a cache bank. The first read of a
+// sector that finds a corrected or an uncorrectable word takes a slot and
+// sends an op down the lookup pipeline that drops the line, so the sector is
+// read again from memory. Reads of a sector that holds a slot are not
+// counted, and the slot is held until every hit decided before the drop has
+// read the RAM, so one bad word counts once.
 module nh_cache_scrub
   import nh_pkg::*;
   import nh_cache_pkg::*;
@@ -13,8 +14,10 @@ module nh_cache_scrub
     // Decoded data RAM reads
     input  logic                     i_read_valid,
     input  logic                     i_read_single,
+    input  logic                     i_read_double,
     input  logic [SECTOR_ADDR_W-1:0] i_read_sector,
-    output logic                     o_count,
+    output logic                     o_count_single,
+    output logic                     o_count_double,
 
     // Drop op into the lookup pipeline
     output logic                     o_op_valid,
@@ -37,6 +40,7 @@ module nh_cache_scrub
   logic                     free_found;
   logic [       SLOT_W-1:0] free_slot;
   logic [       SLOT_W-1:0] send_slot;
+  logic                     counted;
   logic                     start;
 
   // Count unless the sector already holds a slot
@@ -46,7 +50,9 @@ module nh_cache_scrub
     end
   end
 
-  assign o_count = i_read_valid && i_read_single && !(|match);
+  assign counted = i_read_valid && (i_read_single || i_read_double) && !(|match);
+  assign o_count_single = counted && !i_read_double;
+  assign o_count_double = counted && i_read_double;
 
   // A slot for a newly counted sector; with none free the sector is counted
   // again on its next read and takes a slot then
@@ -59,7 +65,7 @@ module nh_cache_scrub
       .o_onehot()
   );
 
-  assign start = o_count && free_found;
+  assign start = counted && free_found;
 
   // Ops waiting to go in
   nh_find_first #(

@@ -536,11 +536,50 @@ async def test_ecc_single_counted_once(dut):
 
 
 @cocotb.test()
+async def test_ecc_double_counted_once(dut):
+    """A double error in a cached data, tag or LRU word, hit 52 times back to back
+    and spaced out, gives one event and one count with every answer right. A tag
+    or LRU word found by the invalidate walk reports the set's lowest sector."""
+    bench = await start(dut, seed=61)
+
+    async def hammer(sector):
+        slots = await bench.run_requests([sector] * 40)
+        for _ in range(12):
+            slots += await bench.run_requests([sector])
+        assert set(errors_of(bench, slots).values()) == {RD_OK}
+
+    for ram, reason, name, sector, bit in ((RAM_DATA, ERR_CACHE_DATA_ECC, "data", 0x4343, 4),
+                                           (RAM_TAG, ERR_CACHE_TAG_ECC, "tag", 0x5454, 6),
+                                           (RAM_LRU, ERR_LRU_ECC, "lru", 0x6565, 2)):
+        events_before = len(bench.cache_events)
+        bench.arm_injection(ram, bit, True)
+        await bench.run_requests([sector])
+        await bench.injected(ram)
+        await hammer(sector)
+        events = bench.cache_events[events_before:]
+        assert [(reason, sector)] == [event[1:] for event in events], (name, events)
+        assert bench.ecc[f"{name}_double"] == 1, (name, bench.ecc)
+
+    # The walk meets the word before any lookup does
+    for ram, reason, name, sector in ((RAM_TAG, ERR_CACHE_TAG_ECC, "tag", 0x2F7A3),
+                                      (RAM_LRU, ERR_LRU_ECC, "lru", 0x3E6B1)):
+        events_before = len(bench.cache_events)
+        bench.arm_injection(ram, 6, True)
+        await bench.run_requests([sector])
+        await bench.injected(ram)
+        await bench.invalidate(everything=True)
+        events = bench.cache_events[events_before:]
+        assert [(reason, sector % SETS)] == [event[1:] for event in events], (name, events)
+        assert bench.ecc[f"{name}_double"] == 2, (name, bench.ecc)
+    assert bench.ecc["data_single"] == 0 and bench.ecc["tag_single"] == 0 and bench.ecc["lru_single"] == 0
+
+
+@cocotb.test()
 async def test_data_events_with_error_port_held(dut):
     """The cache's error port is held back while two data double errors wait and
     lookups of another corrupted line keep coming: new requests wait for room in
-    the event FIFO, so each of the lookups in flight and their retries report
-    without overflowing it."""
+    the event FIFO, and each corrupted line reports once however many lookups
+    meet it."""
     bench = await start(dut, seed=59)
     first, second = 0x1A0, 0x2C4
     for sector in (first, second):
@@ -558,9 +597,8 @@ async def test_data_events_with_error_port_held(dut):
     await bench.drain()
     assert set(errors_of(bench, slots).values()) == {RD_OK}
     events = [index for _, reason, index in bench.cache_events if reason == ERR_CACHE_DATA_ECC]
-    assert events.count(first) == 2, events
-    assert 1 <= events.count(second) <= 8, events
-    assert bench.ecc["data_double"] == len(events)
+    assert events == [first, second], events
+    assert bench.ecc["data_double"] == 2
 
 
 @cocotb.test()
