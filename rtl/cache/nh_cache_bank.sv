@@ -1,5 +1,5 @@
 // One cache bank: 256 sets of 8 ways, a tag and LRU pipeline of read, decode,
-// decide and write, and a data RAM in two halves by set bit 1.
+// decide and write, and the hit side with the data RAM (nh_cache_hit).
 // Tags are read three cycles before they are decided on, so the decide stage
 // takes the newest of the last four decisions to the same set in place of the
 // RAM words. A lookup that cannot proceed goes around again through the replay
@@ -68,7 +68,6 @@ module nh_cache_bank
 
   localparam int REPLAY_DEPTH = 16;
   localparam int REPLAY_GATE = 8;
-  localparam int HIT_DEPTH = 7;
   localparam int EVENT_DEPTH = 8;
   localparam int LOOKUP_STAGES = 4;
 
@@ -77,13 +76,6 @@ module nh_cache_bank
     logic [ROB_SLOT_W-1:0] rob_slot;
     logic retry;
   } replay_t;
-
-  typedef struct packed {
-    logic [SECTOR_W-1:0] data;
-    logic [SECTOR_ADDR_W-1:0] sector;
-    logic [ROB_SLOT_W-1:0] rob_slot;
-    logic retry;
-  } hit_entry_t;
 
   // ---------------------------------------------------------------------------
   // Reset walk: every tag word invalid, every LRU word the reset order
@@ -161,55 +153,23 @@ module nh_cache_bank
       .o_full      ()
   );
 
-  logic                                 hit_push;
-  hit_entry_t                           hit_push_data;
-  logic                                 hit_head_valid;
-  logic                                 hit_pop;
-  hit_entry_t                           hit_head;
-  logic       [$clog2(HIT_DEPTH+1)-1:0] hit_count;
-
-  nh_fifo #(
-      .WIDTH($bits(hit_entry_t)),
-      .DEPTH(HIT_DEPTH)
-  ) u_hit (
-      .i_clk,
-      .i_rst_n,
-      .i_push_valid(hit_push),
-      .o_push_ready(),
-      .i_push_data (hit_push_data),
-      .o_pop_valid (hit_head_valid),
-      .i_pop_ready (hit_pop),
-      .o_pop_data  (hit_head),
-      .o_count     (hit_count),
-      .o_empty     (),
-      .o_full      ()
-  );
-
-  // A head marked retry looks its sector up again as a bypass miss instead of
-  // going to the ROB
-  logic retry_valid;
-  logic take_retry;
-
-  assign retry_valid = hit_head_valid && hit_head.retry;
-  assign o_hit_valid = hit_head_valid && !hit_head.retry;
-  assign o_hit.slot = hit_head.rob_slot;
-  assign o_hit.data = hit_head.data;
-  assign o_hit.err = RD_OK;
-  assign hit_pop = take_retry || (o_hit_valid && i_hit_ready);
+  // Lookups going round again from the hit FIFO
+  logic                           retry_valid;
+  logic       [SECTOR_ADDR_W-1:0] retry_sector;
+  logic       [   ROB_SLOT_W-1:0] retry_slot;
+  logic                           take_retry;
 
   // Error events from the decide stage and from the data decode
-  logic             tag_event_push;
-  err_event_t       tag_event_data;
-  logic             tag_event_valid;
-  logic             tag_event_pop;
-  err_event_t       tag_event_head;
-  logic       [3:0] tag_event_count;
-  logic             data_event_push;
-  err_event_t       data_event_data;
-  logic             data_event_valid;
-  logic             data_event_pop;
-  err_event_t       data_event_head;
-  logic       [3:0] data_event_count;
+  logic                           tag_event_push;
+  err_event_t                     tag_event_data;
+  logic                           tag_event_valid;
+  logic                           tag_event_pop;
+  err_event_t                     tag_event_head;
+  logic       [              3:0] tag_event_count;
+  logic                           data_event_valid;
+  logic                           data_event_pop;
+  err_event_t                     data_event_head;
+  logic       [              3:0] data_event_count;
 
   nh_fifo #(
       .WIDTH($bits(err_event_t)),
@@ -228,24 +188,7 @@ module nh_cache_bank
       .o_full      ()
   );
 
-  nh_fifo #(
-      .WIDTH($bits(err_event_t)),
-      .DEPTH(EVENT_DEPTH)
-  ) u_data_events (
-      .i_clk,
-      .i_rst_n,
-      .i_push_valid(data_event_push),
-      .o_push_ready(),
-      .i_push_data (data_event_data),
-      .o_pop_valid (data_event_valid),
-      .i_pop_ready (data_event_pop),
-      .o_pop_data  (data_event_head),
-      .o_count     (data_event_count),
-      .o_empty     (),
-      .o_full      ()
-  );
-
-  // Data scrub ops
+  // Scrub ops and data ECC counts from the hit side
   logic                     scrub_valid;
   logic [SECTOR_ADDR_W-1:0] scrub_sector;
   logic                     data_single;
@@ -316,9 +259,9 @@ module nh_cache_bank
       in_op.last = (inv_set_r == '1);
     end else if (take_retry) begin
       in_op.kind = OP_LOOKUP;
-      in_op.set = hit_head.sector[SET_W-1:1];
-      in_op.sector = hit_head.sector;
-      in_op.rob_slot = hit_head.rob_slot;
+      in_op.set = retry_sector[SET_W-1:1];
+      in_op.sector = retry_sector;
+      in_op.rob_slot = retry_slot;
       in_op.retry = 1'b1;
     end else if (take_replay) begin
       in_op.kind = OP_LOOKUP;
@@ -460,17 +403,13 @@ module nh_cache_bank
   // ---------------------------------------------------------------------------
   // Decide stage
 
-  logic      [ FWD_DEPTH-1:0] fwd_valid_r;
-  fwd_t      [ FWD_DEPTH-1:0] fwd_data_r;
-  fwd_t      [ FWD_DEPTH-1:0] fwd;
-  logic      [CACHE_WAYS-1:0] filling_r       [BANK_SETS];
-  logic      [CACHE_WAYS-1:0] filling_clr     [BANK_SETS];
+  logic      [CACHE_WAYS-1:0] filling;
   logic      [CACHE_WAYS-1:0] filling_add;
   dec_kind_e                  dec_kind;
   logic      [     WAY_W-1:0] dec_way;
   logic      [    MSHR_W-1:0] dec_mshr;
-  tag_set_t                   new_tags;
-  logic      [     LRU_W-1:0] new_ages;
+  tag_set_t                   write_tags;
+  logic      [     LRU_W-1:0] write_ages;
   logic                       dec_write_tag;
   logic                       dec_write_lru;
   logic                       tag_single;
@@ -482,7 +421,6 @@ module nh_cache_bank
   logic                       decide_alloc_ok;
   logic                       decide_take;
   logic                       refetch_take;
-  logic                       refetch_pend_r;
 
   nh_cache_decide #(
       .BANK(BANK)
@@ -497,8 +435,7 @@ module nh_cache_bank
       .i_ages       (s3_ages_r),
       .i_lru_single (s3_lru_single_r),
       .i_lru_double (s3_lru_double_r),
-      .i_fwd        (fwd),
-      .i_filling    (filling_r[s3_op_r.set]),
+      .i_filling    (filling),
       .i_inv        (inv_req_r),
       .i_alloc_ok   (decide_alloc_ok),
       .i_alloc_idx  (i_alloc_idx),
@@ -507,8 +444,8 @@ module nh_cache_bank
       .o_kind       (dec_kind),
       .o_way        (dec_way),
       .o_mshr       (dec_mshr),
-      .o_tags       (new_tags),
-      .o_ages       (new_ages),
+      .o_write_tags (write_tags),
+      .o_write_ages (write_ages),
       .o_write_tag  (dec_write_tag),
       .o_write_lru  (dec_write_lru),
       .o_filling_add(filling_add),
@@ -518,36 +455,6 @@ module nh_cache_bank
       .o_lru_single (lru_single),
       .o_lru_double (lru_double)
   );
-
-  // Forward history, one entry per cycle, bubbles included
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fwd_valid_r <= '0;
-    end else begin
-      fwd_valid_r <= {
-        fwd_valid_r[FWD_DEPTH-2:0],
-        (dec_kind != DEC_NONE && dec_kind != DEC_REPLAY) || dec_write_tag || dec_write_lru
-      };
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    fwd_data_r[0].set   <= s3_op_r.set;
-    fwd_data_r[0].tags  <= new_tags;
-    fwd_data_r[0].ages  <= new_ages;
-    // The valid bits live in fwd_valid_r, which is reset
-    fwd_data_r[0].valid <= 1'b0;
-    for (int entry = 1; entry < FWD_DEPTH; entry++) begin
-      fwd_data_r[entry] <= fwd_data_r[entry-1];
-    end
-  end
-
-  always_comb begin
-    for (int entry = 0; entry < FWD_DEPTH; entry++) begin
-      fwd[entry] = fwd_data_r[entry];
-      fwd[entry].valid = fwd_valid_r[entry];
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Write stage
@@ -607,7 +514,7 @@ module nh_cache_bank
     nh_secded_enc #(
         .DATA_W(TAG_ENTRY_W)
     ) u_enc (
-        .i_data(fwd_data_r[0].tags[way]),
+        .i_data(write_tags[way]),
         .o_code(s4_tag_code[way*TAG_CODE_W+:TAG_CODE_W])
     );
   end
@@ -615,7 +522,7 @@ module nh_cache_bank
   nh_secded_enc #(
       .DATA_W(LRU_W)
   ) u_lru_enc (
-      .i_data(fwd_data_r[0].ages),
+      .i_data(write_ages),
       .o_code(s4_lru_code)
   );
 
@@ -652,8 +559,8 @@ module nh_cache_bank
   // cycle, in one where neither the decide stage nor the write stage uses the
   // candidate port.
   logic                     s4_alloc;
-  logic [SECTOR_ADDR_W-1:0] refetch_pend_sector_r;
-  logic [   ROB_SLOT_W-1:0] refetch_pend_slot_r;
+  logic [SECTOR_ADDR_W-1:0] refetch_sector;
+  logic [   ROB_SLOT_W-1:0] refetch_slot;
 
   assign s4_alloc = s4_valid_r && (s4_r.kind == DEC_ALLOC || s4_r.kind == DEC_BYPASS);
   assign o_alloc_take = decide_take || refetch_take;
@@ -662,11 +569,11 @@ module nh_cache_bank
   always_comb begin
     if (refetch_take) begin
       o_alloc.mshr = i_alloc_idx;
-      o_alloc.sector = refetch_pend_sector_r;
+      o_alloc.sector = refetch_sector;
       o_alloc.way = '0;
       o_alloc.bypass = 1'b1;
       o_alloc.refetch = 1'b1;
-      o_alloc.rob_slot = refetch_pend_slot_r;
+      o_alloc.rob_slot = refetch_slot;
     end else begin
       o_alloc.mshr = s4_r.mshr;
       o_alloc.sector = s4_r.sector;
@@ -705,148 +612,58 @@ module nh_cache_bank
   end
 
   // ---------------------------------------------------------------------------
-  // Data RAM
+  // Hit side
 
-  logic [       HALVES-1:0][BANK_SET_W-1:0] landed_set;
-  logic [       HALVES-1:0][     WAY_W-1:0] landed_way;
-  logic                                     read_valid;
-  logic [     SECTOR_W-1:0]                 read_data;
-  logic                                     read_single;
-  logic                                     read_double;
-  logic [SECTOR_ADDR_W-1:0]                 read_sector;
-  logic [   ROB_SLOT_W-1:0]                 read_slot;
-  logic                                     hit_in_s4;
-  logic                                     hit_in_s5_r;
+  logic hit_in_s4;
 
   assign hit_in_s4 = s4_valid_r && s4_r.kind == DEC_HIT;
 
-  nh_cache_data u_data (
+  nh_cache_hit #(
+      .EVENT_DEPTH(EVENT_DEPTH)
+  ) u_hit (
       .i_clk,
       .i_rst_n,
-      .i_fill_valid  (i_fill_valid),
-      .o_fill_ready  (o_fill_ready),
-      .i_fill        (i_fill),
-      .o_fill_full   (fill_full),
-      .o_landed_valid(o_landed_valid),
-      .o_landed_mshr (o_landed_mshr),
-      .o_landed_set  (landed_set),
-      .o_landed_way  (landed_way),
-      .i_read_valid  (hit_in_s4),
-      .i_read_set    (s4_r.set),
-      .i_read_way    (s4_r.way),
-      .i_read_sector (s4_r.sector),
-      .i_read_slot   (s4_r.rob_slot),
-      .o_read_valid  (read_valid),
-      .o_read_data   (read_data),
-      .o_read_single (read_single),
-      .o_read_double (read_double),
-      .o_read_sector (read_sector),
-      .o_read_slot   (read_slot),
-      .o_data_we     (o_data_we),
-      .i_data_flip   (i_data_flip)
-  );
-
-  // Filling bits: set by an allocation, cleared when the fill lands or by an
-  // error-fill tag update
-  always_comb begin
-    for (int set = 0; set < BANK_SETS; set++) begin
-      filling_clr[set] = '0;
-    end
-    for (int half = 0; half < HALVES; half++) begin
-      if (o_landed_valid[half]) begin
-        filling_clr[landed_set[half]][landed_way[half]] = 1'b1;
-      end
-    end
-    if (dec_kind == DEC_TAG) begin
-      filling_clr[s3_op_r.set][s3_op_r.way] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int set = 0; set < BANK_SETS; set++) begin
-        filling_r[set] <= '0;
-      end
-    end else begin
-      for (int set = 0; set < BANK_SETS; set++) begin
-        filling_r[set] <= (filling_r[set] & ~filling_clr[set])
-            | ((int'(s3_op_r.set) == set) ? filling_add : '0);
-      end
-    end
-  end
-
-  // Refetch of a data word with a double error. The decode result is held in
-  // a register, and from the next cycle it allocates the bank's MSHR candidate
-  // as a bypass read that the MSHR loads into a free AR register in the same
-  // cycle. The scrub drops the line. While the register is full the decide
-  // stage gets no candidate, and a double error that finds it full and not
-  // leaving goes round the pipeline as a bypass miss instead.
-  //
-  // The register costs a cycle but keeps the ECC decode off o_alloc. Without
-  // it the decode and the select of o_alloc missed the clock by 232 ps at
-  // the slow corner after layout, as the outputs of a large die lose the
-  // clock tree's latency against their port budget.
-  logic refetch_accept;
-
-  assign decide_alloc_ok = i_alloc_ok && !refetch_pend_r;
-  assign refetch_take = refetch_pend_r && i_alloc_ok && !s4_alloc;
-  assign refetch_accept = read_valid && read_double && (!refetch_pend_r || refetch_take);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      refetch_pend_r <= 1'b0;
-    end else begin
-      refetch_pend_r <= refetch_accept || (refetch_pend_r && !refetch_take);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (refetch_accept) begin
-      refetch_pend_sector_r <= read_sector;
-      refetch_pend_slot_r   <= read_slot;
-    end
-  end
-
-  // A double error is answered by its refetch, or goes round again as a
-  // bypass miss
-  assign hit_push = read_valid && !refetch_accept;
-  assign hit_push_data.data = read_data;
-  assign hit_push_data.sector = read_sector;
-  assign hit_push_data.rob_slot = read_slot;
-  assign hit_push_data.retry = read_double;
-
-  assign data_event_push = data_double;
-  always_comb begin
-    data_event_data = '0;
-    data_event_data.reason = ERR_CACHE_DATA_ECC;
-    data_event_data.index = INDEX_W'(read_sector);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hit_in_s5_r <= 1'b0;
-    end else begin
-      hit_in_s5_r <= hit_in_s4;
-    end
-  end
-
-  // Hit FIFO credit: every hit between decide and the FIFO holds a place
-  assign hit_credit = int'(hit_count) + int'(hit_in_s4) + int'(hit_in_s5_r) + int'(read_valid)
-      < HIT_DEPTH;
-
-  // A data word with an error drops its line, counted and logged once
-  nh_cache_scrub u_scrub (
-      .i_clk,
-      .i_rst_n,
-      .i_read_valid  (read_valid),
-      .i_read_single (read_single),
-      .i_read_double (read_double),
-      .i_read_sector (read_sector),
-      .o_count_single(data_single),
-      .o_count_double(data_double),
-      .o_op_valid    (scrub_valid),
-      .o_op_sector   (scrub_sector),
-      .i_op_taken    (take_scrub)
+      .i_fill_valid     (i_fill_valid),
+      .o_fill_ready     (o_fill_ready),
+      .i_fill           (i_fill),
+      .o_fill_full      (fill_full),
+      .o_landed_valid   (o_landed_valid),
+      .o_landed_mshr    (o_landed_mshr),
+      .i_decide_set     (s3_op_r.set),
+      .i_filling_add    (filling_add),
+      .i_tagop_clear    (dec_kind == DEC_TAG),
+      .i_tagop_way      (s3_op_r.way),
+      .o_filling        (filling),
+      .i_read_valid     (hit_in_s4),
+      .i_read_set       (s4_r.set),
+      .i_read_way       (s4_r.way),
+      .i_read_sector    (s4_r.sector),
+      .i_read_slot      (s4_r.rob_slot),
+      .o_hit_credit     (hit_credit),
+      .o_hit_valid      (o_hit_valid),
+      .i_hit_ready      (i_hit_ready),
+      .o_hit            (o_hit),
+      .o_retry_valid    (retry_valid),
+      .o_retry_sector   (retry_sector),
+      .o_retry_slot     (retry_slot),
+      .i_retry_taken    (take_retry),
+      .i_alloc_ok       (i_alloc_ok),
+      .i_write_alloc    (s4_alloc),
+      .o_decide_alloc_ok(decide_alloc_ok),
+      .o_refetch_take   (refetch_take),
+      .o_refetch_sector (refetch_sector),
+      .o_refetch_slot   (refetch_slot),
+      .o_scrub_valid    (scrub_valid),
+      .o_scrub_sector   (scrub_sector),
+      .i_scrub_taken    (take_scrub),
+      .o_event_valid    (data_event_valid),
+      .i_event_pop      (data_event_pop),
+      .o_event          (data_event_head),
+      .o_event_count    (data_event_count),
+      .o_ecc_single     (data_single),
+      .o_ecc_double     (data_double),
+      .o_data_we        (o_data_we),
+      .i_data_flip      (i_data_flip)
   );
 
   // ECC counts of this cycle
@@ -865,34 +682,15 @@ module nh_cache_bank
   ))
   else $error("nh_cache_bank: request changed while waiting");
 
-  a_hit_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_hit_valid && !i_hit_ready |=> o_hit_valid && $stable(
-      o_hit
-  ))
-  else $error("nh_cache_bank: hit data changed while waiting");
-
   a_replay_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       replay_push |-> int'(replay_count) < REPLAY_DEPTH)
   else $error("nh_cache_bank: replay FIFO overflow");
 
-  a_hit_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_push |-> int'(hit_count) < HIT_DEPTH)
-  else $error("nh_cache_bank: hit FIFO overflow");
-
   a_event_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (tag_event_push |-> int'(tag_event_count) < EVENT_DEPTH)
-      and (data_event_push |-> int'(data_event_count) < EVENT_DEPTH))
-  else $error("nh_cache_bank: error event FIFO overflow");
-
-  for (genvar half = 0; half < HALVES; half++) begin : g_landed_checks
-    a_fill_lands_on_filling :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_landed_valid[half] |-> filling_r[landed_set[half]][landed_way[half]])
-    else $error("nh_cache_bank: a fill landed on a line that was not filling");
-  end
+      tag_event_push |-> int'(tag_event_count) < EVENT_DEPTH)
+  else $error("nh_cache_bank: tag error event FIFO overflow");
 
   a_scrub_goes_in :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -902,10 +700,6 @@ module nh_cache_bank
   a_refetch_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(refetch_take && decide_take))
   else $error("nh_cache_bank: refetch and decide stage took one candidate");
-
-  a_refetch_not_with_s4 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(refetch_take && s4_alloc))
-  else $error("nh_cache_bank: refetch allocation met one from the write stage");
 
   a_no_lookup_during_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

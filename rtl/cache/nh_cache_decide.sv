@@ -1,7 +1,8 @@
-// Decide stage of a cache bank. The set's contents are the newest forwarded
-// decision to that set, else the decoded RAM words. A lookup hits, merges into
-// the MSHR of a filling line, allocates a victim way, bypasses, or goes round
-// again; error-fill tag updates and invalidate ops rewrite the set.
+// Decide stage of a cache bank. The set's contents are the newest of the last
+// four decisions to that set, which the stage keeps, else the decoded RAM
+// words. A lookup hits, merges into the MSHR of a filling line, allocates a
+// victim way, bypasses, or goes round again; error-fill tag updates and
+// invalidate ops rewrite the set.
 module nh_cache_decide
   import nh_pkg::*;
   import nh_cache_pkg::*;
@@ -20,7 +21,6 @@ module nh_cache_decide
     input logic     [     LRU_W-1:0] i_ages,
     input logic                      i_lru_single,
     input logic                      i_lru_double,
-    input fwd_t     [ FWD_DEPTH-1:0] i_fwd,
     input logic     [CACHE_WAYS-1:0] i_filling,
     input inv_req_t                  i_inv,
 
@@ -34,8 +34,8 @@ module nh_cache_decide
     output dec_kind_e                  o_kind,
     output logic      [     WAY_W-1:0] o_way,
     output logic      [    MSHR_W-1:0] o_mshr,
-    output tag_set_t                   o_tags,
-    output logic      [     LRU_W-1:0] o_ages,
+    output tag_set_t                   o_write_tags,
+    output logic      [     LRU_W-1:0] o_write_ages,
     output logic                       o_write_tag,
     output logic                       o_write_lru,
     output logic      [CACHE_WAYS-1:0] o_filling_add,
@@ -62,6 +62,11 @@ module nh_cache_decide
   logic                      hit_settled;
   logic     [CACHE_WAYS-1:0] inv_match;
   logic                      unused_op;
+  tag_set_t                  new_tags;
+  logic     [     LRU_W-1:0] new_ages;
+  logic     [ FWD_DEPTH-1:0] fwd_valid_r;
+  fwd_t     [ FWD_DEPTH-1:0] fwd_data_r;
+  fwd_t     [ FWD_DEPTH-1:0] fwd;
 
   assign unused_op = ^{i_op.rob_slot, i_op.last};
 
@@ -71,10 +76,10 @@ module nh_cache_decide
     view_tags = i_tags;
     view_ages = i_ages;
     for (int entry = FWD_DEPTH - 1; entry >= 0; entry--) begin
-      if (i_fwd[entry].valid && i_fwd[entry].set == i_op.set) begin
+      if (fwd[entry].valid && fwd[entry].set == i_op.set) begin
         fwd_found = 1'b1;
-        view_tags = i_fwd[entry].tags;
-        view_ages = i_fwd[entry].ages;
+        view_tags = fwd[entry].tags;
+        view_ages = fwd[entry].ages;
       end
     end
   end
@@ -145,8 +150,8 @@ module nh_cache_decide
   // Decision
   always_comb begin
     o_kind = DEC_NONE;
-    o_tags = view_tags;
-    o_ages = base_ages;
+    new_tags = view_tags;
+    new_ages = base_ages;
     o_way = '0;
     o_write_tag = o_tag_single || o_tag_double;
     o_write_lru = o_lru_single || o_lru_double;
@@ -156,7 +161,7 @@ module nh_cache_decide
     // Words with a double error are written back invalid
     for (int way = 0; way < CACHE_WAYS; way++) begin
       if (o_tag_double && i_tag_double[way]) begin
-        o_tags[way] = '0;
+        new_tags[way] = '0;
       end
     end
 
@@ -166,7 +171,7 @@ module nh_cache_decide
           if (i_op.retry || o_tag_double) begin
             // The line is dropped and the sector read again on its own MSHR
             if (i_op.retry && hit_settled) begin
-              o_tags[hit_way] = '0;
+              new_tags[hit_way] = '0;
               o_write_tag = 1'b1;
             end
             if (i_alloc_ok) begin
@@ -179,7 +184,7 @@ module nh_cache_decide
             if (i_hit_credit && !i_fill_full) begin
               o_kind = DEC_HIT;
               o_way = hit_way;
-              o_ages = lru_touch(base_ages, hit_way);
+              new_ages = lru_touch(base_ages, hit_way);
               o_write_lru = 1'b1;
             end else begin
               o_kind = DEC_REPLAY;
@@ -187,7 +192,7 @@ module nh_cache_decide
           end else if (hit_found) begin
             o_kind = DEC_MERGE;
             o_way = hit_way;
-            o_ages = lru_touch(base_ages, hit_way);
+            new_ages = lru_touch(base_ages, hit_way);
             o_write_lru = 1'b1;
           end else if (!i_alloc_ok) begin
             o_kind = DEC_REPLAY;
@@ -195,8 +200,8 @@ module nh_cache_decide
             o_kind = DEC_ALLOC;
             o_way = victim;
             o_alloc_take = 1'b1;
-            o_tags[victim] = '{valid: 1'b1, tag: tag, mshr: i_alloc_idx};
-            o_ages = lru_touch(base_ages, victim);
+            new_tags[victim] = '{valid: 1'b1, tag: tag, mshr: i_alloc_idx};
+            new_ages = lru_touch(base_ages, victim);
             o_write_tag = 1'b1;
             o_write_lru = 1'b1;
             o_filling_add[victim] = 1'b1;
@@ -209,7 +214,7 @@ module nh_cache_decide
           o_kind = DEC_TAG;
           o_way  = i_op.way;
           if (view_tags[i_op.way].valid && view_tags[i_op.way].mshr == i_op.mshr) begin
-            o_tags[i_op.way] = '0;
+            new_tags[i_op.way] = '0;
             o_write_tag = 1'b1;
           end
         end
@@ -217,8 +222,8 @@ module nh_cache_decide
           o_kind = DEC_INV;
           for (int way = 0; way < CACHE_WAYS; way++) begin
             if (inv_match[way]) begin
-              o_tags[way] = '0;
-              o_write_tag = 1'b1;
+              new_tags[way] = '0;
+              o_write_tag   = 1'b1;
             end
           end
         end
@@ -227,7 +232,7 @@ module nh_cache_decide
           // dropped and read again rather than rewritten
           o_kind = DEC_INV;
           if (hit_settled) begin
-            o_tags[hit_way] = '0;
+            new_tags[hit_way] = '0;
             o_write_tag = 1'b1;
           end
         end
@@ -244,6 +249,40 @@ module nh_cache_decide
       default:   o_mshr = i_alloc_idx;
     endcase
   end
+
+  // Forward history, one entry per cycle, bubbles included. The write stage
+  // commits the newest entry.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_valid_r <= '0;
+    end else begin
+      fwd_valid_r <= {
+        fwd_valid_r[FWD_DEPTH-2:0],
+        (o_kind != DEC_NONE && o_kind != DEC_REPLAY) || o_write_tag || o_write_lru
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fwd_data_r[0].set   <= i_op.set;
+    fwd_data_r[0].tags  <= new_tags;
+    fwd_data_r[0].ages  <= new_ages;
+    // The valid bits live in fwd_valid_r, which is reset
+    fwd_data_r[0].valid <= 1'b0;
+    for (int entry = 1; entry < FWD_DEPTH; entry++) begin
+      fwd_data_r[entry] <= fwd_data_r[entry-1];
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < FWD_DEPTH; entry++) begin
+      fwd[entry] = fwd_data_r[entry];
+      fwd[entry].valid = fwd_valid_r[entry];
+    end
+  end
+
+  assign o_write_tags = fwd_data_r[0].tags;
+  assign o_write_ages = fwd_data_r[0].ages;
 
 `ifndef SYNTHESIS
   a_victim_not_filling :
