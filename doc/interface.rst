@@ -1044,9 +1044,52 @@ A bank of the cache drops at most two such lines at a time, each for about
 ten cycles. A corrected data word in a third line of the same bank found in
 that time is counted, and counted again on its next read, which then drops
 the line. A word with errors in several 64-bit granules counts once per
-corrected granule in the accumulator and once per word elsewhere. A gather
-buffer slot and a row's metadata word are each read once, so ECC_DOUBLE also
-counts an uncorrectable one once.
+corrected granule in the accumulator and once per word elsewhere.
+
+An uncorrectable word is counted in ECC_DOUBLE of its RAM on a read that finds
+it, and that read takes the action given in `Errors`_. The next table gives,
+for one word with a double error, how often ECC_DOUBLE counts it. A word that
+is never read is not counted, and a word with double errors in several
+granules counts once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - RAM
+     - ECC_DOUBLE count
+   * - 0 table descriptors
+     - once. The lookup that finds the word clears the table's valid bit, so
+       later dispatches of the table are rejected with TABLE_INVALID without
+       reading the word until the next commit of that table rewrites it.
+   * - 1 error log
+     - once, when the record is read ahead. The record is shown with
+       ELOG_HEAD1.ECC set.
+   * - 2 offset, index and weight buffer
+     - once. The read that finds the word (the offset check or the bag
+       opening for an offset beat, the first index or weight a bag takes from
+       an index or weight beat) ends the job with CSR_ECC, and reads of the
+       same beat already under way are not counted.
+   * - 3 cache tag
+     - each lookup that reads the word before it is rewritten, as described
+       for uncorrectable cache words in `Errors`_
+   * - 4 cache LRU
+     - each lookup that reads the word before it is rewritten, as for the tag
+       RAM
+   * - 5 cache data
+     - each hit that reads the word before its line is invalidated, as
+       described for uncorrectable cache words in `Errors`_
+   * - 6 gather buffer
+     - once. Each slot is read once before it is released.
+   * - 7 accumulator
+     - once if the word is read, and then with one ACC_ECC record. The word
+       is read by the next row of the bag that adds into the same chunk,
+       which writes a new word back, or else by the check pass when the bag
+       closes. A bag that is already poisoned when it closes outputs its NaN
+       row without the check pass, so an error in its last write to a chunk
+       is never read and not counted.
+   * - 8 row metadata
+     - once. Each row's word and each job's end word is read once.
 
 The row metadata RAM holds the index, weight and poison state of each row the
 engine issues, and of each marker it issues in place of a row (for an empty bag

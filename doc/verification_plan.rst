@@ -1157,10 +1157,10 @@ ECC_SINGLE of its RAM. Every RAM not injected must count nothing.
        exactly one count in ECC_DOUBLE
 
 The RAM numbers are those of ECC_INJECT. A corrected error writes no record.
-For RAMs 0 to 6 the test accepts 1 to 16 counts in ECC_DOUBLE for each double
-error, since the word may be read more than once before it is written again.
-For the gather buffer this is wider than the specification, which reads each
-slot once.
+The ECC_DOUBLE count of each RAM is given in the interface specification,
+section Corrected errors (once for RAMs 0, 1, 2, 6, 7 and 8). For RAMs 0 to 6
+the test still accepts 1 to 16 counts for each double error, which is wider
+than that rule for RAMs 0, 1, 2 and 6.
 
 The test is listed in ``dv/known_issues.txt``. Every cache case looks up row 5,
 which stays cached after the first case, so the armed error lands on a later
@@ -1253,11 +1253,6 @@ Not verified yet
 * The specification does not say how many error records a cache tag, data or
   LRU double error gives when several lookups meet the same bad word before
   it is rewritten. test_ecc_matrix accepts one to five.
-* The specification does not say whether ECC_DOUBLE counts an uncorrectable
-  word once or on every read, except for gather buffer slots and rows'
-  metadata words, which are read once (section Corrected errors).
-  test_ecc_matrix accepts 1 to 16 counts in RAMs 0 to 6 but requires exactly
-  one in the accumulator, which the specification does not settle.
 * The specification does not bound the delay from MSHR allocation to the AR
   handshake, nor how long R may be held off. The ports alone therefore do not
   show when a row read is retired, and test_generation_wrap takes it from the
