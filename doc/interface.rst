@@ -885,9 +885,9 @@ Errors
 ------
 
 Every error increments ERR_COUNT of its reason and writes one error record
-into the log, except LATE_RESPONSE, which is counted only. When the log is
-full the record is dropped and ELOG_OVERFLOW counts it. Corrected single-bit
-errors increment ECC_SINGLE of their RAM and write no record.
+into the log, except LATE_RESPONSE, which is counted only. A full log drops
+the record (see below). Corrected single-bit errors increment ECC_SINGLE of
+their RAM and write no record.
 
 .. list-table::
    :header-rows: 1
@@ -974,6 +974,29 @@ bag that is already poisoned are still read, and each failed one gives its
 record. Merging never changes the number of records. Weights are read only
 under weighted sum, whatever HAS_WEIGHTS says. After an invalidate has
 completed, every lookup in its range reads memory again.
+
+The error log is a queue of 32 records, and ELOG_POP removes the oldest.
+The order in which records arrive is free, between jobs that run at once and
+between the records of one job, except for these groups, each of which
+arrives in its own order:
+
+* Rejections at dispatch (RING_READ, RING_TIMEOUT, BAD_FIELD, NO_WEIGHTS,
+  TABLE_INVALID, TABLE_ECC) arrive in dispatch order, so those of one queue
+  are in ring order.
+* The INDEX_OOR and INDEX_SKIPPED records of one bag arrive in index order.
+* The ROW_SLVERR, ROW_DECERR, ROW_TIMEOUT and ROB_ECC records of one bag
+  arrive in index order.
+
+A record that arrives while the log holds 32, with no pop in that cycle, is
+dropped and counted in ELOG_OVERFLOW. Its reason is still counted in
+ERR_COUNT. While nothing is popped the log therefore keeps the records that
+arrive until it is full and drops the rest. For example, when N records are
+caused after the log was last empty and nothing is popped until all of them
+have arrived, the log holds min(N, 32) of them and ELOG_OVERFLOW has grown by
+the rest. Each held record matches one of the N, none is held more often than
+it was caused, and of each group above (one queue's rejections at dispatch,
+one bag's index records, one bag's row records) the log holds the first ones
+in that group's order.
 
 An uncorrectable cache word costs the lookup that finds it one memory read.
 A tag word with a double error is found when the lookup is decided, and the

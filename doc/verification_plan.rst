@@ -48,6 +48,9 @@ and up to four more of the same reason are accepted, because the
 specification does not say how many lookups report one bad word. Each
 ERR_COUNT must equal the records logged for its reason, and once the log has
 dropped records the counts must add up to the records logged and dropped.
+Which records the log keeps when it overflows, and the orders among them
+that are fixed, are given in the interface specification, section Errors.
+The bench accepts any of the expected records up to 32.
 Every rejected job is followed by a good job in the same queue, which must
 pass.
 
@@ -1258,10 +1261,6 @@ Not verified yet
   show when a row read is retired, and test_generation_wrap takes it from the
   poisoned bags for responses that come less than LIMIT + 2 cycles after
   their address.
-* The specification does not give the order of the error records of jobs
-  that run at once, and so which 32 are kept when the log overflows. The top
-  bench accepts any 32 of them, and test_error_log_overflow uses the
-  rejections of one queue, which are in ring order.
 * The specification does not say where ACC_ECC stands among a bag's causes
   when the bag also has a row error, which decides the completion record's
   first error.
