@@ -617,9 +617,15 @@ that ran to its end with at least one poisoned bag or a failed output write,
 and OK otherwise. Skipped indices alone leave the status OK. The first error
 is the rejection or abort reason for REJECTED and ABORTED. For ERROR it is the
 cause of the lowest-numbered poisoned bag (the first cause in that bag's index
-order), or the output write error when no bag was poisoned. For an output
-write error, BAG and INDEX are those of its error record, the first such error
-of the job to be found. An invalidate command completes OK with zero counts.
+order), or the output write error when no bag was poisoned. ACC_ECC stands
+after every cause that a row of the bag has (INDEX_OOR, a row read error,
+ROB_ECC, META_ECC), so it is the bag's cause only when none of its rows has
+one. When several output writes of a job fail, the first error is the failed
+write of the lowest bag, and between two failed writes of that bag (a row
+written in more than one burst) OUT_WRITE comes before OUT_TIMEOUT. BAG is
+then that bag and INDEX zero, as in the write's error record. Neither choice
+depends on the order in which the errors are found. An invalidate command
+completes OK with zero counts.
 
 Error record
 ~~~~~~~~~~~~

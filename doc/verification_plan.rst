@@ -401,6 +401,11 @@ Output and completion errors
      - E1, E7
      -
 
+The first error of a job with several failed output writes, and the place of
+ACC_ECC among a bag's causes, are given in the interface specification,
+section Completion record. No test reaches either case yet (see `Not verified
+yet`_).
+
 Maintenance
 ~~~~~~~~~~~
 
@@ -1218,10 +1223,10 @@ Not verified yet
 
 * test_ecc_matrix does not check that a second job on a table with a
   descriptor double error is also rejected (E5).
-* Every test of output write errors fails one write per job. When several
-  writes of a job fail, the specification takes the first to be found, which
-  depends on timing, and the model takes the one of the lowest bag, so such a
-  case needs a tolerant check first.
+* Every test of output write errors fails one write per job, so the rule of
+  the interface specification, section Completion record, for a job with
+  several failed writes (the lowest bag, OUT_WRITE before OUT_TIMEOUT) has no
+  test.
 * Interrupts of all eight queues at once, register writes with partial WSTRB,
   and ERR_COUNT and the ECC counters cleared by a write have no test.
 * A full completion ring holding back fetches and counts that wrap at 2^16
@@ -1261,6 +1266,6 @@ Not verified yet
   show when a row read is retired, and test_generation_wrap takes it from the
   poisoned bags for responses that come less than LIMIT + 2 cycles after
   their address.
-* The specification does not say where ACC_ECC stands among a bag's causes
-  when the bag also has a row error, which decides the completion record's
-  first error.
+* No test has a bag with both an accumulator double error and a row error,
+  so the place of ACC_ECC among a bag's causes (interface specification,
+  section Completion record) is not checked.

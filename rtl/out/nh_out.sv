@@ -536,11 +536,17 @@ module nh_out
             - (OUT_TXN_W + 1)'(expire_take && txn_job_r[expire_idx] == JOB_SLOT_W'(job))
             - (OUT_TXN_W + 1)'(axis_pop && axis_out.job_slot == JOB_SLOT_W'(job));
       end
-      if (b_error && job_reason_r[txn_job_r[b_slot]] == ERR_NONE) begin
+      // The job keeps its failed write of the lowest bag, and within that bag
+      // an error response before a timeout, whatever order they are found in
+      if (b_error && (job_reason_r[txn_job_r[b_slot]] == ERR_NONE
+          || txn_bag_r[b_slot] < job_bag_r[txn_job_r[b_slot]]
+          || (txn_bag_r[b_slot] == job_bag_r[txn_job_r[b_slot]]
+          && job_reason_r[txn_job_r[b_slot]] == ERR_OUT_TIMEOUT))) begin
         job_reason_r[txn_job_r[b_slot]] <= ERR_OUT_WRITE;
         job_bag_r[txn_job_r[b_slot]] <= txn_bag_r[b_slot];
       end
-      if (expire_take && job_reason_r[txn_job_r[expire_idx]] == ERR_NONE) begin
+      if (expire_take && (job_reason_r[txn_job_r[expire_idx]] == ERR_NONE
+          || txn_bag_r[expire_idx] < job_bag_r[txn_job_r[expire_idx]])) begin
         job_reason_r[txn_job_r[expire_idx]] <= ERR_OUT_TIMEOUT;
         job_bag_r[txn_job_r[expire_idx]] <= txn_bag_r[expire_idx];
       end
@@ -648,6 +654,14 @@ module nh_out
       !i_rst_n
   ) |-> !o_m_out_awvalid && !o_m_out_wvalid && !o_m_axis_tvalid && !o_job_done_valid)
   else $error("output valid in reset");
+  for (genvar job = 0; job < NUM_JOB_SLOTS; job++) begin : g_write_reason
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     job_reason_r[job] != ERR_NONE && !job_done_sent_r[job]
+                     |=> job_reason_r[job] != ERR_NONE && job_bag_r[job] <= $past(
+        job_bag_r[job]
+    ))
+    else $error("failed write of job slot %0d moved to a higher bag", job);
+  end
 `endif
 
 endmodule

@@ -558,8 +558,11 @@ module nh_red
       slot_nxt[r1_op.win_slot].poison = 1'b1;
     end
 
+    // ACC_ECC ranks behind every row cause of the bag, since when a word is
+    // found bad depends on the pipeline and not on the bag's index order
     if (take_beat && !beat.eoj) begin
-      if (beat.poison && !slot_nxt[beat.win_slot].poison) begin
+      if (beat.poison && (!slot_nxt[beat.win_slot].poison
+          || slot_nxt[beat.win_slot].reason == ERR_ACC_ECC)) begin
         slot_nxt[beat.win_slot].poison = 1'b1;
         slot_nxt[beat.win_slot].reason = beat.reason;
         slot_nxt[beat.win_slot].index  = beat.index;
@@ -631,6 +634,16 @@ module nh_red
       (o_final_valid && !i_final_ready) |=> o_final_valid && $stable(
       o_final
   ));
+
+  // A row cause, once held, stays until the slot closes
+  for (genvar slot = 0; slot < WINDOW_SLOTS; slot++) begin : g_row_cause
+    a_row_cause_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        slot_r[slot].poison && slot_r[slot].reason != ERR_ACC_ECC
+        |=> !slot_r[slot].poison || slot_r[slot].reason == $past(
+        slot_r[slot].reason
+    ));
+  end
 
   a_err_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

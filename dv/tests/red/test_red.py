@@ -299,6 +299,42 @@ async def ecc_injection(dut):
 
 
 @cocotb.test()
+async def acc_error_behind_row_causes(dut):
+    """A double error read by a later row of a bag that also has row causes: ACC_ECC is the bag's cause only alone."""
+    await start(dut)
+    rng = random.Random(SEED + 6)
+    job = rm.Job(job_slot=1, pool=rm.POOL_SUM, dim=64, queue=3, tag=rng.getrandbits(16), table_id=5)
+    # Per bag: the row cause before the injected row, after it, or none
+    for number in range(12):
+        tokens = [rm.Token("row", rng.getrandbits(32), [rm.random_value(rng, 0.0) for _ in range(job.dim)])
+                  for _ in range(4)]
+        placement = number % 3
+        if placement == 0:
+            tokens[0].poison_chunk = rng.randrange(rm.chunks(job.dim))
+        elif placement == 1:
+            tokens[3].poison_chunk = rng.randrange(rm.chunks(job.dim))
+        if number % 4 == 3:
+            tokens.insert(3, rm.Token("oor", rng.getrandbits(32)))
+        job.bags.append(tokens)
+    order, _ = rm.window_order([job], random.Random(0))
+    # Inject into a chunk of each bag's second row, which its third row reads back
+    targets = {}
+    number = 0
+    for entry in order:
+        beats = rm.beats_of(entry)
+        if entry[0] != "eoj" and entry[1] is entry[0].tokens[1]:
+            targets[number + rng.randrange(len(beats))] = (True, rng.randrange(0, 2048) & ~1)
+        number += len(beats)
+    run, bags, _, doubles = await run_stream(
+        dut, random.Random(0), [job], injects=targets, gap_rate=0.1, ready_rate=0.7, err_ready_rate=0.3
+    )
+    assert doubles == len(job.bags)
+    assert run.double == doubles, f"ECC double count {run.double}, injected {doubles}"
+    got = sorted((e["reason"], e["bag"]) for e in run.errors)
+    assert got == sorted((ERR_ACC_ECC, bag.number) for bag in bags), f"error events {got}"
+
+
+@cocotb.test()
 async def throughput(dut):
     """Eight bags of 40 rows interleaved: beats accepted per cycle at each dimension, no backpressure."""
     await start(dut)
