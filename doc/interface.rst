@@ -304,8 +304,12 @@ An invalid descriptor clears the table's valid bit. Writing TD_COMMIT with
 DISABLE set clears the valid bit without a check. A job dispatched to a table
 whose valid bit is clear is rejected with TABLE_INVALID. The staging registers
 keep their values after a commit. A commit takes effect for every job
-dispatched after the write response. A job that was dispatched before keeps
-the snapshot it took at dispatch.
+dispatched after the write response, and a job dispatched before the
+TD_COMMIT write keeps the snapshot it took at dispatch. A job dispatched
+between the write and its response takes either the old or the new
+descriptor with its valid bit, whole and never mixed. When such a job finds
+an uncorrectable word in the old descriptor it is rejected with TABLE_ECC,
+and the valid bit stays as the commit sets it.
 
 Queue registers
 ~~~~~~~~~~~~~~~

@@ -71,6 +71,8 @@ module nh_regs_tdesc
   logic [TABLE_W-1:0] lookup_table_s1_r;
   logic [TABLE_W-1:0] lookup_table_s2_r;
   logic lookup_valid_s2_r;
+  logic lookup_renewed_s2_r;
+  logic commit_hits_s2;
   logic [CODE_W-1:0] lookup_code_r;
   table_desc_t dec_desc;
   logic dec_single;
@@ -136,12 +138,16 @@ module nh_regs_tdesc
       if (commit_state_r == COMMIT_WRITE) begin
         valid_r[commit_table_r] <= commit_ok_r;
       end
-      if (lookup_valid_s2_r && dec_double && !(commit_state_r == COMMIT_WRITE
-          && commit_table_r == lookup_table_s2_r)) begin
+      if (lookup_valid_s2_r && dec_double && !lookup_renewed_s2_r && !commit_hits_s2) begin
         valid_r[lookup_table_s2_r] <= 1'b0;
       end
     end
   end
+
+  // A lookup that read the RAM before a commit of its table wrote it must not
+  // clear the valid bit that commit sets, so a commit in either later stage
+  // cancels the clear
+  assign commit_hits_s2 = (commit_state_r == COMMIT_WRITE) && (commit_table_r == lookup_table_s2_r);
 
   assign o_valid_bits = valid_r;
 
@@ -193,6 +199,7 @@ module nh_regs_tdesc
       lookup_table_s1_r <= '0;
       lookup_table_s2_r <= '0;
       lookup_valid_s2_r <= 1'b0;
+      lookup_renewed_s2_r <= 1'b0;
       rsp_valid_r <= 1'b0;
     end else begin
       lookup_s1_r <= req_fire;
@@ -204,8 +211,11 @@ module nh_regs_tdesc
       if (lookup_s1_r) begin
         lookup_table_s2_r <= lookup_table_s1_r;
         lookup_valid_s2_r <= valid_r[lookup_table_s1_r];
+        lookup_renewed_s2_r <= (commit_state_r == COMMIT_WRITE)
+            && (commit_table_r == lookup_table_s1_r);
       end else begin
-        lookup_valid_s2_r <= 1'b0;
+        lookup_valid_s2_r   <= 1'b0;
+        lookup_renewed_s2_r <= 1'b0;
       end
     end
   end
@@ -265,6 +275,11 @@ module nh_regs_tdesc
   else $error("lookup request dropped or changed while stalled");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_fire |-> ##3 o_rsp_valid)
   else $error("lookup answered late");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   commit_state_r == COMMIT_WRITE && commit_ok_r |-> ##2 valid_r[$past(
+      commit_table_r, 2
+  )])
+  else $error("a lookup of the old word cleared the valid bit of a new commit");
 `endif
 
 endmodule
