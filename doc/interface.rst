@@ -1104,14 +1104,18 @@ granules counts once.
        an index or weight beat) ends the job with CSR_ECC, and reads of the
        same beat already under way are not counted.
    * - 3 cache tag
-     - each lookup that reads the word before it is rewritten, as described
-       for uncorrectable cache words in `Errors`_
+     - once, with one record. The first operation of the lookup pipeline that
+       reads the set writes it back, and operations already reading the set
+       use that result instead of the RAM word.
    * - 4 cache LRU
-     - each lookup that reads the word before it is rewritten, as for the tag
-       RAM
+     - once, with one record, as for the tag RAM
    * - 5 cache data
-     - each hit that reads the word before its line is invalidated, as
-       described for uncorrectable cache words in `Errors`_
+     - once, with one record. The first hit that finds the word drops the
+       line, and hits of that sector already in flight read memory again with
+       no record or count. A bank drops at most two lines at a time, for
+       corrected and uncorrectable words together, so a bad word in a third
+       line of the same bank found within about ten cycles is counted and
+       logged on each read until a read finds room.
    * - 6 gather buffer
      - once. Each slot is read once before it is released.
    * - 7 accumulator
