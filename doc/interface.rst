@@ -1079,11 +1079,10 @@ that time is counted, and counted again on its next read, which then drops
 the line. A word with errors in several 64-bit granules counts once per
 corrected granule in the accumulator and once per word elsewhere.
 
-An uncorrectable word is counted in ECC_DOUBLE of its RAM on a read that finds
-it, and that read takes the action given in `Errors`_. The next table gives,
-for one word with a double error, how often ECC_DOUBLE counts it. A word that
-is never read is not counted, and a word with double errors in several
-granules counts once.
+The next table gives, for one word with a double error, how often ECC_DOUBLE
+of its RAM counts it. Each count goes with the action and the record given in
+`Errors`_. A word that is never read is not counted, and a word with double
+errors in several granules counts once.
 
 .. list-table::
    :header-rows: 1
