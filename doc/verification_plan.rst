@@ -1166,9 +1166,8 @@ ECC_SINGLE of its RAM. Every RAM not injected must count nothing.
 
 The RAM numbers are those of ECC_INJECT. A corrected error writes no record.
 The ECC_DOUBLE count of each RAM is given in the interface specification,
-section Corrected errors (once for RAMs 0, 1, 2, 6, 7 and 8). For RAMs 0 to 6
-the test still accepts 1 to 16 counts for each double error, which is wider
-than that rule for RAMs 0, 1, 2 and 6.
+section Corrected errors. For RAMs 0 to 6 the test still accepts 1 to 16
+counts for each double error, which is wider than that rule.
 
 The test is listed in ``dv/known_issues.txt``. Every cache case looks up row 5,
 which stays cached after the first case, so the armed error lands on a later
