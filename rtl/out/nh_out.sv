@@ -654,6 +654,10 @@ module nh_out
       !i_rst_n
   ) |-> !o_m_out_awvalid && !o_m_out_wvalid && !o_m_axis_tvalid && !o_job_done_valid)
   else $error("output valid in reset");
+  // One failed write at most per cycle, so each update of a job's failed
+  // write compares against the one it holds
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(b_error && expire_take))
+  else $error("error response and timeout taken in one cycle");
   for (genvar job = 0; job < NUM_JOB_SLOTS; job++) begin : g_write_reason
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      job_reason_r[job] != ERR_NONE && !job_done_sent_r[job]
