@@ -1199,14 +1199,41 @@ already presented on its address channel. An address already presented stays
 presented, unchanged, until accepted, and its MSHR or slot is not given to
 another transaction before that. A transaction is retired at an age of at
 least LIMIT and at most LIMIT + 8 + the number of transactions of that port
-that expired before it. Row reads are all retired at an age of exactly
-LIMIT + 1. A response that arrives while its transaction is younger than
-LIMIT is always used, and a response that arrives in the cycle its
-transaction would be retired wins.
+that expired before it. A response that arrives while its transaction is
+younger than LIMIT is always used, and a response that arrives in the cycle
+its transaction would be retired wins.
+
+Row reads are timed so that their retirement can be seen at the read ports.
+The age of a row read starts again from zero in the first cycle its address is
+on AR and again in the cycle after its AR handshake, and the read is retired
+at an age of exactly LIMIT + 1, with LIMIT the limit of its port. Whether a
+beat answers a read is decided in the cycle of its R handshake. Counting the
+cycle of a handshake as the cycle in which valid and ready are both high,
+this gives the following outcomes:
+
+* A read whose address is first on AR in cycle P is retired unless AR accepts
+  it in one of the cycles P to P + LIMIT. A read retired this way stays on AR
+  until it is accepted, and the response to it is late.
+* A read accepted by AR in cycle A takes the first beat with its ID on its own
+  port whose R handshake is in one of the cycles A + 1 to A + LIMIT + 1. Its
+  data or error goes to every waiter. If no such beat comes, the read is
+  retired in cycle A + LIMIT + 2 (ROW_TIMEOUT), and a beat with its ID from
+  then on is late.
+* A read that waits behind a stalled AR and is never presented is retired at
+  an age of LIMIT + 1 from its allocation and never appears on AR.
+
+For example, with LIMIT 64 a read accepted in cycle 1,000 uses a beat
+handshaked in cycle 1,065 and fails with ROW_TIMEOUT if its beat is
+handshaked in cycle 1,066. The engine may hold RREADY low while the earlier
+answers of a port wait to be replayed (for example while the gather buffer is
+full). The read keeps ageing meanwhile, and only the cycle of the handshake
+counts.
 
 Retirement advances the generation of the transaction's ID (8 bits). A
 response whose ID does not name a transaction waiting for it is dropped and
-counted as LATE_RESPONSE, and the port keeps working. MSHRs and transaction
+counted as LATE_RESPONSE, and the port keeps working. On the read ports a
+response names a read only on the port the read was issued on (see `Read ports
+and a blocked AR channel`_). MSHRs and transaction
 slots are allocated in rotation, so an ID is reused under the same generation
 only after 256 retirements of it, at least 256 x LIMIT cycles. A memory system
 must not return a response later than that.
@@ -1217,11 +1244,12 @@ response is outstanding. Before its ID returns under the same generation, the
 MSHR must be retired 255 more times, and each of those reads waits LIMIT + 1
 cycles. This is a requirement on the memory system, which the engine does not
 check and cannot detect when it is broken. A response that arrives later than
-the bound and finds a row read waiting under the same ID and generation is
-taken as that read's response: its data or error goes to every waiter of that
-read, and an OKAY response is written into the read's cache line. The read's
-own response is then dropped as LATE_RESPONSE when it arrives. A late response
-that finds no such read is dropped and counted as above.
+the bound, on the port of a row read waiting under the same ID and generation,
+is taken as that read's response: its data or error goes to every waiter of
+that read, and an OKAY response is written into the read's cache line. The
+read's own response is then dropped as LATE_RESPONSE when it arrives. A late
+response that finds no such read, or finds one issued on the other read port,
+is dropped and counted as above.
 
 A limit written below 64 is stored as 64.
 
@@ -1238,6 +1266,14 @@ port until it is answered or retired. Normally it goes to the port with fewer
 row reads outstanding (MSHRs not free, counted one cycle late), ties to port
 0, and two reads allocated in one cycle take one port each.
 
+An R beat answers a read only on the port the read was issued on. A beat on
+the other port with the ID and generation of a waiting read is a late
+response: it is dropped and counted as LATE_RESPONSE, and the read still takes
+the answer of its own port. Only a memory that breaks the bound on late
+responses (`Watchdogs and late responses`_) can send such a beat, and the rule
+keeps the two ports from answering one read twice when their beats come in the
+same cycle.
+
 A port is marked blocked when its AR channel has held ARVALID high and ARREADY
 low for 32 cycles in a row. Counting from the first such cycle S, the mark is
 set from cycle S + 32 and clears in the cycle after the port's next AR
@@ -1251,10 +1287,12 @@ bound can give the stalled port two more reads that will fail, so the bound is
 short and does not scale with LIMIT.
 
 Reads already given to a port stay there when it is marked. Those its AR has
-not accepted are retired at an age of exactly LIMIT + 1 (ROW_TIMEOUT) like
-any other row read, whether the read is the one presented on AR or still
-queued behind it, and the presented address stays presented. So every row
-read, accepted by AR or not, is answered or retired by an age of LIMIT + 1.
+not accepted are retired (ROW_TIMEOUT) like any other row read: the one
+presented on AR LIMIT + 1 cycles after it was first presented, and those
+queued behind it at an age of LIMIT + 1 from their allocation. The presented
+address stays presented. So every row read, accepted by AR or not, is
+answered or retired, at the latest 3 x LIMIT + 4 cycles after the cycle of its
+allocation (LIMIT + 1 cycles each waiting for AR, on AR and for R).
 When the AR accepts again, the port is used as before, and the response to the
 address that was presented during the block is a late response.
 

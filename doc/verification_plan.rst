@@ -740,6 +740,12 @@ fixed seed of its own.
      - At a limit of 200 cycles, a response 192 cycles after its AR is used
        and one 203 cycles after is late, with a timeout and one late count.
      - R8
+   * - test_answer_on_other_port
+     - A response with the ID of a waiting read on the other read port, in
+       the cycle of the read's own answer (OKAY on both, SLVERR on either)
+       and 120 cycles before it, is one late count and is not used: the read
+       takes the answer of its own port, once, and is not read again.
+     -
    * - test_ecc_recovery
      - Double errors in a data, a tag and an LRU word give correct data and an
        event of their reason, and the data line is read again, with one

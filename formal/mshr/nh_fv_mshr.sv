@@ -1,13 +1,15 @@
 // Formal harness for nh_mshr at small sizes, standing in for the banks, the
 // ROB, the data RAM and an in-order memory, and following one ROB slot from
-// its link to an MSHR until its replay.
+// its link to an MSHR until its replay. With FREE_R_PORT set, that port's R
+// channel carries any beat at all, in any cycle, in place of its memory.
 module nh_fv_mshr
   import nh_pkg::*;
   import nh_cache_pkg::*;
 #(
     parameter int MSHRS = 4,
     parameter int WAITERS = 2,
-    parameter int ROB_ENTRIES = 8
+    parameter int ROB_ENTRIES = 8,
+    parameter int FREE_R_PORT = -1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -35,7 +37,13 @@ module nh_fv_mshr
     input logic [NUM_READ_PORTS-1:0]      i_r_offer,
     input logic [NUM_READ_PORTS-1:0][7:0] i_rdata_raw,
     input logic [NUM_READ_PORTS-1:0][1:0] i_rresp,
-    input logic [NUM_READ_PORTS-1:0][3:0] i_wdog_raw
+    input logic [NUM_READ_PORTS-1:0][3:0] i_wdog_raw,
+
+    // R beats of the free port
+    input logic                 i_free_rvalid,
+    input logic [READ_ID_W-1:0] i_free_rid,
+    input logic [          7:0] i_free_rdata_raw,
+    input logic [          1:0] i_free_rresp
 );
 
   localparam int PORTS = NUM_READ_PORTS;
@@ -343,6 +351,10 @@ module nh_fv_mshr
   logic      [PORTS-1:0]                arready;
   logic      [PORTS-1:0]                rvalid_r;
 
+  mem_read_t [PORTS-1:0]                r_beat;
+  logic      [PORTS-1:0]                mem_push;
+  logic      [PORTS-1:0]                mem_pop;
+
   for (genvar port = 0; port < PORTS; port++) begin : g_mem
     mem_read_t head;
 
@@ -350,10 +362,22 @@ module nh_fv_mshr
     assign arready[port] = i_arready[port];
     assign ar_fire[port] = arvalid[port] && arready[port];
     assign r_fire[port] = rvalid[port] && rready[port];
-    assign rvalid[port] = mem_count_r[port] != '0 && (rvalid_r[port] || i_r_offer[port]);
-    assign rid[port] = head.id;
-    assign rdata[port] = READ_DATA_W'(head.data);
-    assign rresp[port] = head.resp;
+    assign rid[port] = r_beat[port].id;
+    assign rdata[port] = READ_DATA_W'(r_beat[port].data);
+    assign rresp[port] = r_beat[port].resp;
+
+    // The free port's memory takes its reads and never answers them
+    if (port == FREE_R_PORT) begin : g_free
+      assign mem_push[port] = 1'b0;
+      assign mem_pop[port]  = 1'b0;
+      assign rvalid[port]   = i_free_rvalid;
+      assign r_beat[port]   = '{id: i_free_rid, data: i_free_rdata_raw, resp: i_free_rresp};
+    end else begin : g_answer
+      assign mem_push[port] = ar_fire[port];
+      assign mem_pop[port]  = r_fire[port];
+      assign rvalid[port]   = mem_count_r[port] != '0 && (rvalid_r[port] || i_r_offer[port]);
+      assign r_beat[port]   = head;
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -361,15 +385,15 @@ module nh_fv_mshr
         mem_count_r[port] <= '0;
         rvalid_r[port]    <= 1'b0;
       end else begin
-        mem_head_r[port] <= mem_head_r[port] + MEM_W'(r_fire[port]);
-        mem_count_r[port] <= mem_count_r[port] + (MEM_W + 1)'(ar_fire[port])
-            - (MEM_W + 1)'(r_fire[port]);
+        mem_head_r[port] <= mem_head_r[port] + MEM_W'(mem_pop[port]);
+        mem_count_r[port] <= mem_count_r[port] + (MEM_W + 1)'(mem_push[port])
+            - (MEM_W + 1)'(mem_pop[port]);
         rvalid_r[port] <= rvalid[port] && !rready[port];
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (ar_fire[port]) begin
+      if (mem_push[port]) begin
         mem_r[port][mem_head_r[port]+MEM_W'(mem_count_r[port])] <= '{
             id: arid[port],
             data: i_rdata_raw[port],
@@ -420,9 +444,11 @@ module nh_fv_mshr
   endfunction
 
   // Beats taken off R and not yet out of the port's skid buffer, in order
-  logic      [PORTS-1:0][1:0] rx_count_r;
-  mem_read_t [PORTS-1:0][1:0] rx_q_r;
-  mem_read_t [PORTS-1:0]      rx_beat;
+  logic      [PORTS-1:0][           1:0] rx_count_r;
+  mem_read_t [PORTS-1:0][           1:0] rx_q_r;
+  mem_read_t [PORTS-1:0]                 rx_beat;
+  logic      [PORTS-1:0]                 rx_accept;
+  logic      [PORTS-1:0][MSHR_IDX_W-1:0] rx_mshr;
 
   always_comb begin
     answer_set  = '0;
@@ -430,10 +456,10 @@ module nh_fv_mshr
     answer_data = answer_data_r;
     for (int port = 0; port < PORTS; port++) begin
       rx_beat[port] = rx_q_r[port][0];
-      if (u_dut.rx_accept[port]) begin
-        answer_set[u_dut.rx_mshr[port]]  = 1'b1;
-        answer_err[u_dut.rx_mshr[port]]  = resp_err(rx_beat[port].resp);
-        answer_data[u_dut.rx_mshr[port]] = SECTOR_W'(rx_beat[port].data);
+      if (rx_accept[port]) begin
+        answer_set[rx_mshr[port]]  = 1'b1;
+        answer_err[rx_mshr[port]]  = resp_err(rx_beat[port].resp);
+        answer_data[rx_mshr[port]] = SECTOR_W'(rx_beat[port].data);
       end
       if (u_dut.timeout_push[port]) begin
         answer_set[u_dut.timeout_mshr[port]]  = 1'b1;
@@ -451,6 +477,8 @@ module nh_fv_mshr
   for (genvar port = 0; port < PORTS; port++) begin : g_rx
     logic rx_pop;
     assign rx_pop = u_dut.g_port[port].u_port.rx_pop;
+    assign rx_accept[port] = u_dut.g_port[port].u_port.rx_accept;
+    assign rx_mshr[port] = MSHR_IDX_W'(u_dut.g_port[port].u_port.rx_mshr);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -462,7 +490,7 @@ module nh_fv_mshr
         rx_q_r[port][0] <= rx_q_r[port][1];
       end
       if (r_fire[port]) begin
-        rx_q_r[port][1'(rx_count_r[port]-2'(rx_pop))] <= mem_r[port][mem_head_r[port]];
+        rx_q_r[port][1'(rx_count_r[port]-2'(rx_pop))] <= r_beat[port];
       end
     end
   end
@@ -505,16 +533,26 @@ module nh_fv_mshr
     end
   end
 
-  // Cycles since each MSHR's last allocation, which is the only way into
-  // M_WAIT
+  // Cycles since each MSHR's last allocation (the only way into M_WAIT), the
+  // last load of its read into the AR register or its AR handshake
   logic [MSHRS-1:0][4:0] wait_age_r;
   logic [MSHRS-1:0]      allocated;
+  logic [MSHRS-1:0]      restarted;
 
   always_comb begin
     allocated = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       if (alloc_valid[bank]) begin
         allocated[alloc_mshr[bank]] = 1'b1;
+      end
+    end
+    restarted = allocated;
+    for (int port = 0; port < PORTS; port++) begin
+      if (u_dut.ar_load[port]) begin
+        restarted[MSHR_IDX_W'(u_dut.ar_pick[port])] = 1'b1;
+      end
+      if (u_dut.ar_accept[port]) begin
+        restarted[MSHR_IDX_W'(u_dut.ar_mshr_r[port])] = 1'b1;
       end
     end
   end
@@ -524,7 +562,7 @@ module nh_fv_mshr
       wait_age_r <= '0;
     end else begin
       for (int mshr = 0; mshr < MSHRS; mshr++) begin
-        if (allocated[mshr]) begin
+        if (restarted[mshr]) begin
           wait_age_r[mshr] <= '0;
         end else if (wait_age_r[mshr] != '1) begin
           wait_age_r[mshr] <= wait_age_r[mshr] + 1'b1;
@@ -570,6 +608,52 @@ module nh_fv_mshr
           && fill[port].err != RD_TIMEOUT;
       refetch_retired[port] = fill_fire[port] && direct_r[u_dut.head_mshr[port]]
           && fill[port].err == RD_TIMEOUT;
+    end
+  end
+
+  // Answer records of each MSHR in this cycle, from R or from the watchdog,
+  // and whether it had one since its allocation
+  logic [MSHRS-1:0][1:0] records;
+  logic [MSHRS-1:0]      answered_r;
+
+  always_comb begin
+    records = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (rx_accept[port]) begin
+        records[rx_mshr[port]] = records[rx_mshr[port]] + 1'b1;
+      end
+      if (u_dut.timeout_push[port]) begin
+        records[MSHR_IDX_W'(u_dut.timeout_mshr[port])] =
+            records[MSHR_IDX_W'(u_dut.timeout_mshr[port])] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answered_r <= '0;
+    end else begin
+      for (int mshr = 0; mshr < MSHRS; mshr++) begin
+        if (allocated[mshr]) begin
+          answered_r[mshr] <= 1'b0;
+        end else if (records[mshr] != '0) begin
+          answered_r[mshr] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A beat on one port with the ID of a waiting read of the other, in the
+  // cycle the read's own port hands over a beat
+  logic [PORTS-1:0] other_port_id;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      logic [MSHR_IDX_W-1:0] mshr;
+      mshr = MSHR_IDX_W'(rid[port]);
+      other_port_id[port] = r_fire[port] && r_fire[1-port] && rid[port] == rid[1-port]
+          && u_dut.state_r[mshr] == STATE_WAIT && u_dut.port_r[mshr] != 1'(port)
+          && rid[port] >> MSHR_IDX_W == READ_ID_W'(u_dut.gen_r[mshr]);
     end
   end
 
@@ -680,6 +764,14 @@ module nh_fv_mshr
     end
   end
 
+  for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_answer_check
+    always_comb begin
+      if (i_rst_n && records[mshr] != '0) begin
+        a_one_answer : assert (records[mshr] == 2'd1 && !answered_r[mshr]);
+      end
+    end
+  end
+
   always_comb begin
     if (i_rst_n) begin
       if (track_link) begin
@@ -700,6 +792,7 @@ module nh_fv_mshr
         && !alloc_valid[1]);
     c_refetch_answered : cover (i_rst_n && refetch_answered != '0);
     c_refetch_retired : cover (i_rst_n && refetch_retired != '0);
+    c_other_port_id : cover (i_rst_n && other_port_id != '0);
   end
 `else
   for (genvar port = 0; port < PORTS; port++) begin : g_port_check
@@ -736,6 +829,13 @@ module nh_fv_mshr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         freeing[mshr] && track_linked_r && track_mshr_r == mshr |-> track_replay != '0)
     else $error("nh_fv_mshr: MSHR %0d freed with slot %0d still waiting", mshr, i_track_slot);
+  end
+
+  for (genvar mshr = 0; mshr < MSHRS; mshr++) begin : g_answer_check
+    a_one_answer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        records[mshr] != '0 |-> records[mshr] == 2'd1 && !answered_r[mshr])
+    else $error("nh_fv_mshr: MSHR %0d took a second answer since its allocation", mshr);
   end
 
   a_link_free :

@@ -68,7 +68,11 @@ module nh_fv_mshr_tb;
       .i_r_offer         (r_offer),
       .i_rdata_raw       (rdata_raw),
       .i_rresp           (rresp),
-      .i_wdog_raw        (wdog_raw)
+      .i_wdog_raw        (wdog_raw),
+      .i_free_rvalid     (1'b0),
+      .i_free_rid        ('0),
+      .i_free_rdata_raw  ('0),
+      .i_free_rresp      ('0)
   );
 
   function automatic logic chance(input int percent);

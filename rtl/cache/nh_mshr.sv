@@ -2,7 +2,10 @@
 // bypass), the waiters linked through their ROB slots, its port, generation
 // and age. Reads issue on the read port with fewer reads outstanding, or on
 // the other one while a port's AR is stuck, and answers (data, error or
-// watchdog retirement) are replayed to every waiter.
+// watchdog retirement) are replayed to every waiter. An R beat answers a read
+// only on the port the read was issued on, decided in the cycle R takes it,
+// and the age starts again when the read is presented on AR and when AR takes
+// it, so the watchdog's window can be seen at the ports.
 // State is in flops so that every MSHR ages and retires in parallel.
 module nh_mshr
   import nh_pkg::*;
@@ -121,15 +124,16 @@ module nh_mshr
   logic        [     NUM_MSHRS-1:0]                    free_vec;
   logic        [     NUM_MSHRS-1:0]                    wait_vec;
   logic        [     NUM_MSHRS-1:0]                    expired;
+  logic        [     NUM_MSHRS-1:0]                    restart;
+  logic        [     NUM_MSHRS-1:0]                    claimed;
 
   // ---------------------------------------------------------------------------
   // Per-port signals
 
-  logic        [         PORTS-1:0][    READ_ID_W-1:0] rx_id;
-  logic        [         PORTS-1:0][       MSHR_W-1:0] rx_mshr;
-  logic        [         PORTS-1:0]                    rx_match;
-  logic        [         PORTS-1:0]                    rx_accept;
-  rd_err_e     [         PORTS-1:0]                    rx_err;
+  logic        [         PORTS-1:0][       MSHR_W-1:0] r_mshr;
+  logic        [         PORTS-1:0]                    r_match;
+  logic        [         PORTS-1:0]                    r_claim;
+  rd_err_e     [         PORTS-1:0]                    r_err;
   logic        [         PORTS-1:0]                    rx_late;
   logic        [         PORTS-1:0]                    late_grant;
   logic        [         PORTS-1:0]                    timeout_push;
@@ -324,9 +328,24 @@ module nh_mshr
   end
 
   // ---------------------------------------------------------------------------
-  // Watchdog: every waiting read ages, and all expired reads retire at once
+  // Watchdog: every waiting read ages, and all expired reads retire at once.
+  // A read presented on AR, taken by AR or answered in the cycle it expires
+  // stays, so that what the ports show decides its fate.
 
   always_comb begin
+    restart = '0;
+    claimed = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (ar_load[port]) begin
+        restart[ar_pick[port]] = 1'b1;
+      end
+      if (ar_accept[port]) begin
+        restart[ar_mshr_r[port]] = 1'b1;
+      end
+      if (r_claim[port]) begin
+        claimed[r_mshr[port]] = 1'b1;
+      end
+    end
     for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
       wait_vec[mshr] = state_r[mshr] == M_WAIT;
       expired[mshr]  = wait_vec[mshr] && age_r[mshr] >= i_wdog_read[port_r[mshr]];
@@ -428,9 +447,12 @@ module nh_mshr
       end
     end
 
-    assign rx_mshr[port] = rx_id[port][MSHR_W-1:0];
-    assign rx_match[port] = wait_vec[rx_mshr[port]]
-        && gen_r[rx_mshr[port]] == rx_id[port][READ_ID_W-1:MSHR_W];
+    // A beat answers a waiting read of this port under the read's generation.
+    // Any other beat is a late response, on the other port too.
+    assign r_mshr[port] = i_m_rd_rid[port][MSHR_W-1:0];
+    assign r_match[port] = wait_vec[r_mshr[port]] && port_r[r_mshr[port]] == 1'(port)
+        && gen_r[r_mshr[port]] == i_m_rd_rid[port][READ_ID_W-1:MSHR_W];
+    assign r_claim[port] = i_m_rd_rvalid[port] && o_m_rd_rready[port] && r_match[port];
 
     nh_mshr_port u_port (
         .i_clk,
@@ -454,14 +476,12 @@ module nh_mshr
         .o_ar_blocked   (ar_blocked[port]),
         .i_rvalid       (i_m_rd_rvalid[port]),
         .o_rready       (o_m_rd_rready[port]),
-        .i_rid          (i_m_rd_rid[port]),
+        .i_rmshr        (r_mshr[port]),
         .i_rdata        (i_m_rd_rdata[port]),
         .i_rresp        (i_m_rd_rresp[port]),
         .i_rlast        (i_m_rd_rlast[port]),
-        .o_rx_id        (rx_id[port]),
-        .i_rx_match     (rx_match[port]),
-        .o_rx_accept    (rx_accept[port]),
-        .o_rx_err       (rx_err[port]),
+        .i_rmatch       (r_match[port]),
+        .o_rerr         (r_err[port]),
         .i_timeout_found(timeout_found[port]),
         .i_timeout_mshr (timeout_mshr[port]),
         .o_timeout_push (timeout_push[port]),
@@ -578,13 +598,14 @@ module nh_mshr
       count_nxt[mshr] = count_r[mshr];
 
       // Aging saturates at the top
-      if (wait_vec[mshr] && age_r[mshr] != '1) begin
+      if (restart[mshr]) begin
+        age_nxt[mshr] = '0;
+      end else if (wait_vec[mshr] && age_r[mshr] != '1) begin
         age_nxt[mshr] = age_r[mshr] + 1'b1;
       end
 
-      // Retirement unless the answer is taken in this cycle
-      if (expired[mshr] && !(rx_accept[0] && rx_mshr[0] == MSHR_W'(mshr))
-          && !(rx_accept[1] && rx_mshr[1] == MSHR_W'(mshr))) begin
+      // Retirement
+      if (expired[mshr] && !restart[mshr] && !claimed[mshr]) begin
         state_nxt[mshr] = M_PEND;
         gen_nxt[mshr]   = gen_r[mshr] + 1'b1;
         issue_nxt[mshr] = 1'b0;
@@ -629,10 +650,10 @@ module nh_mshr
       end
 
       // Answers
-      if (rx_accept[port]) begin
-        state_nxt[rx_mshr[port]] = M_DONE;
-        err_nxt[rx_mshr[port]]   = rx_err[port];
-        issue_nxt[rx_mshr[port]] = 1'b0;
+      if (r_claim[port]) begin
+        state_nxt[r_mshr[port]] = M_DONE;
+        err_nxt[r_mshr[port]]   = r_err[port];
+        issue_nxt[r_mshr[port]] = 1'b0;
       end
       if (timeout_push[port]) begin
         state_nxt[timeout_mshr[port]] = M_DONE;

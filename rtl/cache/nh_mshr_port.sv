@@ -1,7 +1,9 @@
 // One read port of nh_mshr: the AR register, the R skid, and the queue of
-// answers waiting for replay. The head answer sends its fill write or error
-// tag update once, then one waiter a cycle to the ROB, and ends in a cycle
-// with no merge for its MSHR. MSHR state stays in nh_mshr.
+// answers waiting for replay. Whether a beat answers a read is decided by
+// nh_mshr in the cycle R hands it over, and the skid carries that decision
+// with the beat. The head answer sends its fill write or error tag update
+// once, then one waiter a cycle to the ROB, and ends in a cycle with no merge
+// for its MSHR. MSHR state stays in nh_mshr.
 module nh_mshr_port
   import nh_pkg::*;
   import nh_cache_pkg::*;
@@ -28,24 +30,22 @@ module nh_mshr_port
     output logic [   MSHR_W-1:0] o_ar_mshr,
     output logic                 o_ar_blocked,
 
-    // R
-    input  logic                   i_rvalid,
-    output logic                   o_rready,
-    input  logic [  READ_ID_W-1:0] i_rid,
-    input  logic [READ_DATA_W-1:0] i_rdata,
-    input  logic [            1:0] i_rresp,
-    input  logic                   i_rlast,
+    // R, with the MSHR its ID names and whether the beat answers that read
+    input  logic                      i_rvalid,
+    output logic                      o_rready,
+    input  logic    [     MSHR_W-1:0] i_rmshr,
+    input  logic    [READ_DATA_W-1:0] i_rdata,
+    input  logic    [            1:0] i_rresp,
+    input  logic                      i_rlast,
+    input  logic                      i_rmatch,
+    output rd_err_e                   o_rerr,
 
-    // Answer taken off R, timeout record, late response
-    output logic    [READ_ID_W-1:0] o_rx_id,
-    input  logic                    i_rx_match,
-    output logic                    o_rx_accept,
-    output rd_err_e                 o_rx_err,
-    input  logic                    i_timeout_found,
-    input  logic    [   MSHR_W-1:0] i_timeout_mshr,
-    output logic                    o_timeout_push,
-    output logic                    o_rx_late,
-    input  logic                    i_late_grant,
+    // Timeout record, late response
+    input  logic              i_timeout_found,
+    input  logic [MSHR_W-1:0] i_timeout_mshr,
+    output logic              o_timeout_push,
+    output logic              o_rx_late,
+    input  logic              i_late_grant,
 
     // Head answer and its MSHR
     output logic                      o_head_valid,
@@ -139,12 +139,16 @@ module nh_mshr_port
   // ---------------------------------------------------------------------------
   // R into a skid register
 
-  logic                   rx_valid;
-  logic [READ_DATA_W-1:0] rx_data;
-  logic [            1:0] rx_resp;
-  logic                   rx_pop;
-  logic                   unused_rlast;
-  logic                   skid_ready;
+  logic                      rx_valid;
+  logic                      rx_answer;
+  logic    [     MSHR_W-1:0] rx_mshr;
+  logic    [READ_DATA_W-1:0] rx_data;
+  logic    [            1:0] rx_resp;
+  rd_err_e                   rx_err;
+  logic                      rx_accept;
+  logic                      rx_pop;
+  logic                      unused_rlast;
+  logic                      skid_ready;
 
   assign unused_rlast = i_rlast;
 
@@ -152,25 +156,28 @@ module nh_mshr_port
   assign o_rready = skid_ready && i_rst_n;
 
   nh_skid #(
-      .WIDTH(READ_ID_W + READ_DATA_W + 2)
+      .WIDTH(1 + MSHR_W + READ_DATA_W + 2)
   ) u_r_skid (
       .i_clk,
       .i_rst_n,
       .i_valid(i_rvalid),
       .o_ready(skid_ready),
-      .i_data ({i_rid, i_rdata, i_rresp}),
+      .i_data ({i_rmatch, i_rmshr, i_rdata, i_rresp}),
       .o_valid(rx_valid),
       .i_ready(rx_pop),
-      .o_data ({o_rx_id, rx_data, rx_resp})
+      .o_data ({rx_answer, rx_mshr, rx_data, rx_resp})
   );
 
-  always_comb begin
-    unique case (rx_resp)
-      AXI_RESP_SLVERR: o_rx_err = RD_SLVERR;
-      AXI_RESP_DECERR: o_rx_err = RD_DECERR;
-      default: o_rx_err = RD_OK;
+  function automatic rd_err_e resp_err(input logic [1:0] resp);
+    unique case (resp)
+      AXI_RESP_SLVERR: return RD_SLVERR;
+      AXI_RESP_DECERR: return RD_DECERR;
+      default: return RD_OK;
     endcase
-  end
+  endfunction
+
+  assign o_rerr = resp_err(i_rresp);
+  assign rx_err = resp_err(rx_resp);
 
   // ---------------------------------------------------------------------------
   // Answers queue; timeout records go first, they are rare and short
@@ -182,13 +189,13 @@ module nh_mshr_port
   logic [1:0] unused_count;
 
   assign o_timeout_push = i_timeout_found && rec_push_ready;
-  assign o_rx_accept = rx_valid && i_rx_match && rec_push_ready && !i_timeout_found;
-  assign o_rx_late = rx_valid && !i_rx_match;
-  assign rx_pop = o_rx_accept || (o_rx_late && i_late_grant);
+  assign rx_accept = rx_valid && rx_answer && rec_push_ready && !i_timeout_found;
+  assign o_rx_late = rx_valid && !rx_answer;
+  assign rx_pop = rx_accept || (o_rx_late && i_late_grant);
 
-  assign rec_push = o_timeout_push || o_rx_accept;
-  assign rec_push_data.mshr = o_timeout_push ? i_timeout_mshr : o_rx_id[MSHR_W-1:0];
-  assign rec_push_data.err = o_timeout_push ? RD_TIMEOUT : o_rx_err;
+  assign rec_push = o_timeout_push || rx_accept;
+  assign rec_push_data.mshr = o_timeout_push ? i_timeout_mshr : rx_mshr;
+  assign rec_push_data.err = o_timeout_push ? RD_TIMEOUT : rx_err;
   assign rec_push_data.data = o_timeout_push ? '0 : rx_data;
 
   nh_fifo #(

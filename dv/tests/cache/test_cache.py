@@ -6,7 +6,8 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from cache_env import (ERR_CACHE_DATA_ECC, ERR_CACHE_TAG_ECC, ERR_LRU_ECC, RAM_DATA, RAM_LRU, RAM_TAG,
-                       RD_DECERR, RD_OK, RD_SLVERR, RD_TIMEOUT, SECTOR_SPACE, SETS, WAYS, CacheBench, set_of)
+                       OKAY, RD_DECERR, RD_OK, RD_SLVERR, RD_TIMEOUT, SECTOR_SPACE, SETS, SLVERR, WAYS, CacheBench,
+                       sector_data, set_of)
 
 
 def same_set(base, count):
@@ -446,6 +447,38 @@ async def test_watchdog_window(dut):
     slots = await bench.run_requests([0x111, 0x222])
     assert errors_of(bench, slots) == {slots[0]: RD_OK, slots[1]: RD_TIMEOUT}
     assert bench.late_events == 1
+
+
+@cocotb.test()
+async def test_answer_on_other_port(dut):
+    """A response carrying a waiting read's ID on the other read port is late,
+    whether it comes in the same cycle as the read's own answer or before it:
+    it is dropped and counted, and the read takes only the answer of its port."""
+    bench = await start(dut, seed=47)
+    bench.latency = (300, 300)
+    cases = [
+        # sector, fate of the real read, response on the other port, cycles ahead of the real one
+        (0x3301, "ok", OKAY, 0),
+        (0x3302, "slverr", OKAY, 0),
+        (0x3303, "ok", SLVERR, 0),
+        (0x3304, "ok", OKAY, 120),
+    ]
+    for sector, fate, other_resp, lead in cases:
+        bench.set_fate(sector, fate)
+        late = bench.late_events
+        slot = bench.request(sector)
+        await bench.wait_for(lambda sector=sector: bench.reads_of(sector), 200, f"the read of {sector:#x}")
+        read = bench.reads_of(sector)[0]
+        # Data the bench never wrote, so the row check fails if it is taken
+        bench.send_response(1 - read.port, read.rid, sector, data=sector_data(sector, 7), resp=other_resp,
+                            due=read.due - lead)
+        await bench.drain()
+        assert bench.late_events == late + 1, f"{sector:#x}: the other port's response was not counted late"
+        expect = RD_SLVERR if fate == "slverr" else RD_OK
+        assert errors_of(bench, [slot]) == {slot: expect}, f"{sector:#x}: {errors_of(bench, [slot])}"
+        answered = [cycle for req, _, _, cycle in bench.results if req.slot == slot][-1]
+        assert answered >= read.due, f"{sector:#x}: replayed at {answered}, before its own answer at {read.due}"
+        assert len(bench.reads_of(sector)) == 1
 
 
 @cocotb.test()
