@@ -147,10 +147,12 @@ and the RTL follows them.
 10. An MSHR retired while its read is still presented on AR is not allocated
     again until AR accepts that read. Only accepted reads can come back late.
 11. Every waiting read whose age reaches its port's limit is retired in the
-    same cycle: exactly LIMIT + 1 cycles after the cycle its MSHR was
-    allocated, its generation advances and later responses are late. A
-    response taken off R in time wins over retirement in the same cycle. The
-    error records then queue one per port per cycle, lowest MSHR index first.
+    same cycle: exactly LIMIT + 1 cycles after the last of its allocation, its
+    first cycle on AR and its AR handshake. Its generation advances and later
+    responses are late. A beat answers a read only on the read's own port and
+    is judged in the cycle of its R handshake, and a load onto AR, an AR
+    handshake or an answer wins over retirement in the same cycle. The error
+    records then queue one per port per cycle, lowest MSHR index first.
 12. An ID comes round again under the same generation only after 256
     retirements of one MSHR, at least 256 x LIMIT cycles. The memory system
     must answer or drop an accepted read within that time (1,048,576 cycles at
