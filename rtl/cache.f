@@ -6,4 +6,5 @@ rtl/cache/nh_cache_scrub.sv
 rtl/cache/nh_cache_bank.sv
 rtl/cache/nh_cache.sv
 rtl/cache/nh_mshr_port.sv
+rtl/cache/nh_mshr_candidates.sv
 rtl/cache/nh_mshr.sv

@@ -88,22 +88,22 @@ module nh_mshr
   // ---------------------------------------------------------------------------
   // MSHR state
 
-  mshr_state_e                                         state_r            [NUM_MSHRS];
-  mshr_state_e                                         state_nxt          [NUM_MSHRS];
-  logic        [    READ_GEN_W-1:0]                    gen_r              [NUM_MSHRS];
-  logic        [    READ_GEN_W-1:0]                    gen_nxt            [NUM_MSHRS];
-  logic        [        WDOG_W-1:0]                    age_r              [NUM_MSHRS];
-  logic        [        WDOG_W-1:0]                    age_nxt            [NUM_MSHRS];
+  mshr_state_e                                         state_r       [NUM_MSHRS];
+  mshr_state_e                                         state_nxt     [NUM_MSHRS];
+  logic        [    READ_GEN_W-1:0]                    gen_r         [NUM_MSHRS];
+  logic        [    READ_GEN_W-1:0]                    gen_nxt       [NUM_MSHRS];
+  logic        [        WDOG_W-1:0]                    age_r         [NUM_MSHRS];
+  logic        [        WDOG_W-1:0]                    age_nxt       [NUM_MSHRS];
   logic        [     NUM_MSHRS-1:0]                    port_r;
   logic        [     NUM_MSHRS-1:0]                    port_nxt;
   logic        [     NUM_MSHRS-1:0]                    bypass_r;
   logic        [     NUM_MSHRS-1:0]                    bypass_nxt;
-  logic        [ SECTOR_ADDR_W-1:0]                    sector_r           [NUM_MSHRS];
-  logic        [ SECTOR_ADDR_W-1:0]                    sector_nxt         [NUM_MSHRS];
-  logic        [         WAY_W-1:0]                    way_r              [NUM_MSHRS];
-  logic        [         WAY_W-1:0]                    way_nxt            [NUM_MSHRS];
-  rd_err_e                                             err_r              [NUM_MSHRS];
-  rd_err_e                                             err_nxt            [NUM_MSHRS];
+  logic        [ SECTOR_ADDR_W-1:0]                    sector_r      [NUM_MSHRS];
+  logic        [ SECTOR_ADDR_W-1:0]                    sector_nxt    [NUM_MSHRS];
+  logic        [         WAY_W-1:0]                    way_r         [NUM_MSHRS];
+  logic        [         WAY_W-1:0]                    way_nxt       [NUM_MSHRS];
+  rd_err_e                                             err_r         [NUM_MSHRS];
+  rd_err_e                                             err_nxt       [NUM_MSHRS];
   logic        [     NUM_MSHRS-1:0]                    issue_r;
   logic        [     NUM_MSHRS-1:0]                    issue_nxt;
   logic        [     NUM_MSHRS-1:0]                    on_ar_r;
@@ -114,13 +114,13 @@ module nh_mshr
   logic        [     NUM_MSHRS-1:0]                    tag_done_nxt;
   logic        [     NUM_MSHRS-1:0]                    reserved_r;
   logic        [     NUM_MSHRS-1:0]                    reserved_nxt;
-  logic        [    ROB_SLOT_W-1:0]                    head_r             [NUM_MSHRS];
-  logic        [    ROB_SLOT_W-1:0]                    head_nxt           [NUM_MSHRS];
-  logic        [    ROB_SLOT_W-1:0]                    tail_r             [NUM_MSHRS];
-  logic        [    ROB_SLOT_W-1:0]                    tail_nxt           [NUM_MSHRS];
-  logic        [WAITER_COUNT_W-1:0]                    count_r            [NUM_MSHRS];
-  logic        [WAITER_COUNT_W-1:0]                    count_nxt          [NUM_MSHRS];
-  logic        [    ROB_SLOT_W-1:0]                    link_r             [ROB_SLOTS];
+  logic        [    ROB_SLOT_W-1:0]                    head_r        [NUM_MSHRS];
+  logic        [    ROB_SLOT_W-1:0]                    head_nxt      [NUM_MSHRS];
+  logic        [    ROB_SLOT_W-1:0]                    tail_r        [NUM_MSHRS];
+  logic        [    ROB_SLOT_W-1:0]                    tail_nxt      [NUM_MSHRS];
+  logic        [WAITER_COUNT_W-1:0]                    count_r       [NUM_MSHRS];
+  logic        [WAITER_COUNT_W-1:0]                    count_nxt     [NUM_MSHRS];
+  logic        [    ROB_SLOT_W-1:0]                    link_r        [ROB_SLOTS];
   logic        [     NUM_MSHRS-1:0]                    free_vec;
   logic        [     NUM_MSHRS-1:0]                    wait_vec;
   logic        [     NUM_MSHRS-1:0]                    expired;
@@ -164,117 +164,29 @@ module nh_mshr
   // ---------------------------------------------------------------------------
   // Allocation candidates, taken in rotation from the free vector
 
-  logic        [   CACHE_BANKS-1:0]                    cand_valid_r;
-  logic        [   CACHE_BANKS-1:0][       MSHR_W-1:0] cand_idx_r;
-  logic        [        MSHR_W-1:0]                    alloc_ptr_r;
-  logic        [     NUM_MSHRS-1:0]                    cand_mask;
-  logic        [     NUM_MSHRS-1:0]                    upper_mask;
-  logic        [     NUM_MSHRS-1:0]                    pick_upper_vec;
-  logic        [     NUM_MSHRS-1:0]                    pick_lower_vec;
-  logic                                                upper_first_found;
-  logic        [        MSHR_W-1:0]                    upper_first;
-  logic                                                upper_second_found;
-  logic        [        MSHR_W-1:0]                    upper_second;
-  logic                                                lower_first_found;
-  logic        [        MSHR_W-1:0]                    lower_first;
-  logic                                                lower_second_found;
-  logic        [        MSHR_W-1:0]                    lower_second;
-  logic                                                pick_first_found;
-  logic        [        MSHR_W-1:0]                    pick_first;
-  logic                                                pick_second_found;
-  logic        [        MSHR_W-1:0]                    pick_second;
+  logic        [   CACHE_BANKS-1:0]                    cand_valid;
+  logic        [   CACHE_BANKS-1:0][       MSHR_W-1:0] cand_idx;
 
   always_comb begin
-    cand_mask = '0;
-    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
-      if (cand_valid_r[bank]) begin
-        cand_mask[cand_idx_r[bank]] = 1'b1;
-      end
-    end
     for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
-      free_vec[mshr]   = state_r[mshr] == M_FREE && !reserved_r[mshr] && !on_ar_r[mshr];
-      upper_mask[mshr] = mshr >= int'(alloc_ptr_r);
+      free_vec[mshr] = state_r[mshr] == M_FREE && !reserved_r[mshr] && !on_ar_r[mshr];
     end
   end
 
-  assign pick_upper_vec = free_vec & ~cand_mask & upper_mask;
-  assign pick_lower_vec = free_vec & ~cand_mask & ~upper_mask;
-
-  nh_find_first2 #(
-      .N(NUM_MSHRS)
-  ) u_pick_upper (
-      .i_vec          (pick_upper_vec),
-      .o_first_found  (upper_first_found),
-      .o_first_idx    (upper_first),
-      .o_first_onehot (),
-      .o_second_found (upper_second_found),
-      .o_second_idx   (upper_second),
-      .o_second_onehot()
+  nh_mshr_candidates #(
+      .NUM_MSHRS(NUM_MSHRS),
+      .MSHR_W   (MSHR_W)
+  ) u_candidates (
+      .i_clk,
+      .i_rst_n,
+      .i_free (free_vec),
+      .i_take (i_alloc_take),
+      .o_valid(cand_valid),
+      .o_idx  (cand_idx)
   );
 
-  nh_find_first2 #(
-      .N(NUM_MSHRS)
-  ) u_pick_lower (
-      .i_vec          (pick_lower_vec),
-      .o_first_found  (lower_first_found),
-      .o_first_idx    (lower_first),
-      .o_first_onehot (),
-      .o_second_found (lower_second_found),
-      .o_second_idx   (lower_second),
-      .o_second_onehot()
-  );
-
-  always_comb begin
-    pick_first_found = upper_first_found || lower_first_found;
-    pick_first = upper_first_found ? upper_first : lower_first;
-    if (upper_second_found) begin
-      pick_second_found = 1'b1;
-      pick_second = upper_second;
-    end else if (upper_first_found) begin
-      pick_second_found = lower_first_found;
-      pick_second = lower_first;
-    end else begin
-      pick_second_found = lower_second_found;
-      pick_second = lower_second;
-    end
-  end
-
-  assign o_alloc_ok  = cand_valid_r;
-  assign o_alloc_idx = cand_idx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cand_valid_r <= '0;
-      cand_idx_r   <= '0;
-      alloc_ptr_r  <= '0;
-    end else begin
-      logic need_first;
-      logic need_second;
-      need_first  = !cand_valid_r[0] || i_alloc_take[0];
-      need_second = !cand_valid_r[1] || i_alloc_take[1];
-      if (need_first && need_second) begin
-        cand_valid_r <= {pick_second_found, pick_first_found};
-        cand_idx_r   <= {pick_second, pick_first};
-        if (pick_second_found) begin
-          alloc_ptr_r <= pick_second + 1'b1;
-        end else if (pick_first_found) begin
-          alloc_ptr_r <= pick_first + 1'b1;
-        end
-      end else if (need_first) begin
-        cand_valid_r[0] <= pick_first_found;
-        cand_idx_r[0]   <= pick_first;
-        if (pick_first_found) begin
-          alloc_ptr_r <= pick_first + 1'b1;
-        end
-      end else if (need_second) begin
-        cand_valid_r[1] <= pick_first_found;
-        cand_idx_r[1]   <= pick_first;
-        if (pick_first_found) begin
-          alloc_ptr_r <= pick_first + 1'b1;
-        end
-      end
-    end
-  end
+  assign o_alloc_ok  = cand_valid;
+  assign o_alloc_idx = cand_idx;
 
   // Port choice: fewer reads outstanding, ties to port 0, and two allocations
   // in one cycle take one port each. While one port alone is marked blocked,
@@ -615,7 +527,7 @@ module nh_mshr
     // Candidates taken by a decision are reserved until their allocation
     for (int bank = 0; bank < CACHE_BANKS; bank++) begin
       if (i_alloc_take[bank]) begin
-        reserved_nxt[cand_idx_r[bank]] = 1'b1;
+        reserved_nxt[cand_idx[bank]] = 1'b1;
       end
     end
 
@@ -761,18 +673,14 @@ module nh_mshr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_alloc_valid[bank] |-> state_r[i_alloc[bank].mshr] == M_FREE
         && (reserved_r[i_alloc[bank].mshr] || (i_alloc[bank].refetch && i_alloc_take[bank]
-        && i_alloc[bank].mshr == cand_idx_r[bank])))
+        && i_alloc[bank].mshr == cand_idx[bank])))
     else $error("nh_mshr: allocation of an MSHR that was not reserved");
-
-    a_take_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_take[bank] |-> cand_valid_r[bank])
-    else $error("nh_mshr: candidate taken while there was none");
 
     a_take_then_alloc :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_alloc_take[bank] && !(i_alloc_valid[bank] && i_alloc[bank].refetch)
         |=> i_alloc_valid[bank] && i_alloc[bank].mshr == $past(
-        cand_idx_r[bank]
+        cand_idx[bank]
     ))
     else $error("nh_mshr: a taken candidate was not allocated in the next cycle");
 
@@ -786,11 +694,6 @@ module nh_mshr
         i_tagop_done[bank] |-> state_r[i_tagop_done_mshr[bank]] == M_DONE)
     else $error("nh_mshr: tag update done for an MSHR not in its error fill");
   end
-
-  a_candidates_differ :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      &cand_valid_r |-> cand_idx_r[0] != cand_idx_r[1])
-  else $error("nh_mshr: both banks hold the same candidate");
 
   a_waiters_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
