@@ -62,7 +62,7 @@ async def test_descriptor_double_error_until_rewrite(dut):
     await env.write_table(0, table)
     if await env.read(regs.ECC_INJECT) >> 31:
         env.fail("ARM still set after the commit that should have taken the error")
-    env.expected_ecc[Ram.DESC] = (0, 1, 16)
+    env.expected_ecc[Ram.DESC] = (0, 1, 1)
 
     # The first job that looks the table up finds the error and clears the valid bit
     desc = env.make_job(0, [[1, 2], [3]], next(tags), dest=1)
@@ -80,8 +80,9 @@ async def test_descriptor_double_error_until_rewrite(dut):
         await env.submit(0, desc, results=[env.model.run(desc, 0, None, Reason.TABLE_INVALID)])
     await env.check()
     later_double = (await ecc_counts(env, Ram.DESC))[1]
-    dut._log.info(f"ECC_DOUBLE[0] {first_double} after the TABLE_ECC job, {later_double} after two TABLE_INVALID "
-                  f"jobs")
+    if (first_double, later_double) != (1, 1):
+        env.fail(f"ECC_DOUBLE[0] {first_double} after the TABLE_ECC job and {later_double} after two TABLE_INVALID "
+                 f"jobs, expected 1 and 1: the later jobs must not read the word")
 
     # A rewrite of the same descriptor makes the table usable again, with a clean word
     await env.write_table(0, table)
@@ -127,7 +128,7 @@ async def test_commit_meets_descriptor_double_error(dut):
             env.fail(f"spacing {spacing}: table 0 reads invalid after the commit's response "
                      f"(job {'rejected' if outcomes[-1] == 'E' else 'ran'})")
         await env.submit(0, env.make_job(0, [[4, 5]], next(tags), dest=1))
-        env.expected_ecc[Ram.DESC] = (0, rejected, 16 * rejected)
+        env.expected_ecc[Ram.DESC] = (0, rejected, rejected)
         if spacing % 8 == 7:
             await env.check()
     dut._log.info(f"job outcomes by spacing 0 to 47 (E TABLE_ECC, . new descriptor): {''.join(outcomes)}")
@@ -468,7 +469,7 @@ async def index_beat_case(env, queue, tags, idx64, held="indices"):
     if job.record.index != first:
         env.fail(f"CSR_ECC record INDEX {job.record.index}, expected o[0] = {first}")
     low_single, low_double, high_double = env.expected_ecc.get(Ram.CSRBUF, (0, 0, 0))
-    env.expected_ecc[Ram.CSRBUF] = (low_single, low_double + 1, high_double + 16)
+    env.expected_ecc[Ram.CSRBUF] = (low_single, low_double + 1, high_double + 1)
     await env.check()
     await check_idle_resources(env)
 
