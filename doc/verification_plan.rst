@@ -379,14 +379,15 @@ Row errors and timeouts
      - S4
    * - test_default_watchdog (``test_gaps_a.py``)
      - The read-port limits at their reset value of 4,096 cycles, never
-       written. In one job a row read is answered 3,640 cycles after its
-       address, one 4,340 cycles after and one never. The first must be used,
-       because it came less than 4,096 cycles after its index read and so
-       before the read's MSHR can have reached that age. The other two must
-       fail with ROW_TIMEOUT, and the completion record may not come before
-       4,097 cycles after the index read of the unanswered row. The late
-       response must count once in LATE_RESPONSE, and both rows are then read
-       again from memory.
+       written. In one job six row reads are answered about 4,094 to 4,099
+       cycles after their AR handshake, one 3,640 cycles after and one never.
+       By the specification's section Watchdogs and late responses, an answer
+       taken up to LIMIT + 1 cycles after the handshake must be used, and a
+       later one must fail its rows with ROW_TIMEOUT and count once as
+       LATE_RESPONSE. Answers at exactly 4,097 and 4,098 cycles must be among
+       them. The unanswered read must fail, and the completion record may not
+       come before its retirement, 4,098 cycles after its AR handshake. The
+       failed rows are then read again from memory.
      - E7, C3, I3
      - R8
 
@@ -1328,11 +1329,10 @@ Not verified yet
   RAM write, still cleared the new valid bit (a fault found by reading the
   RTL). The steps therefore do not reach that cycle, and the fault has no
   test at the ports.
-* At the default limit of 4,096 cycles the ports only bound the retirement
-  of a row read, since they do not show its MSHR allocation
-  (test_default_watchdog). The retirement at an age of exactly LIMIT + 1 is
-  checked in the cache bench at a limit of 200 cycles (test_watchdog_window)
-  and at the top at 64 cycles (test_generation_wrap).
+* At the default limit of 4,096 cycles only reads that AR accepted are timed
+  (test_default_watchdog). A read that waits behind a stalled AR is retired
+  4,097 cycles after its MSHR allocation, which the ports do not show, and
+  this is checked only at a limit of 500 cycles (test_port_blocks_ar).
 * Resources after an abort or a timeout (I3) are checked only by later jobs
   completing and, in the cache bench, by every MSHR being free at the end of a
   test. No job needs all 256 MSHRs and 512 gather-buffer slots after an

@@ -7,7 +7,7 @@ from cocotb.utils import get_sim_time
 from nh_model import EarlyEnd, Fmt, Pool, Ram, Reason, Status, TableDesc
 from nhtb import regs
 from nhtb.ctrl import Fault
-from nhtb.env import PERIOD_PS, Env
+from nhtb.env import Env
 from nhtb.resources import check_idle_resources
 
 RESET_LIMIT = 4096
@@ -28,12 +28,6 @@ async def wait_until(env, predicate, max_cycles, what, poll=8):
         if env.cycle - start > max_cycles:
             env.fail(f"{what} not seen within {max_cycles} cycles")
         await ClockCycles(env.dut.clk, poll)
-
-
-def cycle_at(time_ns, anchor):
-    """Bench cycle of a simulation time, from an (env.cycle, time in ns) pair taken together."""
-    cycle, at_ns = anchor
-    return cycle + round((time_ns - at_ns) * 1000 / PERIOD_PS)
 
 
 def ctrl_reads_over(env, start, end):
@@ -142,69 +136,68 @@ async def test_commit_meets_descriptor_double_error(dut):
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")
 async def test_default_watchdog(dut):
-    """Row reads at the reset limit of 4,096 cycles: one answered inside it, one late and one never answered."""
+    """Row reads at the reset limit of 4,096 cycles: answers on both sides of the window's end, and one never answered."""
     env = await Env.create(dut, seed=42, max_cycles=25_000)
     for address in (regs.WDOG_RD0, regs.WDOG_RD1):
         value = await env.read(address)
         if value != RESET_LIMIT:
             env.fail(f"watchdog register {address:#06x} reads {value}, expected its reset value {RESET_LIMIT}")
     await env.setup_queue(0)
-    env.hbm.set_fixed_latency(40)
+    latency = 40
+    env.hbm.set_fixed_latency(latency)
     table = env.new_table(64, 16, Fmt.FP32, stride=64, base=env.alloc(64 * 64, 64))
     await env.write_table(0, table)
 
     def sector(row):
         return table.row_address(row) // 64
 
-    # The inside answer comes 3,640 cycles after its address, the late one 4,340 after
-    inside, late, lost = 3, 9, 17
+    # One row well inside the window, six whose answers are due 4,094 to 4,099
+    # cycles after their address, and one never answered
+    inside, lost = 3, 17
+    edge = [20, 21, 22, 23, 24, 25]
     env.hbm.delays[sector(inside)] = 3_600
-    env.hbm.delays[sector(late)] = 4_300
+    for k, row in enumerate(edge):
+        env.hbm.delays[sector(row)] = RESET_LIMIT - 2 + k - latency
     env.hbm.drops[sector(lost)] = 1
-    env.model.row_faults = {sector(late): Reason.ROW_TIMEOUT, sector(lost): Reason.ROW_TIMEOUT}
-    bags = [[1, inside, 2], [late, 4], [5], [lost], [6, 7]]
+    bags = [[1, inside, 2], [edge[0], 4], [edge[1]], [5, edge[2]], [lost], [edge[3], 6], [edge[4]], [edge[5], 7]]
     desc = env.make_job(0, bags, 0x4201, dest=1)
-    anchor = (env.cycle, get_sim_time("ns"))
     mark = len(env.hbm.log)
     job = await env.submit(0, desc)
     await env.wait_jobs(max_cycles=20_000)
-    env.model.row_faults = {}
 
     reads = {row: [read for read in env.hbm.log[mark:] if read.address // 64 == sector(row)]
-             for row in (inside, late, lost)}
+             for row in [inside, lost] + edge}
     for row, found in reads.items():
         if len(found) != 1:
             env.fail(f"row {row} was read {len(found)} times, expected once")
-    await wait_until(env, lambda: hasattr(reads[late][0], "answered"), 2_000, "the late response taken")
-    env.expected_late = (1, 1)
+    answered = [reads[row][0] for row in [inside] + edge]
+    await wait_until(env, lambda: all(hasattr(read, "answered") for read in answered), 2_000,
+                     "every answer taken")
 
-    # A row read's MSHR is allocated only after its index has arrived, so the
-    # cycles from the index read's address to the answer bound its age from above
-    position = {row: next(k for k, index in enumerate(i for bag in bags for i in bag) if index == row)
-                for row in reads}
-    index_at = {row: cycle_at(ctrl_reads_over(env, desc.indices + 4 * position[row],
-                                                    desc.indices + 4 * position[row] + 4)[0][0], anchor)
-                for row in reads}
-    inside_read, late_read, lost_read = reads[inside][0], reads[late][0], reads[lost][0]
-    inside_age = inside_read.answered - index_at[inside]
-    late_after = late_read.answered - late_read.accepted
-    dut._log.info(f"inside answer at most {inside_age} cycles after allocation, late answer {late_after} cycles "
-                  f"after its address, lost read's address at cycle {lost_read.accepted}, completion at cycle "
+    # A read accepted by AR in cycle A uses a beat taken in cycles A + 1 to
+    # A + LIMIT + 1 and fails from A + LIMIT + 2 on, when its answer is late
+    spans = {row: reads[row][0].answered - reads[row][0].accepted for row in [inside] + edge}
+    failed = [row for row, span in spans.items() if span > RESET_LIMIT + 1]
+    dut._log.info(f"answers taken {sorted(spans.values())} cycles after their address, rows {failed} expected to "
+                  f"fail; lost read's address at cycle {reads[lost][0].accepted}, completion at cycle "
                   f"{job.record_cycle}")
-    if inside_age >= RESET_LIMIT - 4:
-        env.fail(f"the inside answer came {inside_age} cycles after its index read, too late to require its use")
-    if late_after < RESET_LIMIT + 2:
-        env.fail(f"the late answer came {late_after} cycles after its address, too early to require a time-out")
+    for span in (RESET_LIMIT + 1, RESET_LIMIT + 2):
+        if span not in spans.values():
+            env.fail(f"no answer was taken {span} cycles after its address, so the end of the window was not met")
+    env.model.row_faults = {sector(row): Reason.ROW_TIMEOUT for row in failed + [lost]}
+    job.results = [env.model.run(desc, 0, table)]
+    env.model.row_faults = {}
+    env.expected_late = (len(failed), len(failed))
 
-    # The lost read cannot be retired before LIMIT + 1 cycles after its allocation
-    if job.record_cycle < index_at[lost] + RESET_LIMIT + 1:
-        env.fail(f"completion at cycle {job.record_cycle}, before the lost read can have been retired "
-                 f"(index read at {index_at[lost]})")
+    # The unanswered read is retired in cycle A + LIMIT + 2, before its job completes
+    if job.record_cycle <= reads[lost][0].accepted + RESET_LIMIT + 1:
+        env.fail(f"completion at cycle {job.record_cycle}, before the lost read (address accepted at "
+                 f"{reads[lost][0].accepted}) can have been retired")
     await env.check()
     await check_idle_resources(env)
 
     # The failed rows are read from memory again and used
-    await env.submit(0, env.make_job(0, [[late, lost], [inside]], 0x4202, dest=1))
+    await env.submit(0, env.make_job(0, [failed + [lost], [inside]], 0x4202, dest=1))
     await env.finish()
     await check_idle_resources(env)
 
