@@ -1324,11 +1324,11 @@ Not verified yet
   have no test. Rings wrap only in test_random, where it depends on the ring
   sizes drawn, and no test checks a wrap.
 * test_commit_meets_descriptor_double_error steps the commit one cycle at a
-  time across the job's descriptor lookup and passed on a design in which a
-  TABLE_ECC clear of the old word, decoded in the cycle after the commit's
-  RAM write, still cleared the new valid bit (a fault found by reading the
-  RTL). The steps therefore do not reach that cycle, and the fault has no
-  test at the ports.
+  time across the job's descriptor lookup, and it passed on an earlier design
+  in which a TABLE_ECC clear of the old word, decoded in the cycle after the
+  commit's RAM write, still cleared the new valid bit (a fault found by
+  reading the RTL and since fixed). The steps do not reach that cycle, so the
+  fault has no test at the ports.
 * At the default limit of 4,096 cycles only reads that AR accepted are timed
   (test_default_watchdog). A read that waits behind a stalled AR is retired
   4,097 cycles after its MSHR allocation, which the ports do not show, and
