@@ -113,6 +113,12 @@ Benches
      - ``nh_fin``
      - ``fin_model.py`` on ``fp_model.py``
      - mean scaling, output formats, poison, packing, job counts, throughput
+   * - regs
+     - ``nh_regs_tdesc``
+     - descriptors and outcomes written into the test
+     - commit checks, lookups, ECC counts, a double error clearing the valid
+       bit once, and a lookup of the old word taken from three cycles before
+       a commit of its table to eight after
    * - cache
      - ``nh_cache_tb``: ``nh_cache`` and ``nh_mshr`` wired together
      - a memory that keeps a version of every sector (``cache_env.py``), a
@@ -629,17 +635,25 @@ Unit test cases
        the mean within 1 ulp of float64 for every n
      - X1, X4, X6 to X9, T3, E8, E9
    * - red
-     - modes_and_dims, slot_patterns, one_row_bags, ecc_injection, throughput,
-       reset_midstream
+     - modes_and_dims, slot_patterns, one_row_bags, ecc_injection,
+       acc_error_behind_row_causes, throughput, reset_midstream
      - index-order pooling with eight bags open, has-data on skipped rows,
-       accumulator single and double errors with their events, at least 0.85
-       beats per cycle
+       accumulator single and double errors with their events, ACC_ECC
+       ranked behind the row causes of its bag, at least 0.85 beats per cycle
      - X7, X9, E2, E4
    * - fin
      - formats_and_pools, mean_cases, random_jobs, throughput
      - mean examples and every power-of-two count, output formats, poison,
        job counts, output rate
      - X3, X8, T3
+   * - regs
+     - commits_and_lookups, ecc_counts, lookup_meets_commit
+     - each commit check on its own, a table ending exactly at 2^48, DISABLE,
+       unwritten tables, a single error counted on every lookup until the
+       next commit, a double error counted once and then TABLE_INVALID, and
+       the valid bit of a commit kept when a lookup of the old word decodes
+       in the cycle after the commit's RAM write
+     - E2, E5
    * - cache
      - the 21 tests of `Cache bench`_
      - see `Cache bench`_
@@ -852,7 +866,8 @@ Items are numbered in the order of their section of the requirements.
      - test_ecc_matrix, red ecc_injection
    * - E5
      - descriptor double error rejects the table's jobs until rewritten
-     - test_ecc_matrix (one job only, see `Not verified yet`_)
+     - test_ecc_matrix (one job only, see `Not verified yet`_), regs
+       ecc_counts and lookup_meets_commit
    * - E6
      - row read error poisons the bag, control read error rejects the job
      - test_row_read_errors, test_random, test_control_read_errors,

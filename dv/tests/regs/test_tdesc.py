@@ -1,0 +1,242 @@
+"""nh_regs_tdesc bench: commits, lookups, SECDED errors and lookups that meet a commit of their table."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from nh_structs import Record
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+NUM_TABLES = 64
+ERR_NONE = 0
+ERR_TABLE_INVALID = 4
+ERR_TABLE_ECC = 5
+FMT_FP32, FMT_FP16, FMT_BF16, FMT_INT8, FMT_INT4 = range(5)
+
+TABLE_DESC = Record("table_desc_t", [("base", 48), ("last_row", 32), ("stride", 16), ("dim", 10), ("fmt", 3)])
+TDESC_RSP = Record("tdesc_rsp_t", [("desc", TABLE_DESC.width), ("ok", 1), ("reason", 5)])
+ECC_COUNT = Record("ecc_count_t", [("single", 2), ("double", 2)])
+
+
+def good_desc(rng):
+    """A descriptor that passes every commit check: STRIDE 4 KiB holds any row."""
+    return dict(base=rng.randrange(0, 1 << 40) & ~63, last_row=rng.randrange(1, 1 << 16), stride=4096,
+                dim=4 * rng.randint(1, 128), fmt=rng.randrange(5))
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.single = 0
+        self.double = 0
+        self.responses = []
+        self.commit_cycles = []
+        self.fire_cycles = []
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.i_clk)
+            self.cycle += 1
+            count = ECC_COUNT.unpack(dut.o_ecc_count.value.to_unsigned())
+            self.single += count["single"]
+            self.double += count["double"]
+            if int(dut.o_rsp_valid.value):
+                self.responses.append(TDESC_RSP.unpack(dut.o_rsp.value.to_unsigned()))
+            if int(dut.i_commit_valid.value):
+                self.commit_cycles.append(self.cycle)
+            if int(dut.i_req_valid.value) and int(dut.o_req_ready.value):
+                self.fire_cycles.append(self.cycle)
+
+    async def reset(self):
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        dut.i_commit_valid.value = 0
+        dut.i_commit_disable.value = 0
+        dut.i_commit_table.value = 0
+        dut.i_commit_desc.value = 0
+        dut.i_req_valid.value = 0
+        dut.i_req_table.value = 0
+        dut.i_inject_arm.value = 0
+        dut.i_inject_double.value = 0
+        dut.i_inject_bit.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        await FallingEdge(dut.i_clk)
+
+    async def commit(self, table, desc, disable=False, inject=None):
+        """Commit one descriptor, optionally with one flipped bit (or two), and return the commit's verdict."""
+        dut = self.dut
+        if inject is not None:
+            double, bit = inject
+            dut.i_inject_arm.value = 1
+            dut.i_inject_double.value = int(double)
+            dut.i_inject_bit.value = bit
+        dut.i_commit_desc.value = TABLE_DESC.pack(**desc)
+        dut.i_commit_table.value = table
+        dut.i_commit_disable.value = int(disable)
+        dut.i_commit_valid.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_commit_valid.value = 0
+        for _ in range(10):
+            await RisingEdge(dut.i_clk)
+            done = int(dut.o_commit_done.value)
+            ok = int(dut.o_commit_ok.value)
+            await FallingEdge(dut.i_clk)
+            if done:
+                dut.i_inject_arm.value = 0
+                return ok
+        raise AssertionError(f"commit of table {table} did not finish in 10 cycles")
+
+    async def lookup(self, table):
+        """Look one table up and return its response and the cycle the request was taken."""
+        dut = self.dut
+        before = len(self.responses)
+        dut.i_req_table.value = table
+        dut.i_req_valid.value = 1
+        while True:
+            await RisingEdge(dut.i_clk)
+            taken = int(dut.o_req_ready.value)
+            await FallingEdge(dut.i_clk)
+            if taken:
+                break
+        dut.i_req_valid.value = 0
+        for _ in range(5):
+            await FallingEdge(dut.i_clk)
+        assert len(self.responses) == before + 1, f"lookup of table {table}: {len(self.responses) - before} answers"
+        return self.responses[-1], self.fire_cycles[-1]
+
+    def valid(self, table):
+        return (self.dut.o_valid_bits.value.to_unsigned() >> table) & 1
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start())
+    TABLE_DESC.check_port(dut.i_commit_desc)
+    TDESC_RSP.check_port(dut.o_rsp)
+    bench = Bench(dut)
+    await bench.reset()
+    cocotb.start_soon(bench.monitor())
+    return bench
+
+
+def expect_desc(rsp, desc, table):
+    got = TABLE_DESC.unpack(rsp["desc"])
+    assert rsp["ok"] == 1 and rsp["reason"] == ERR_NONE, f"table {table}: {rsp}"
+    assert got == desc, f"table {table}: descriptor {got}, committed {desc}"
+
+
+@cocotb.test()
+async def commits_and_lookups(dut):
+    """Good, bad and disabling commits, and lookups of written and unwritten tables."""
+    bench = await start(dut)
+    rng = random.Random(SEED)
+    tables = rng.sample(range(NUM_TABLES), 12)
+    held = {}
+    for table in tables[:8]:
+        held[table] = good_desc(rng)
+        assert await bench.commit(table, held[table]) == 1, f"good descriptor of table {table} refused"
+    for table in tables[:8]:
+        expect_desc((await bench.lookup(table))[0], held[table], table)
+    # One rule broken at a time
+    bad = [dict(held[tables[0]], fmt=5), dict(held[tables[1]], dim=6), dict(held[tables[2]], dim=516),
+           dict(held[tables[3]], base=held[tables[3]]["base"] | 2), dict(held[tables[4]], stride=6),
+           dict(held[tables[5]], fmt=FMT_FP32, dim=512, stride=1024),
+           dict(held[tables[6]], base=(1 << 48) - 4096, last_row=1, stride=4096, fmt=FMT_FP32, dim=4)]
+    for table, desc in zip(tables[:7], bad):
+        assert await bench.commit(table, desc) == 0, f"table {table}: bad descriptor {desc} accepted"
+        assert bench.valid(table) == 0
+        rsp, _ = await bench.lookup(table)
+        assert rsp["ok"] == 0 and rsp["reason"] == ERR_TABLE_INVALID, f"table {table}: {rsp}"
+    # The last row may end exactly at 2^48
+    edge = dict(base=(1 << 48) - 6144, last_row=1, stride=4096, fmt=FMT_FP32, dim=512)
+    assert await bench.commit(tables[6], edge) == 1, "a table ending at 2^48 refused"
+    assert await bench.commit(tables[7], held[tables[7]], disable=True) == 0
+    assert bench.valid(tables[7]) == 0
+    for table in tables[8:]:
+        rsp, _ = await bench.lookup(table)
+        assert rsp["ok"] == 0 and rsp["reason"] == ERR_TABLE_INVALID, f"unwritten table {table}: {rsp}"
+    assert bench.single == 0 and bench.double == 0, f"ECC counts {bench.single}, {bench.double} without errors"
+
+
+@cocotb.test()
+async def ecc_counts(dut):
+    """A single error counts on every lookup until the next commit, a double error once, then TABLE_INVALID."""
+    bench = await start(dut)
+    rng = random.Random(SEED + 1)
+    table = 17
+    desc = good_desc(rng)
+    assert await bench.commit(table, desc, inject=(False, 2 * rng.randrange(14)))
+    for lookups in range(1, 4):
+        expect_desc((await bench.lookup(table))[0], desc, table)
+        assert bench.single == lookups, f"{bench.single} single counts after {lookups} lookups"
+    assert await bench.commit(table, desc)
+    expect_desc((await bench.lookup(table))[0], desc, table)
+    assert bench.single == 3, "a single error counted after the commit rewrote the word"
+
+    assert await bench.commit(table, desc, inject=(True, 2 * rng.randrange(14)))
+    rsp, _ = await bench.lookup(table)
+    assert rsp["ok"] == 0 and rsp["reason"] == ERR_TABLE_ECC, f"double error: {rsp}"
+    assert bench.double == 1 and bench.valid(table) == 0
+    for _ in range(2):
+        rsp, _ = await bench.lookup(table)
+        assert rsp["ok"] == 0 and rsp["reason"] == ERR_TABLE_INVALID, f"after the double error: {rsp}"
+    assert bench.double == 1, f"{bench.double} double counts for one word"
+    assert await bench.commit(table, desc)
+    expect_desc((await bench.lookup(table))[0], desc, table)
+
+
+@cocotb.test()
+async def lookup_meets_commit(dut):
+    """A lookup of a word with a double error taken from 3 cycles before a clean commit of its table to 8 after.
+
+    The lookup takes the old word (TABLE_ECC) or the new descriptor, and the commit's valid bit holds either way,
+    also when the lookup decodes the old word the cycle after the commit wrote the RAM.
+    """
+    bench = await start(dut)
+    rng = random.Random(SEED + 2)
+    table = 40
+    seen = {}
+    for gap in range(-3, 9):
+        old = good_desc(rng)
+        new = good_desc(rng)
+        assert await bench.commit(table, old, inject=(True, 2 * rng.randrange(14)))
+        double_before = bench.double
+        commits_before = len(bench.commit_cycles)
+        if gap < 0:
+            look = cocotb.start_soon(bench.lookup(table))
+            for _ in range(-gap):
+                await FallingEdge(dut.i_clk)
+            assert await bench.commit(table, new) == 1
+        else:
+            commit = cocotb.start_soon(bench.commit(table, new))
+            for _ in range(gap):
+                await FallingEdge(dut.i_clk)
+            look = cocotb.start_soon(bench.lookup(table))
+            assert await commit == 1
+        rsp, fire = await look
+        for _ in range(4):
+            await FallingEdge(dut.i_clk)
+        distance = fire - bench.commit_cycles[commits_before]
+        if rsp["ok"]:
+            expect_desc(rsp, new, table)
+            outcome = "new"
+            assert bench.double == double_before, f"distance {distance}: the new descriptor counted a double error"
+        else:
+            assert rsp["reason"] == ERR_TABLE_ECC, f"distance {distance}: {rsp}"
+            outcome = "old"
+            assert bench.double == double_before + 1, f"distance {distance}: {bench.double - double_before} counts"
+        assert bench.valid(table) == 1, f"distance {distance} ({outcome}): the commit's valid bit was cleared"
+        expect_desc((await bench.lookup(table))[0], new, table)
+        seen[distance] = outcome
+    dut._log.info("outcome by cycles from the commit to the lookup: %s", seen)
+    # The RAM is written three cycles after the commit is taken, and a lookup taken one cycle before that
+    # decodes the old word the cycle after the write
+    assert seen.get(2) == "old", f"the lookup one cycle ahead of the commit's write was not reached: {seen}"
+    assert seen.get(3) == "new" or seen.get(4) == "new", f"no lookup after the commit's write: {seen}"
