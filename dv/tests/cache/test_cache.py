@@ -6,7 +6,8 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from cache_env import (ERR_CACHE_DATA_ECC, ERR_CACHE_TAG_ECC, ERR_LRU_ECC, RAM_DATA, RAM_LRU, RAM_TAG,
-                       RD_DECERR, RD_OK, RD_SLVERR, RD_TIMEOUT, SECTOR_SPACE, SETS, WAYS, CacheBench, set_of)
+                       OKAY, RD_DECERR, RD_OK, RD_SLVERR, RD_TIMEOUT, SECTOR_SPACE, SETS, SLVERR, WAYS, CacheBench,
+                       sector_data, set_of)
 
 
 def same_set(base, count):
@@ -449,6 +450,38 @@ async def test_watchdog_window(dut):
 
 
 @cocotb.test()
+async def test_answer_on_other_port(dut):
+    """A response carrying a waiting read's ID on the other read port is late,
+    whether it comes in the same cycle as the read's own answer or before it:
+    it is dropped and counted, and the read takes only the answer of its port."""
+    bench = await start(dut, seed=47)
+    bench.latency = (300, 300)
+    cases = [
+        # sector, fate of the real read, response on the other port, cycles ahead of the real one
+        (0x3301, "ok", OKAY, 0),
+        (0x3302, "slverr", OKAY, 0),
+        (0x3303, "ok", SLVERR, 0),
+        (0x3304, "ok", OKAY, 120),
+    ]
+    for sector, fate, other_resp, lead in cases:
+        bench.set_fate(sector, fate)
+        late = bench.late_events
+        slot = bench.request(sector)
+        await bench.wait_for(lambda sector=sector: bench.reads_of(sector), 200, f"the read of {sector:#x}")
+        read = bench.reads_of(sector)[0]
+        # Data the bench never wrote, so the row check fails if it is taken
+        bench.send_response(1 - read.port, read.rid, sector, data=sector_data(sector, 7), resp=other_resp,
+                            due=read.due - lead)
+        await bench.drain()
+        assert bench.late_events == late + 1, f"{sector:#x}: the other port's response was not counted late"
+        expect = RD_SLVERR if fate == "slverr" else RD_OK
+        assert errors_of(bench, [slot]) == {slot: expect}, f"{sector:#x}: {errors_of(bench, [slot])}"
+        answered = [cycle for req, _, _, cycle in bench.results if req.slot == slot][-1]
+        assert answered >= read.due, f"{sector:#x}: replayed at {answered}, before its own answer at {read.due}"
+        assert len(bench.reads_of(sector)) == 1
+
+
+@cocotb.test()
 async def test_ecc_recovery(dut):
     """Double errors in tag, data and LRU words are recovered without wrong data."""
     bench = await start(dut, seed=23)
@@ -536,11 +569,50 @@ async def test_ecc_single_counted_once(dut):
 
 
 @cocotb.test()
+async def test_ecc_double_counted_once(dut):
+    """A double error in a cached data, tag or LRU word, hit 52 times back to back
+    and spaced out, gives one event and one count with every answer right. A tag
+    or LRU word found by the invalidate walk reports the set's lowest sector."""
+    bench = await start(dut, seed=61)
+
+    async def hammer(sector):
+        slots = await bench.run_requests([sector] * 40)
+        for _ in range(12):
+            slots += await bench.run_requests([sector])
+        assert set(errors_of(bench, slots).values()) == {RD_OK}
+
+    for ram, reason, name, sector, bit in ((RAM_DATA, ERR_CACHE_DATA_ECC, "data", 0x4343, 4),
+                                           (RAM_TAG, ERR_CACHE_TAG_ECC, "tag", 0x5454, 6),
+                                           (RAM_LRU, ERR_LRU_ECC, "lru", 0x6565, 2)):
+        events_before = len(bench.cache_events)
+        bench.arm_injection(ram, bit, True)
+        await bench.run_requests([sector])
+        await bench.injected(ram)
+        await hammer(sector)
+        events = bench.cache_events[events_before:]
+        assert [(reason, sector)] == [event[1:] for event in events], (name, events)
+        assert bench.ecc[f"{name}_double"] == 1, (name, bench.ecc)
+
+    # The walk meets the word before any lookup does
+    for ram, reason, name, sector in ((RAM_TAG, ERR_CACHE_TAG_ECC, "tag", 0x2F7A3),
+                                      (RAM_LRU, ERR_LRU_ECC, "lru", 0x3E6B1)):
+        events_before = len(bench.cache_events)
+        bench.arm_injection(ram, 6, True)
+        await bench.run_requests([sector])
+        await bench.injected(ram)
+        await bench.invalidate(everything=True)
+        events = bench.cache_events[events_before:]
+        assert [(reason, sector % SETS)] == [event[1:] for event in events], (name, events)
+        assert bench.ecc[f"{name}_double"] == 2, (name, bench.ecc)
+    assert bench.ecc["data_single"] == 0 and bench.ecc["tag_single"] == 0 and bench.ecc["lru_single"] == 0
+
+
+@cocotb.test()
 async def test_data_events_with_error_port_held(dut):
     """The cache's error port is held back while two data double errors wait and
     lookups of another corrupted line keep coming: new requests wait for room in
-    the event FIFO, so each of the lookups in flight and their retries report
-    without overflowing it."""
+    the event FIFO, and each corrupted line reports once however many lookups
+    meet it."""
     bench = await start(dut, seed=59)
     first, second = 0x1A0, 0x2C4
     for sector in (first, second):
@@ -558,9 +630,8 @@ async def test_data_events_with_error_port_held(dut):
     await bench.drain()
     assert set(errors_of(bench, slots).values()) == {RD_OK}
     events = [index for _, reason, index in bench.cache_events if reason == ERR_CACHE_DATA_ECC]
-    assert events.count(first) == 2, events
-    assert 1 <= events.count(second) <= 8, events
-    assert bench.ecc["data_double"] == len(events)
+    assert events == [first, second], events
+    assert bench.ecc["data_double"] == 2
 
 
 @cocotb.test()
