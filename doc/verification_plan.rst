@@ -1293,6 +1293,10 @@ Not verified yet
   show when a row read is retired, and test_generation_wrap takes it from the
   poisoned bags for responses that come less than LIMIT + 2 cycles after
   their address.
-* No test has a bag with both an accumulator double error and a row error,
-  so the place of ACC_ECC among a bag's causes (interface specification,
-  section Completion record) is not checked.
+* The place of ACC_ECC among a bag's causes (interface specification,
+  section Completion record) is checked only in the red bench
+  (acc_error_behind_row_causes). No top test has a bag with both an
+  accumulator double error and a row error.
+* The orders in which error records reach the log, which the interface
+  specification fixes for three groups in section Errors, are not checked.
+  The top bench accepts any of the expected records up to 32.
