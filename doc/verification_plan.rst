@@ -44,8 +44,9 @@ expected STATUS, REASON, QUEUE, JOB_TAG and INDEX, and the error log, which the
 bench pops through the registers after each batch of jobs, must hold the
 model's records (REASON, QUEUE, JOB_TAG, BAG, TABLE, INDEX), one for one.
 Cache records are matched on their reason with zero job fields and any INDEX,
-and up to four more of the same reason are accepted, because the
-specification does not say how many lookups report one bad word. Each
+and up to four more of the same reason are accepted. This is wider than the
+interface specification, which gives one record per bad cache word (section
+Corrected errors). Each
 ERR_COUNT must equal the records logged for its reason, and once the log has
 dropped records the counts must add up to the records logged and dropped.
 Which records the log keeps when it overflows, and the orders among them
