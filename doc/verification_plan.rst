@@ -769,6 +769,12 @@ fixed seed of its own.
        with a double error found first by the invalidate walk give one event
        each with INDEX the set's lowest sector.
      -
+   * - test_three_bad_lines_in_a_bank
+     - Double errors in three data lines of one bank, hit in turn ten times
+       each. Every answer is correct, each line reports once to ten times
+       (with seed 1: once, once and three times, the bound of two dropped
+       lines per bank), and ECC_DOUBLE counts every event.
+     -
    * - test_data_events_with_error_port_held
      - The error port is held back while two data double errors wait and
        eight lookups of another corrupted line arrive. New requests wait for

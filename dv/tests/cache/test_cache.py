@@ -575,6 +575,26 @@ async def test_ecc_double_counted_once(dut):
 
 
 @cocotb.test()
+async def test_three_bad_lines_in_a_bank(dut):
+    """Double errors in three data lines of one bank, hit in turn: every answer is
+    right, and each line is counted and logged at least once and at most once per
+    lookup, since a bank drops only two lines at a time."""
+    bench = await start(dut, seed=67)
+    lines = [0x1100, 0x1202, 0x1304]
+    for sector in lines:
+        bench.arm_injection(RAM_DATA, 4, True)
+        await bench.run_requests([sector])
+        await bench.injected(RAM_DATA)
+    slots = await bench.run_requests(lines * 10)
+    assert set(errors_of(bench, slots).values()) == {RD_OK}
+    events = [index for _, reason, index in bench.cache_events if reason == ERR_CACHE_DATA_ECC]
+    dut._log.info(f"events per line: {[events.count(sector) for sector in lines]}")
+    assert sorted(set(events)) == lines, events
+    assert all(1 <= events.count(sector) <= 10 for sector in lines), events
+    assert bench.ecc["data_double"] == len(events)
+
+
+@cocotb.test()
 async def test_data_events_with_error_port_held(dut):
     """The cache's error port is held back while two data double errors wait and
     lookups of another corrupted line keep coming: new requests wait for room in
