@@ -44,8 +44,9 @@ expected STATUS, REASON, QUEUE, JOB_TAG and INDEX, and the error log, which the
 bench pops through the registers after each batch of jobs, must hold the
 model's records (REASON, QUEUE, JOB_TAG, BAG, TABLE, INDEX), one for one.
 Cache records are matched on their reason with zero job fields and any INDEX,
-and up to four more of the same reason are accepted, because the
-specification does not say how many lookups report one bad word. Each
+and up to four more of the same reason are accepted. This is wider than the
+interface specification, which gives one record per bad cache word (section
+Corrected errors). Each
 ERR_COUNT must equal the records logged for its reason, and once the log has
 dropped records the counts must add up to the records logged and dropped.
 Which records the log keeps when it overflows, and the orders among them
@@ -864,6 +865,12 @@ fixed seed of its own.
        ECC_DOUBLE count, and every answer is correct. A tag and an LRU word
        with a double error found first by the invalidate walk give one event
        each with INDEX the set's lowest sector.
+     -
+   * - test_three_bad_lines_in_a_bank
+     - Double errors in three data lines of one bank, hit in turn ten times
+       each. Every answer is correct, each line reports once to ten times
+       (with seed 1: once, once and three times, the bound of two dropped
+       lines per bank), and ECC_DOUBLE counts every event.
      -
    * - test_data_events_with_error_port_held
      - The error port is held back while two data double errors wait and
