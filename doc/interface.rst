@@ -1318,10 +1318,10 @@ Retirement advances the generation of the transaction's ID (8 bits). A
 response whose ID does not name a transaction waiting for it is dropped and
 counted as LATE_RESPONSE, and the port keeps working. On the read ports a
 response names a read only on the port the read was issued on (see `Read ports
-and a blocked AR channel`_). MSHRs and transaction
-slots are allocated in rotation, so an ID is reused under the same generation
-only after 256 retirements of it, at least 256 x LIMIT cycles. A memory system
-must not return a response later than that.
+and a blocked AR channel`_). MSHRs and transaction slots are allocated in
+rotation, so an ID is reused under the same generation only after 256
+retirements of it, at least 256 x LIMIT cycles. A memory system must not
+return a response later than that.
 
 For the read ports the bound is 255 x (LIMIT + 1) cycles after the AR
 handshake, with LIMIT the smaller of the two read-port limits while the
