@@ -3,7 +3,8 @@
 // The test answers every accepted read through i_answer with its data, its
 // response and the cycle it is due, or drops it. We hold the answered reads
 // here and present one that is due whenever the R channel is free, so the
-// test does no work in the cycles between reads.
+// test does no work in the cycles between reads. A stray response (i_stray)
+// belongs to no read of this port, so taking it frees no ID here.
 module nh_tb_read_port
   import nh_pkg::*;
 #(
@@ -38,6 +39,8 @@ module nh_tb_read_port
     output logic [32+READ_ID_W+ADDR_W-1:0] o_accept,
     // {data, due, id, resp, drop, number}
     input  logic [ READ_DATA_W+64+READ_ID_W+2+1+32-1:0] i_answer,
+    // {data, resp, id, number}: a response due at once, for no accepted read
+    input  logic [       READ_DATA_W+2+READ_ID_W+32-1:0] i_stray,
     output logic [                                31:0] o_outstanding,
     // {count, id} of the last response taken; the count starts from zero at reset
     output logic [                     32+READ_ID_W-1:0] o_taken,
@@ -52,13 +55,28 @@ module nh_tb_read_port
   } read_t;
 
   typedef struct packed {
+    logic [READ_DATA_W-1:0] data;
+    logic [1:0]             resp;
+    logic [READ_ID_W-1:0]   id;
+    logic [31:0]            number;
+  } stray_t;
+
+  typedef struct packed {
+    read_t read;
+    logic  stray;
+  } pending_t;
+
+  typedef struct packed {
     read_t       read;
     logic        drop;
     logic [31:0] number;
   } answer_t;
 
   answer_t answer;
-  read_t pending[$];
+  stray_t stray;
+  pending_t pending[$];
+  logic presented_stray;
+  logic [31:0] strays_posted;
   bit busy[2**READ_ID_W];
   logic [31:0] accepted;
   logic [31:0] answered;
@@ -69,6 +87,7 @@ module nh_tb_read_port
   int errors;
 
   assign answer = i_answer;
+  assign stray = i_stray;
   assign o_accept = {accepted, accept_id, accept_address};
   assign o_taken = {taken, taken_id};
   assign o_rlast = 1'b1;
@@ -84,6 +103,7 @@ module nh_tb_read_port
   // rather than reset.
   always @(posedge i_clk) begin
     answered <= answer.number;
+    strays_posted <= stray.number;
 
     if (!i_rst_n) begin
       accepted <= '0;
@@ -92,6 +112,7 @@ module nh_tb_read_port
       accept_address <= '0;
       taken_id <= '0;
       pending.delete();
+      presented_stray <= 1'b0;
       foreach (busy[id]) busy[id] = 1'b0;
       o_arready <= 1'b0;
       o_rvalid <= 1'b0;
@@ -122,16 +143,21 @@ module nh_tb_read_port
           busy[answer.read.id] = 1'b0;
           outstanding--;
         end else begin
-          pending.push_back(answer.read);
+          pending.push_back('{read: answer.read, stray: 1'b0});
         end
+      end
+      if (stray.number != strays_posted) begin
+        pending.push_back('{read: '{data: stray.data, due: '0, id: stray.id, resp: stray.resp}, stray: 1'b1});
       end
 
       // Response taken at this edge
       if (o_rvalid && i_rready) begin
         taken <= taken + 1'b1;
         taken_id <= o_rid;
-        busy[o_rid] = 1'b0;
-        outstanding--;
+        if (!presented_stray) begin
+          busy[o_rid] = 1'b0;
+          outstanding--;
+        end
         holding = 1'b0;
       end
 
@@ -141,16 +167,17 @@ module nh_tb_read_port
       if (!holding && pending.size() != 0 && chance(i_valid_chance)) begin
         automatic int due = 0;
         foreach (pending[k]) begin
-          if (pending[k].due <= i_cycle) due++;
+          if (pending[k].read.due <= i_cycle) due++;
         end
         if (due != 0) begin
           automatic int pick = i_in_order ? 0 : int'($urandom_range(due - 1));
           foreach (pending[k]) begin
-            if (pending[k].due <= i_cycle) begin
+            if (pending[k].read.due <= i_cycle) begin
               if (pick == 0) begin
-                o_rid <= pending[k].id;
-                o_rdata <= pending[k].data;
-                o_rresp <= pending[k].resp;
+                o_rid <= pending[k].read.id;
+                o_rdata <= pending[k].read.data;
+                o_rresp <= pending[k].read.resp;
+                presented_stray <= pending[k].stray;
                 pending.delete(k);
                 holding = 1'b1;
                 break;

@@ -69,6 +69,7 @@ module nh_tb_top
     input  logic                                          rd0_in_order,
     output logic [              32+READ_ID_W+ADDR_W-1:0] rd0_accept,
     input  logic [READ_DATA_W+64+READ_ID_W+2+1+32-1:0] rd0_answer,
+    input  logic [      READ_DATA_W+2+READ_ID_W+32-1:0] rd0_stray,
     output logic [                                  31:0] rd0_outstanding,
     output logic [                    32+READ_ID_W-1:0] rd0_taken,
     input  logic [                                  16:0] rd1_ready_chance,
@@ -78,6 +79,7 @@ module nh_tb_top
     input  logic                                          rd1_in_order,
     output logic [              32+READ_ID_W+ADDR_W-1:0] rd1_accept,
     input  logic [READ_DATA_W+64+READ_ID_W+2+1+32-1:0] rd1_answer,
+    input  logic [      READ_DATA_W+2+READ_ID_W+32-1:0] rd1_stray,
     output logic [                                  31:0] rd1_outstanding,
     output logic [                    32+READ_ID_W-1:0] rd1_taken,
 
@@ -583,6 +585,7 @@ module nh_tb_top
       .i_in_order    (rd0_in_order),
       .o_accept      (rd0_accept),
       .i_answer      (rd0_answer),
+      .i_stray       (rd0_stray),
       .o_outstanding (rd0_outstanding),
       .o_taken       (rd0_taken),
       .o_errors      (read_port_errors[0])
@@ -611,6 +614,7 @@ module nh_tb_top
       .i_in_order    (rd1_in_order),
       .o_accept      (rd1_accept),
       .i_answer      (rd1_answer),
+      .i_stray       (rd1_stray),
       .o_outstanding (rd1_outstanding),
       .o_taken       (rd1_taken),
       .o_errors      (read_port_errors[1])

@@ -59,11 +59,15 @@ class HbmPort:
         self.in_order = getattr(dut, f"{prefix}_in_order")
         self.outstanding = getattr(dut, f"{prefix}_outstanding")
         self.taken = getattr(dut, f"{prefix}_taken")
+        self.stray = getattr(dut, f"{prefix}_stray")
         # Answered reads by ID, until their response is taken
         self.reads = {}
         # The accepted count restarts at each reset, the answer number runs on
         self.accepted = 0
         self.answered = held_number(self.answer)
+        self.strays_posted = held_number(self.stray)
+        # Stray responses by ID, until taken
+        self.strays = {}
         self.block.value = 0
 
 
@@ -90,6 +94,7 @@ class Hbm:
         self.log = []
         self.dropped = []
         self.late_allowed = set()
+        self.strays = []
         self.set_backpressure(1.0, 1.0)
         self._set_order()
         for port in self.ports:
@@ -129,6 +134,25 @@ class Hbm:
 
     def outstanding(self):
         return sum(int(port.outstanding.value) for port in self.ports)
+
+    async def send_stray(self, port, rid, data=0, resp=0):
+        """Present a response with this ID on a port where no read of it was accepted.
+
+        It goes out as soon as the R channel is free and frees nothing in the
+        port model. Its ID must not be outstanding on the same port. Returns a
+        record whose attribute answered is set to the cycle it is taken.
+        """
+        port = self.ports[port]
+        if rid in port.reads or rid in port.strays:
+            self.env.fail(f"{port.name}: stray response on ID {rid:#x}, which the port itself still answers")
+        stray = Read(port.number, rid, 0, self.env.cycle, self.env.cycle, resp, data)
+        port.strays[rid] = stray
+        self.strays.append(stray)
+        port.strays_posted = (port.strays_posted + 1) & 0xFFFF_FFFF
+        port.stray.value = port.strays_posted | (rid << 32) | (resp << (32 + ID_W)) | (data << (34 + ID_W))
+        # One posting a cycle, so the port model sees each
+        await RisingEdge(self.env.dut.clk)
+        return stray
 
     # Accepted reads
 
@@ -186,6 +210,7 @@ class Hbm:
                 env.fail(f"{port.name}: {(value >> ID_W) - count} responses taken in one cycle")
             count = value >> ID_W
             # A read gets the attribute answered, the cycle its response was taken
-            read = port.reads.pop(value & ((1 << ID_W) - 1), None)
+            rid = value & ((1 << ID_W) - 1)
+            read = port.strays.pop(rid, None) or port.reads.pop(rid, None)
             if read is not None:
                 read.answered = env.cycle
