@@ -6,6 +6,7 @@ from nh_model import Fmt, OutFmt, Pool, Reason, TableDesc
 from nhtb import regs
 from nhtb.env import Env
 from nhtb.hbm import DECERR, SLVERR
+from nhtb.resources import check_idle_resources
 
 # Row read watchdog. The floor is 64, and the limit must stay well above the
 # slowest answer of the memory model under backpressure, or an answered read
@@ -202,6 +203,7 @@ async def run_seed(dut, seed, backpressure):
             env.fail(f"the memory model answered a read {slowest} cycles after its address, too close to the "
                      f"row watchdog of {ROW_WATCHDOG} for the check to hold")
     await env.finish()
+    await check_idle_resources(env)
 
     counts = env.counters
     dut._log.info(f"seed {seed}: {jobs} jobs, {len(env.hbm.log)} row reads (slowest answer {slowest} cycles), "

@@ -7,6 +7,7 @@ from nh_model import (CompletionRecord, EarlyEnd, ErrorRecord, Fmt, JobDesc, Out
                       TableDesc, sectors)
 from nhtb import perf, regs
 from nhtb.env import Env
+from nhtb.resources import check_idle_resources
 from nhtb.scoreboard import Scoreboard
 
 ALL_ONES_64 = (1 << 64) - 1
@@ -483,6 +484,7 @@ async def test_dropped_and_late_response(dut):
         await ClockCycles(dut.clk, 100)
     await env.submit(0, env.make_job(0, [[7, 1]], next(tags)))
     await env.finish()
+    await check_idle_resources(env)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -648,6 +650,7 @@ async def test_abort(dut):
     await env.finish()
     if other.record.status != Status.OK:
         env.fail("the other queue's job was disturbed by the abort")
+    await check_idle_resources(env)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -694,6 +697,7 @@ async def test_queue_reset(dut):
     for queue in (0, 2, 3):
         if any(job.record.status != Status.OK for job in env.scoreboard.jobs[queue]):
             env.fail(f"queue {queue} was disturbed by the reset of queue 1")
+    await check_idle_resources(env)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
