@@ -149,8 +149,9 @@ async def test_answer_on_wrong_port(dut):
     await env.write_table(0, table)
     tags = tag_counter(0x800)
 
-    # The stray answer comes before, with, and after the read's own answer, with data and with an error
-    cases = [(offset, resp) for offset in (-600, -2, -1, 0, 1) for resp in (0, 2)]
+    # The stray answer is taken 600, 2 and 1 cycles before the read's own, with it and
+    # one cycle after it, with data and with an error
+    cases = [(offset, resp) for offset in (-600, -3, -2, -1, 0) for resp in (0, 2)]
     for number, (offset, resp) in enumerate(cases):
         row = 10 + number
         sector = table.row_address(row) // SECTOR
