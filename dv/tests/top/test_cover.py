@@ -6,6 +6,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from nh_model import Fmt, Reason
 from nhtb import regs
 from nhtb.env import Env
+from nhtb.resources import check_idle_resources
 from nhtb.scoreboard import Scoreboard
 
 
@@ -83,6 +84,7 @@ async def test_row_read_timeout_at_reset_limit(dut):
         await ClockCycles(dut.clk, 100)
     await env.submit(0, env.make_job(0, [[5, 1]], next(tags)))
     await env.finish()
+    await check_idle_resources(env)
 
 
 async def reset_and_check(env, queues):

@@ -13,6 +13,7 @@ from nh_model import (ADDR_LIMIT, CompletionRecord, EarlyEnd, ErrorRecord, Fmt, 
                       TableDesc, invalidated_sectors, poison_row)
 from nhtb import regs
 from nhtb.env import Env
+from nhtb.resources import check_idle_resources
 
 SECTOR = 64
 
@@ -457,6 +458,7 @@ async def test_doorbell_after_queue_reset(dut):
         if job.record.status != Status.OK or other.record.status != Status.OK:
             env.fail("the job after the reset, or the other queue's job, did not complete OK")
     await env.finish()
+    await check_idle_resources(env)
     clock.report()
 
 
@@ -668,6 +670,7 @@ async def test_generation_wrap(dut):
     again = sorted(failed)[:3000]
     await env.submit(0, env.make_job(0, one_row_bags(again), next(tags), dest=1))
     await env.finish(max_cycles=200_000)
+    await check_idle_resources(env)
     clock.report()
 
 

@@ -6,6 +6,7 @@ from nh_model import CompletionRecord, EarlyEnd, ErrorRecord, Fmt, Pool, Reason,
 from nhtb import regs
 from nhtb.ctrl import Fault
 from nhtb.env import Env
+from nhtb.resources import check_idle_resources
 
 WATCHDOG = 200
 ROW_BYTES = 256
@@ -181,6 +182,7 @@ async def test_control_late_response(dut):
     address, _ = first_read(env, start, start + 4, reads_before)
     failed.first_position = (address - desc.weights) // 4
     await env.finish()
+    await check_idle_resources(env)
 
 
 # Completion writes
@@ -226,6 +228,7 @@ async def test_completion_write_errors(dut):
     env.expected_late = (1, 1)
     await env.submit(2, env.make_job(5, random_bags(env.rng, 4, 32), next(tags), dest=1))
     await env.finish()
+    await check_idle_resources(env)
 
 
 # Output writes
@@ -311,3 +314,4 @@ async def test_output_write_timeout(dut):
     await env.idle(100)
     env.expected_late = (1, 1)
     await env.finish()
+    await check_idle_resources(env)

@@ -523,6 +523,7 @@ async def test_port_blocks_ar(dut):
     await ClockCycles(dut.clk, 500)
     await env.submit(0, env.make_job(0, [[1, 2]], next(tags)))
     await env.finish()
+    await check_idle_resources(env)
     if env.counters[Reason.ROW_TIMEOUT] != len(failed):
         env.fail(f"ERR_COUNT[ROW_TIMEOUT] is {env.counters[Reason.ROW_TIMEOUT]}, {len(failed)} rows were never read")
 
@@ -595,6 +596,7 @@ async def test_control_read_errors(dut):
     await env.submit(1, desc, results=[result])
     await env.submit(1, env.make_job(0, random_bags(env.rng, 3, 32), next(tags), dest=1))
     await env.finish()
+    await check_idle_resources(env)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
