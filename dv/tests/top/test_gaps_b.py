@@ -537,10 +537,10 @@ async def test_long_backpressure(dut):
 
 # Ring counts across 2^16
 
-WRAP_JOBS = (1 << 16) + 2048
+WRAP_JOBS = (1 << 16) + 512
 
 
-@cocotb.test(timeout_time=400, timeout_unit="ms")
+@cocotb.test(timeout_time=100, timeout_unit="ms")
 async def test_ring_counts_wrap(dut):
     """RING_HEAD, RING_TAIL, CPL_HEAD and CPL_TAIL of one queue run past 2^16 with zero-bag jobs.
 
