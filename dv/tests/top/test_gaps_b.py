@@ -86,7 +86,7 @@ async def full_job(env, table_number, first_row, tags, what):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_resources_after_abort(dut):
     """After an abort and after a row read timeout, every resource is free and one job can use them all."""
-    env = await Env.create(dut, seed=61, max_cycles=200_000)
+    env = await Env.create(dut, seed=61, max_cycles=60_000)
     for queue in range(2):
         await env.setup_queue(queue)
     await env.write(regs.WDOG_RD0, 8_000)
@@ -142,7 +142,7 @@ async def test_resources_after_abort(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_answer_on_wrong_port(dut):
     """An answer with a waiting read's ID on the other port is late: dropped, counted, and the read's own answer used."""
-    env = await Env.create(dut, seed=62, max_cycles=100_000)
+    env = await Env.create(dut, seed=62, max_cycles=40_000)
     await env.setup_queue(0)
     env.hbm.set_latency(20, 40)
     table = sector_table(env, 64)
@@ -206,7 +206,7 @@ async def setup_rings(env, queue, ring_log2, cpl_log2):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_ring_wraps(dut):
     """Every queue's descriptor and completion rings wrap several times with small rings of different sizes."""
-    env = await Env.create(dut, seed=63, max_cycles=200_000)
+    env = await Env.create(dut, seed=63, max_cycles=30_000)
     env.hbm.set_latency(10, 40)
     await env.write_table(0, env.new_table(64, 8, Fmt.FP32))
     tags = tag_counter(0x900)
@@ -248,7 +248,7 @@ async def test_ring_wraps(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_full_completion_ring(dut):
     """A completion ring of two entries that software does not consume holds back descriptor fetches."""
-    env = await Env.create(dut, seed=64, max_cycles=100_000)
+    env = await Env.create(dut, seed=64, max_cycles=30_000)
     env.hbm.set_latency(10, 40)
     await env.write_table(0, env.new_table(64, 8, Fmt.FP32))
     tags = tag_counter(0xA00)
@@ -292,7 +292,7 @@ async def test_full_completion_ring(dut):
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_interrupts(dut):
     """All eight completion interrupts raised at once, then cleared, by IRQ_STATUS and by IRQ_EN."""
-    env = await Env.create(dut, seed=65, max_cycles=100_000)
+    env = await Env.create(dut, seed=65, max_cycles=20_000)
     await env.write_table(0, env.new_table(32, 16, Fmt.FP32))
     tags = tag_counter(0xB00)
     for queue in range(8):
@@ -374,7 +374,7 @@ STROBES = [0x0, 0x1, 0x3, 0x7, 0xE, 0x8, 0x5, 0x6]
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_register_strobes_and_counter_clear(dut):
     """A write with WSTRB not all ones answers SLVERR and has no effect on any register; counters clear on a write."""
-    env = await Env.create(dut, seed=66, max_cycles=200_000)
+    env = await Env.create(dut, seed=66, max_cycles=20_000)
     await env.setup_queue(0)
     await env.setup_queue(1)
     table = env.new_table(32, 16, Fmt.FP32)
@@ -485,7 +485,7 @@ async def test_long_backpressure(dut):
     output limit at its largest they are 20,000 each. Neither reaches a
     limit, so no watchdog may fire, and every output must equal the model.
     """
-    env = await Env.create(dut, seed=67, max_cycles=300_000)
+    env = await Env.create(dut, seed=67, max_cycles=120_000)
     env.hbm.set_latency(20, 80)
     for queue in range(8):
         await env.setup_queue(queue)
@@ -547,7 +547,7 @@ async def test_ring_counts_wrap(dut):
     Rings of 2^15 entries are filled a batch at a time. The bench checks
     every record in its ring slot, and the counts are read at every batch.
     """
-    env = await Env.create(dut, seed=68, max_cycles=3_000_000)
+    env = await Env.create(dut, seed=68, max_cycles=1_500_000)
     queue = 5
     await env.setup_queue(queue, log2_entries=15)
     await env.write_table(0, env.new_table(8, 8, Fmt.FP32))
