@@ -126,13 +126,28 @@ Benches
      - ``nh_model``, an HBM model of our own on the read ports and
        cocotbext-axi on the other ports
      - everything seen at the ports, in ``test_top.py``,
-       ``test_recovery.py``, ``test_random.py`` and ``test_numerics.py``
-       (see `Top-level test cases`_)
+       ``test_recovery.py``, ``test_random.py``, ``test_numerics.py`` and
+       ``test_gaps_b.py`` (see `Top-level test cases`_)
 
 The HBM model answers one sector per read after a random or fixed latency,
 reorders responses across IDs, returns SLVERR or DECERR by sector, delays or
 drops chosen responses, holds ARREADY low after a given number of reads and
-discards every pending response while ``i_rst_n`` is low.
+discards every pending response while ``i_rst_n`` is low. It can also present
+a response with a chosen ID on a chosen port for no read of that port, such
+as the ID of a read waiting on the other port.
+
+The bench top carries probes of the engine's resources: free gather-buffer
+slots, and busy MSHRs, read IDs, control read and write slots, output write
+slots and job slots. Once the ports are idle (nothing valid on any master, no
+response owed by the bench, every expected completion record written) every
+probe must read its idle value (512 free slots, nothing busy) within 512
+cycles. Every test of ``test_gaps_b.py`` ends with this check, and so do
+test_abort, test_queue_reset, test_doorbell_after_queue_reset, test_random,
+and the tests of timeouts, late responses and control and output write
+errors (test_dropped_and_late_response, test_port_blocks_ar,
+test_generation_wrap, test_row_read_timeout_at_reset_limit,
+test_control_read_errors, test_control_late_response,
+test_completion_write_errors and test_output_write_timeout).
 
 Top-level test cases
 --------------------
@@ -235,10 +250,37 @@ Jobs and results
        job of 65,535 bags.
      - X1, X5
      -
-   * - test_output_backpressure (planned)
-     - TREADY and WREADY held low for 64 and then 1,000 cycles with reads in
-       flight. Outputs must not change.
+   * - test_long_backpressure
+     - Three jobs on each of the eight queues to both destinations, with
+       TREADY, AWREADY and WREADY held low and then BVALID held back, each for
+       1,500 cycles at the reset output limit of 4,096 (a write ages from its
+       slot to its response, so the two holds add up) and for 20,000 cycles
+       with the limit at its largest. Nothing may go out while held, every
+       output must equal the model and no watchdog may fire.
      - I1, I2
+     -
+   * - test_ring_wraps
+     - Descriptor rings of 2 to 8 entries and completion rings of 2 to 8
+       entries on all eight queues, each run for three times its larger ring
+       and one more job, with software never more than a ring ahead. Every
+       ring entry must be read in order modulo the ring size, every record
+       written to its slot, and RING_HEAD, RING_TAIL, CPL_HEAD and CPL_TAIL
+       must end at the job count.
+     - X1
+     -
+   * - test_full_completion_ring
+     - Seven jobs in a 16-entry ring with a 2-entry completion ring that
+       software does not consume. RING_HEAD and CPL_TAIL must stop at 2, and
+       move to 3 and then 5 as CPL_HEAD is written 1 and 3, with no ring entry
+       read ahead, while another queue runs on.
+     - X1, M2
+     -
+   * - test_ring_counts_wrap
+     - 66,048 zero-bag jobs through one queue with rings of 2^15 entries, in
+       batches of 2,048, so RING_HEAD, RING_TAIL, CPL_HEAD and CPL_TAIL pass
+       2^16. The counts are read after every batch and each record is checked
+       in its slot.
+     - X1
      -
 
 Rejections
@@ -355,6 +397,16 @@ Row errors and timeouts
        read correct data from memory.
      - E7, C3, I3
      - S4
+   * - test_answer_on_wrong_port
+     - A row read held 800 cycles, and a response with its ID and generation
+       taken on the other port 600, two and one cycles before its own
+       response, in the same cycle and one cycle after, with inverted data and
+       with SLVERR. Each must be counted once in LATE_RESPONSE, and the job
+       must complete exactly as the model gives it, on the read's own data
+       (interface specification, section Read ports and a blocked AR
+       channel).
+     - E7, I2
+     -
    * - test_default_watchdog (planned)
      - A dropped read at the default 4,096-cycle limit, retired within the
        window the specification gives.
@@ -467,9 +519,14 @@ Maintenance
        inside the range and the cached data outside it.
      - M1
      -
-   * - test_resources_after_abort (planned)
-     - After an abort and after a read timeout, a job that needs all 256
-       MSHRs and 512 gather-buffer slots at once must complete.
+   * - test_resources_after_abort
+     - An abort with two jobs in flight at 300 to 500 cycles of latency, and
+       later a row read that is never answered (ROW_TIMEOUT at a 300-cycle
+       limit). After each, every resource must be free by the probes, and a
+       job of 32 FP32 rows of dimension 512 (32 sectors each), each looked up
+       twice in a row behind a memory of 2,000 cycles, must show 256 MSHRs
+       busy and no gather-buffer slot free at its peak and complete as the
+       model gives it.
      - I3
      -
 
@@ -520,8 +577,11 @@ Registers and interrupts
        without IRQ_EN ever rises.
      -
      -
-   * - test_interrupts (planned)
-     - ``o_irq`` and IRQ_SUMMARY with all eight queues raised at once.
+   * - test_interrupts
+     - A completion on each of the eight queues with IRQ_EN set raises all
+       eight bits of ``o_irq`` and IRQ_SUMMARY at once. They are cleared one
+       at a time by IRQ_STATUS, and in a second round masked one at a time by
+       IRQ_EN with every status kept. Each step checks the exact bits.
      -
      -
    * - test_error_log_overflow
@@ -532,9 +592,14 @@ Registers and interrupts
        ELOG_OVERFLOW clears on a write, and the next record is logged.
      - E1
      -
-   * - test_error_log (planned)
-     - ERR_COUNT and the ECC counters cleared by a write, a register write
-       with partial WSTRB (SLVERR, no effect).
+   * - test_register_strobes_and_counter_clear
+     - With the log full, ELOG_OVERFLOW at 2, ERR_COUNT, ECC_SINGLE and
+       ECC_DOUBLE of the descriptor RAM counting and IRQ_STATUS set, a write
+       with WSTRB other than all ones (none, one, two, three bytes and split)
+       to every global register, every counter and every register of one
+       queue must answer SLVERR and change nothing, and must start no fetch.
+       Each counter that counts must then clear on a write of any value and
+       leave the others, and the log must still hold its first 32 records.
      - E1
      -
 
@@ -875,8 +940,9 @@ Items are numbered in the order of their section of the requirements.
      - test_dropped_and_late_response, test_port_blocks_ar,
        test_generation_wrap, test_random, test_control_read_errors, cache
        test_watchdog_window and test_dropped_then_lookup_and_late_on_reused_id,
-       test_control_late_response, test_output_write_timeout and
-       test_completion_write_errors. Planned: test_default_watchdog.
+       test_control_late_response, test_output_write_timeout,
+       test_completion_write_errors and test_answer_on_wrong_port. Planned:
+       test_default_watchdog.
    * - E8
      - out-of-range index poisons or is skipped, per job
      - test_out_of_range, test_random, red slot_patterns
@@ -914,10 +980,10 @@ Items are numbered in the order of their section of the requirements.
        without timing
    * - I3
      - every ROB slot, MSHR and ID free after abort or timeout
-     - test_dropped_and_late_response and test_generation_wrap (MSHR indices
-       used again), test_port_blocks_ar and test_abort (a later job
-       completes), cache bench (every MSHR free at the end of a test).
-       Planned: test_resources_after_abort.
+     - test_resources_after_abort, and the resource probes at the end of
+       test_abort, test_queue_reset, test_random and the timeout and late
+       response tests (see `Benches`_). test_generation_wrap (MSHR indices
+       used again), cache bench (every MSHR free at the end of a test).
    * - C1
      - row across a 4 KiB boundary
      - test_row_across_4k
@@ -1056,10 +1122,10 @@ as late.
      - test_output_write_timeout
    * - cp_out_w_stall_64
      - WVALID high and WREADY low for 64 cycles
-     - test_output_backpressure (planned)
+     - test_long_backpressure, test_long_stalls_and_all_interrupts
    * - cp_axis_stall_64, cp_axis_stall_1000
      - TVALID high and TREADY low for 64, for 1,000 cycles
-     - test_output_backpressure (planned)
+     - test_long_backpressure, test_long_stalls_and_all_interrupts
    * - cp_axis_back_to_back
      - a packet starts in the cycle after the last one ended
      - test_perf_lane_occupancy
@@ -1083,7 +1149,7 @@ as late.
      - test_reset_mid_traffic, if the slave takes both in one cycle
    * - cp_irq_all_queues
      - all eight interrupts high at once
-     - test_interrupts (planned)
+     - test_interrupts, test_long_stalls_and_all_interrupts
    * - cp_irq_cleared
      - an interrupt falls
      - test_completion_irq, test_queue_reset
@@ -1239,11 +1305,9 @@ Not verified yet
   the interface specification, section Completion record, for a job with
   several failed writes (the lowest bag, OUT_WRITE before OUT_TIMEOUT) has no
   test.
-* Interrupts of all eight queues at once, register writes with partial WSTRB,
-  and ERR_COUNT and the ECC counters cleared by a write have no test.
-* A full completion ring holding back fetches and counts that wrap at 2^16
-  have no test. Rings wrap only in test_random, where it depends on the ring
-  sizes drawn, and no test checks a wrap.
+* The 32-bit counters (ERR_COUNT, ECC_SINGLE, ECC_DOUBLE and ELOG_OVERFLOW)
+  are never taken across their wrap, which needs 2^32 events. The counts of
+  2^16 are taken across their wrap on one queue only (test_ring_counts_wrap).
 * A descriptor commit while jobs are in flight, tables with LAST_ROW near
   2^32 - 1 and jobs of 65,535 bags have no test. The longest jobs, in
   test_generation_wrap, have a few thousand bags.
@@ -1251,12 +1315,8 @@ Not verified yet
   cycles is not run there. The retirement window is checked in the cache bench
   at a limit of 200 cycles (test_watchdog_window) and at the top at 64 cycles
   (test_generation_wrap).
-* Resources after an abort or a timeout (I3) are checked only by later jobs
-  completing and, in the cache bench, by every MSHR being free at the end of a
-  test. No job needs all 256 MSHRs and 512 gather-buffer slots after an
-  abort.
-* Stream and write backpressure come from 10 to 30% random pauses only, so no
-  stall lasts long.
+* The resource probes are read only once the ports are idle. A slot or MSHR
+  that is held too long but released before then is not seen.
 * The weighted round-robin order between queues is checked only in the common
   bench (``tb_wrr_arb``). At the top the order between queues is free.
 * The formal proof of nh_csr is bounded at 10 cycles from reset, and the
@@ -1266,10 +1326,6 @@ Not verified yet
   link check of nh_mshr are proved for all time. The offset check, the job
   ends of nh_csr and the dispatch, abort and queue reset of nh_qmgr have no
   proof (Formal proofs, sections Results and Not covered).
-* With a memory that answers later than the specification's bound, both read
-  ports can take an answer for one MSHR in the same cycle, which would give
-  it two answers. This was found by reading nh_mshr and has no test, because
-  the bound is a requirement on the memory system.
 * The specification does not say how many error records a cache tag, data or
   LRU double error gives when several lookups meet the same bad word before
   it is rewritten. test_ecc_matrix accepts one to five.
