@@ -508,7 +508,7 @@ async def test_long_backpressure(dut):
                 bags = [[env.rng.randrange(64) for _ in range(env.rng.randint(1, 4))] for _ in range(5)]
                 jobs.append(await env.submit(queue, env.make_job(table, bags, next(tags), dest=(queue + number) % 2,
                                                                  out_fmt=number % 3)))
-        # Outputs leave in one order, so the first held one stops the rest
+        # The other output may wait behind the first one held, so either starts the hold
         await wait_until(env, lambda: int(dut.m_axis_tvalid.value) or int(dut.m_out_awvalid.value), 20_000,
                          "a stream beat or an output write waiting")
         await env.idle(hold)
