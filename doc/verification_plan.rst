@@ -240,15 +240,37 @@ Jobs and results
        it otherwise.
      - X8, T3
      - R10
-   * - test_descriptor_rewrite (planned)
-     - A table committed again while jobs on it are in flight. Jobs
-       dispatched before keep their snapshot.
+   * - test_descriptor_commit_in_flight (``test_gaps_a.py``)
+     - Table 3 is committed again (FP32, D = 8 to FP16, D = 16 at another
+       base) while four jobs are held in flight by one row each answered
+       3,000 cycles late, one of them on table 3. That job must keep the old
+       descriptor. A job fetched before the commit, which cannot be dispatched
+       until one of the four completes after the write response, and jobs
+       rung after it must take the new one. A job rung just before TD_COMMIT
+       must match one of the two descriptors whole, as the specification allows
+       for a job dispatched between the write and its response, and the new
+       one if its descriptor fetch came after the response. A DISABLE commit and
+       an invalid one (D = 6) leave a job in flight unchanged, and the next
+       job is rejected with TABLE_INVALID.
      - X1
      -
-   * - test_large_table (planned)
-     - LAST_ROW = 2^32 - 1 with indices near it and the widest stride, and a
-       job of 65,535 bags.
-     - X1, X5
+   * - test_last_row_at_top (``test_gaps_a.py``)
+     - An FP32 (D = 8) and an INT8 (D = 128, three sectors) table of 2^32
+       rows at the widest stride (65,532 bytes), each with its last row ending
+       at 2^48. The same table 4 bytes higher must commit invalid. int64
+       indices 2^32 - 1, 2^32 - 2, 2^31, 2^31 - 1, the first index past the
+       table (2^32), 2^32 + 5, 2^33, 2^63 - 1 and -1, and int32 indices
+       2^31 - 1, -1 (the bits of LAST_ROW), -2 and -2^31, each under poison
+       (sum) and skip (max).
+     - X1, X5, E8
+     -
+   * - test_largest_batch (``test_gaps_a.py``)
+     - One job of 65,535 bags to the stream, 7 of 8 bags empty and the rest of
+       one or three rows, the last bag poisoned by an out-of-range index.
+       Every packet, the completion record (BAGS_OUT 65,535, BAG 65,534) and
+       the INDEX_OOR record are compared with the model. 150,000 cycles, about
+       75 s.
+     - X1, I1
      -
    * - test_long_backpressure
      - Three jobs on each of the eight queues to both destinations, with
@@ -407,10 +429,18 @@ Row errors and timeouts
        channel).
      - E7, I2
      -
-   * - test_default_watchdog (planned)
-     - A dropped read at the default 4,096-cycle limit, retired within the
-       window the specification gives.
-     - E7
+   * - test_default_watchdog (``test_gaps_a.py``)
+     - The read-port limits at their reset value of 4,096 cycles, never
+       written. In one job six row reads are answered about 4,094 to 4,099
+       cycles after their AR handshake, one 3,640 cycles after and one never.
+       By the specification's section Watchdogs and late responses, an answer
+       taken up to LIMIT + 1 cycles after the handshake must be used, and a
+       later one must fail its rows with ROW_TIMEOUT and count once as
+       LATE_RESPONSE. Answers at exactly 4,097 and 4,098 cycles must be among
+       them. The unanswered read must fail, and the completion record may not
+       come before its retirement, 4,098 cycles after its AR handshake. The
+       failed rows are then read again from memory.
+     - E7, C3, I3
      - R8
 
 Output and completion errors
@@ -661,6 +691,53 @@ ECC errors
 reports all failing cases together (items E1 to E5). It fails and is listed in
 ``dv/known_issues.txt``, for the cache cases (see `ECC matrix`_).
 
+Three tests in ``test_gaps_a.py`` go further than the matrix for the
+descriptor and buffer RAMs. Like every test of that module, each ends by
+requiring every bench-top resource probe at its idle value once the ports
+are idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_descriptor_double_error_until_rewrite
+     - A commit takes a double error. The first job on the table is rejected
+       with TABLE_ECC, after which TD_VALID shows the table invalid, a job on
+       another table runs, and two more jobs on the table are rejected with
+       TABLE_INVALID. A commit of the same descriptor makes the table usable
+       again, and two jobs on it must match the model.
+     - E5, E1
+     -
+   * - test_commit_meets_descriptor_double_error
+     - 48 times, a commit takes a double error, a job on the table is rung,
+       and after 0 to 47 idle cycles the same descriptor is committed again
+       with one TD_COMMIT write. The job must either be rejected with
+       TABLE_ECC or match the model with the new descriptor, and both
+       outcomes must occur over the spacings. Once the commit's response has
+       come, TD_VALID must show the table valid whatever the job found, and
+       the next job must run. The job took the new descriptor at spacings 0
+       to 5 and found the old word from 6 on.
+     - E5, E1
+     -
+   * - test_index_beat_double_error
+     - Jobs whose offsets start at o[0] = 13 (int32) or 7 (int64), inside
+       the second beat of the index array. Every index read is held until
+       both offsets passes have been answered, the double error is armed, and
+       the reads are released oldest first, so the first index beat written
+       is the one where bag 0 starts. The job must end early (CSR_ECC) within
+       the bounds of the specification's section Early end of a job, with
+       INDEX o[0] in the record and the completion, not the start of the
+       beat. A weighted sum does the same with its weight reads held, after
+       every index read has been answered. The next job of the queue must run
+       normally. The test fails if any other control read comes while the
+       error is armed.
+     - E1
+     -
+
 Unit test cases
 ---------------
 
@@ -878,8 +955,8 @@ Items are numbered in the order of their section of the requirements.
      - jobs as a CSR pair of up to 65,535 bags, int32 or int64
      - test_fp32_sum_all_queues, test_random,
        test_dimensions_and_index_widths, test_empty_bags_and_zero_bag_jobs,
-       model test_offsets.py. Planned: test_large_table,
-       test_descriptor_rewrite.
+       test_largest_batch, test_last_row_at_top,
+       test_descriptor_commit_in_flight, model test_offsets.py
    * - X2
      - optional FP32 weights
      - test_pool_modes_and_formats, test_random, test_out_of_range, red
@@ -895,7 +972,7 @@ Items are numbered in the order of their section of the requirements.
    * - X5
      - dimension 4 to 512, up to 2^32 rows
      - test_dimensions_and_index_widths, test_back_to_back_tables,
-       test_random. Planned: test_large_table for the row count.
+       test_random, test_last_row_at_top (2^32 rows)
    * - X6
      - dequantization with one rounding
      - fp dequant_edges and dequant_random, model test_int8_single_rounding,
@@ -930,7 +1007,7 @@ Items are numbered in the order of their section of the requirements.
      - test_ecc_matrix, red ecc_injection
    * - E5
      - descriptor double error rejects the table's jobs until rewritten
-     - test_ecc_matrix (one job only, see `Not verified yet`_)
+     - test_descriptor_double_error_until_rewrite, test_ecc_matrix
    * - E6
      - row read error poisons the bag, control read error rejects the job
      - test_row_read_errors, test_random, test_control_read_errors,
@@ -941,11 +1018,12 @@ Items are numbered in the order of their section of the requirements.
        test_generation_wrap, test_random, test_control_read_errors, cache
        test_watchdog_window and test_dropped_then_lookup_and_late_on_reused_id,
        test_control_late_response, test_output_write_timeout,
-       test_completion_write_errors and test_answer_on_wrong_port. Planned:
-       test_default_watchdog.
+       test_completion_write_errors, test_default_watchdog (the reset
+       limit) and test_answer_on_wrong_port
    * - E8
      - out-of-range index poisons or is skipped, per job
-     - test_out_of_range, test_random, red slot_patterns
+     - test_out_of_range, test_random, test_last_row_at_top, red
+       slot_patterns
    * - E9
      - malformed CSR rejected with its position, next job runs
      - test_malformed_offsets, test_dispatch_rejections,
@@ -982,8 +1060,10 @@ Items are numbered in the order of their section of the requirements.
      - every ROB slot, MSHR and ID free after abort or timeout
      - test_resources_after_abort, and the resource probes at the end of
        test_abort, test_queue_reset, test_random and the timeout and late
-       response tests (see `Benches`_). test_generation_wrap (MSHR indices
-       used again), cache bench (every MSHR free at the end of a test).
+       response tests (see `Benches`_), test_default_watchdog and
+       test_index_beat_double_error (after the time-outs and after the early
+       end). test_generation_wrap (MSHR indices used again), cache bench
+       (every MSHR free at the end of a test).
    * - C1
      - row across a 4 KiB boundary
      - test_row_across_4k
@@ -1299,8 +1379,6 @@ in Formal proofs, Cache and MSHR protocol models and Mutation test.
 Not verified yet
 ----------------
 
-* test_ecc_matrix does not check that a second job on a table with a
-  descriptor double error is also rejected (E5).
 * Every test of output write errors fails one write per job, so the rule of
   the interface specification, section Completion record, for a job with
   several failed writes (the lowest bag, OUT_WRITE before OUT_TIMEOUT) has no
@@ -1308,13 +1386,16 @@ Not verified yet
 * The 32-bit counters (ERR_COUNT, ECC_SINGLE, ECC_DOUBLE and ELOG_OVERFLOW)
   are never taken across their wrap, which needs 2^32 events. The counts of
   2^16 are taken across their wrap on one queue only (test_ring_counts_wrap).
-* A descriptor commit while jobs are in flight, tables with LAST_ROW near
-  2^32 - 1 and jobs of 65,535 bags have no test. The longest jobs, in
-  test_generation_wrap, have a few thousand bags.
-* Every timeout test at the top lowers the limit, so the default of 4,096
-  cycles is not run there. The retirement window is checked in the cache bench
-  at a limit of 200 cycles (test_watchdog_window) and at the top at 64 cycles
-  (test_generation_wrap).
+* test_commit_meets_descriptor_double_error steps the commit one cycle at a
+  time across the job's descriptor lookup, and it passed on an earlier design
+  in which a TABLE_ECC clear of the old word, decoded in the cycle after the
+  commit's RAM write, still cleared the new valid bit (a fault found by
+  reading the RTL and since fixed). The steps do not reach that cycle, so the
+  fault has no test at the ports.
+* At the default limit of 4,096 cycles only reads that AR accepted are timed
+  (test_default_watchdog). A read that waits behind a stalled AR is retired
+  4,097 cycles after its MSHR allocation, which the ports do not show, and
+  this is checked only at a limit of 500 cycles (test_port_blocks_ar).
 * The resource probes are read only once the ports are idle. A slot or MSHR
   that is held too long but released before then is not seen.
 * The weighted round-robin order between queues is checked only in the common
