@@ -50,6 +50,14 @@ module nh_fv_disp_tb;
   int                                         beat_index = 0;
   logic         [  CTRL_ID_W-1:0]             write_id    [$];
   int                                         w_beats = 0;
+  logic                                       ar_fire_q = 1'b0;
+  logic         [  CTRL_ID_W-1:0]             ar_id_q = '0;
+  logic         [            7:0]             ar_len_q = '0;
+  logic                                       r_fire_q = 1'b0;
+  logic                                       aw_fire_q = 1'b0;
+  logic         [  CTRL_ID_W-1:0]             aw_id_q = '0;
+  logic                                       w_fire_q = 1'b0;
+  logic                                       b_fire_q = 1'b0;
   logic         [  CTRL_ID_W-1:0]             b_id        [$];
 
   int                                         sent_jobs = 0;
@@ -193,12 +201,12 @@ module nh_fv_disp_tb;
       end
 
       // Read channels
-      if (u_fv.arvalid && arready) begin
-        read_id.push_back(u_fv.arid);
-        read_len.push_back(u_fv.arlen);
+      if (ar_fire_q) begin
+        read_id.push_back(ar_id_q);
+        read_len.push_back(ar_len_q);
       end
       arready <= chance(70);
-      if (rvalid && u_fv.rready) begin
+      if (r_fire_q) begin
         if (rlast) begin
           void'(read_id.pop_front());
           void'(read_len.pop_front());
@@ -208,7 +216,7 @@ module nh_fv_disp_tb;
         end
         rvalid <= 1'b0;
       end
-      if ((!rvalid || u_fv.rready) && read_id.size() != 0 && chance(60)) begin
+      if ((!rvalid || r_fire_q) && read_id.size() != 0 && chance(60)) begin
         rvalid <= 1'b1;
         rid <= read_id[0];
         rlast <= beat_index == int'(read_len[0]);
@@ -217,10 +225,10 @@ module nh_fv_disp_tb;
       end
 
       // Write channels, one record a burst
-      if (u_fv.awvalid && awready) begin
-        write_id.push_back(u_fv.awid);
+      if (aw_fire_q) begin
+        write_id.push_back(aw_id_q);
       end
-      if (u_fv.wvalid && wready) begin
+      if (w_fire_q) begin
         w_beats++;
       end
       while (write_id.size() != 0 && w_beats != 0) begin
@@ -229,15 +237,27 @@ module nh_fv_disp_tb;
       end
       awready <= chance(70);
       wready <= chance(70);
-      if (bvalid && u_fv.bready) begin
+      if (b_fire_q) begin
         void'(b_id.pop_front());
         bvalid <= 1'b0;
       end
-      if ((!bvalid || u_fv.bready) && b_id.size() > int'(bvalid && u_fv.bready) && chance(60)) begin
+      if ((!bvalid || b_fire_q) && b_id.size() > int'(b_fire_q) && chance(60)) begin
         bvalid <= 1'b1;
-        bid <= b_id[int'(bvalid && u_fv.bready)];
+        bid <= b_id[int'(b_fire_q)];
       end
     end
+  end
+
+  // Handshakes as the clock edge saw them
+  always @(posedge clk) begin
+    ar_fire_q <= rst_n && u_fv.arvalid && arready;
+    ar_id_q <= u_fv.arid;
+    ar_len_q <= u_fv.arlen;
+    r_fire_q <= rst_n && rvalid && u_fv.rready;
+    aw_fire_q <= rst_n && u_fv.awvalid && awready;
+    aw_id_q <= u_fv.awid;
+    w_fire_q <= rst_n && u_fv.wvalid && wready;
+    b_fire_q <= rst_n && bvalid && u_fv.bready;
   end
 
   always @(posedge clk) begin
