@@ -6,7 +6,7 @@
 # task that does not pass. A bench passes only when the simulator exits 0 and
 # the bench printed its own "finished" line, which it does only after every
 # check it carries was exercised.
-FORMAL_PROOFS ?= fifo rr_arb wrr_arb find_first2 secded elog rob out csr mshr qmgr ring slots disp check open
+FORMAL_PROOFS ?= fifo rr_arb wrr_arb find_first2 secded elog rob out csr mshr qmgr ring slots disp check open csrjob
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= 4
 FORMAL_SIM_TIMEOUT ?= 600
