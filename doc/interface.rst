@@ -1308,7 +1308,18 @@ jobs ended by the reset are written before the counts clear. Reads already
 issued are never cancelled: they end with data, an error or a timeout, and
 every resource they hold returns to free.
 
-None of these touches another queue.
+None of these touches another queue. From the cycle after an ABORT or RESET
+write, no job or command of the queue is dispatched until PAUSE reads 0 again
+or the reset has completed. Dispatch takes one job at a time and a job taken
+in the cycle of the write still goes ahead, so another queue waits on the
+aborted queue for at most that one job. Its dispatch takes 4 cycles of work
+(table lookup, its answer, the checks and the hand-over to the offset check),
+plus every cycle in which the table lookup, the error log or the offset check
+of an earlier job holds it up. With none of those holding it up, a job of
+another queue that is ready, with fewer than four jobs in flight, is
+dispatched at most 5 cycles after the write. Beyond that, the aborted queue's
+jobs count among the four in flight until their completion records are
+written, like any other job.
 
 Performance
 -----------
