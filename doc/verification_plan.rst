@@ -1363,12 +1363,15 @@ Not verified yet
   stall lasts long.
 * The weighted round-robin order between queues is checked only in the common
   bench (``tb_wrr_arb``). At the top the order between queues is free.
-* The formal proof of nh_csr is bounded at 10 cycles from reset, and the
-  line, replay and ID checks of nh_mshr at 9, at small sizes. Neither depth
-  reaches every state (for example a ring that wraps or an MSHR used twice).
-  The control master and ring fetch of nh_qmgr and the watchdog bound and
-  link check of nh_mshr are proved for all time. The offset check, the job
-  ends of nh_csr and the dispatch, abort and queue reset of nh_qmgr have no
+* The formal proof of the nh_csr window is bounded at 10 cycles from reset,
+  and the line, replay and ID checks of nh_mshr at 9, at small sizes. Neither
+  depth reaches every state (for example a ring that wraps or an MSHR used
+  twice). The control master, ring fetch and dispatch of nh_qmgr (with abort
+  and queue reset), the two offset passes and the job ends of nh_csr, and the
+  watchdog bound and link check of nh_mshr are proved for all time. The job
+  ends are proved with the window's rules for ends, closes and the end of job
+  as assumptions, and the bounds j <= F < k and k - j <= 16 of an early end
+  and nh_csr_stream have no proof. That no job is ever lost is shown by no
   proof (Formal proofs, sections Results and Not covered).
 * With a memory that answers later than the specification's bound, both read
   ports can take an answer for one MSHR in the same cycle, which would give
