@@ -444,7 +444,7 @@ module nh_fv_qmgr
   );
 
   logic unused_cpl;
-  assign unused_cpl = ^{awaddr, awlen, awsize, awburst, wstrb, wlast, retire_queue, cpl_tail, cpl_event,
+  assign unused_cpl = ^{awaddr, awlen, awsize, awburst, wstrb, wlast, cpl_tail, cpl_event,
                         cpl_err_valid, cpl_err_event, cpl_late};
 
   always_ff @(posedge i_clk) begin
@@ -601,6 +601,7 @@ module nh_fv_qmgr
       end
       cpl_order_ok = cpl_order_ok && listed == slot_busy_r[slot]
           && (issued || !(u_cpl.ws_busy[slot] || u_cpl.written_r[slot] || u_cpl.failed_r[slot]))
+          && (!issued || u_cpl.ws_queue_r[slot] == job_ctx_r[slot].queue)
           && !(u_cpl.ws_busy[slot] && u_cpl.written_r[slot]);
     end
     for (int place = 0; place < NUM_JOB_SLOTS; place++) begin
@@ -694,7 +695,8 @@ module nh_fv_qmgr
       if (job_retire) begin
         a_retire_order :
         assert (retire_next_r != order_tail_r
-            && job_retire_slot == order_slot_r[retire_next_r[ORDER_IDX_W-1:0]]);
+            && job_retire_slot == order_slot_r[retire_next_r[ORDER_IDX_W-1:0]]
+            && retire_queue == order_queue_r[retire_next_r[ORDER_IDX_W-1:0]]);
       end
       h_read_gen : assert (&place_ok);
       h_order : assert (cpl_order_ok);
@@ -739,8 +741,10 @@ module nh_fv_qmgr
   a_retire_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       job_retire |-> retire_next_r != order_tail_r
-      && job_retire_slot == order_slot_r[retire_next_r[ORDER_IDX_W-1:0]])
-  else $error("nh_fv_qmgr: job slot %0d retired out of dispatch order", job_retire_slot);
+      && job_retire_slot == order_slot_r[retire_next_r[ORDER_IDX_W-1:0]]
+      && retire_queue == order_queue_r[retire_next_r[ORDER_IDX_W-1:0]])
+  else $error("nh_fv_qmgr: job slot %0d retired out of dispatch order or with another queue",
+              job_retire_slot);
 
   h_read_gen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &place_ok)
