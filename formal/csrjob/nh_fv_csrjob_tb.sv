@@ -51,21 +51,6 @@ module nh_fv_csrjob_tb;
 
   always #1 clk = !clk;
 
-  // nh_csr does not gate the enables of its offsets buffer and the landing
-  // of its buffers with the reset, so in a four-state simulation they are
-  // unknown at the first clock edge, before the reset has cleared the
-  // registers they come from, and the RAM wrapper's check of known enables
-  // fails there. We hold those registers at zero for the first edge only.
-  initial begin
-    force u_fv.u_dut.land_valid_r = 1'b0;
-    force u_fv.u_dut.u_check_stream.busy_r = 1'b0;
-    force u_fv.u_dut.u_open_stream.busy_r = 1'b0;
-    #3;
-    release u_fv.u_dut.land_valid_r;
-    release u_fv.u_dut.u_check_stream.busy_r;
-    release u_fv.u_dut.u_open_stream.busy_r;
-  end
-
   nh_fv_csrjob u_fv (
       .i_clk           (clk),
       .i_rst_n         (rst_n),

@@ -461,8 +461,12 @@ module nh_csr
     end
   end
 
-  assign land_off = land_valid_r && (land_r.kind == KIND_CHECK || land_r.kind == KIND_OPEN);
-  assign land_window = land_valid_r && (land_r.kind == KIND_INDEX || land_r.kind == KIND_WEIGHT);
+  // Buffer enables are gated with the reset, so that they are known from the
+  // first clock edge, before the reset has cleared the registers they come from
+  assign land_off = i_rst_n && land_valid_r
+      && (land_r.kind == KIND_CHECK || land_r.kind == KIND_OPEN);
+  assign land_window = i_rst_n && land_valid_r
+      && (land_r.kind == KIND_INDEX || land_r.kind == KIND_WEIGHT);
 
   // A failed or timed-out beat ends the job that asked for it
   always_comb begin
@@ -476,7 +480,7 @@ module nh_csr
   // Offset buffer, shared by both passes. The second pass reads first because
   // it feeds the window.
   assign off_read_open = open_rd_valid;
-  assign off_read = open_rd_valid || check_rd_valid;
+  assign off_read = i_rst_n && (open_rd_valid || check_rd_valid);
   assign off_read_addr = off_read_open ? {1'b1, open_rd_entry} : {1'b0, check_rd_entry};
 
   nh_ram_1r1w #(
