@@ -18,7 +18,20 @@ EQ_BUDGET_S ?= 3600
 # next layout; pnr-report then fails until pnr-equivalence has run
 PNR_PROVE ?= 1
 pnr_list = rtl/$(subst nh_,,$(if $(filter nh_mshr,$(1)),nh_cache,$(1))).f
-PNR_DIR = $(abspath $(BUILD)/pnr/$(PNR_UNIT))
+
+# Reduced sizes
+#
+# PNR_PARAMS sets parameters of the unit's top (NAME=VALUE, blank-separated),
+# for a unit that is laid out and proved at a reduced size, such as
+# PNR_PARAMS=NUM_MSHRS=32. Such a run keeps to build/pnr-<params>/ and
+# build/synth/<unit>-<params>/, beside the full-size one.
+PNR_PARAMS ?=
+pnr_empty :=
+pnr_blank := $(pnr_empty) $(pnr_empty)
+PNR_VARIANT = $(subst =,,$(subst $(pnr_blank),-,$(strip $(PNR_PARAMS))))
+PNR_ROOT = $(abspath $(BUILD)/pnr$(if $(PNR_VARIANT),-$(PNR_VARIANT)))
+PNR_DIR = $(PNR_ROOT)/$(PNR_UNIT)
+PNR_SYNTH_DIR = $(abspath $(BUILD)/synth/$(PNR_UNIT)$(if $(PNR_VARIANT),-$(PNR_VARIANT)))
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base
 
 # Every unit in turn; a failed unit does not stop the next, but fails the run
@@ -30,7 +43,7 @@ pnr:
 	exit $$status
 
 pnr-report:
-	$(PYTHON) syn/pnr/report.py $(foreach unit,$(PNR_UNITS),$(BUILD)/pnr/$(unit))
+	$(PYTHON) syn/pnr/report.py $(foreach unit,$(PNR_UNITS),$(PNR_ROOT)/$(unit))
 
 # One unit: synthesis, the flow from the netlist on, then the proof
 pnr-unit:
@@ -38,15 +51,16 @@ pnr-unit:
 	@test -f $(call pnr_list,$(PNR_UNIT)) || { echo "$@: $(call pnr_list,$(PNR_UNIT)) is missing" >&2; exit 1; }
 	@test -x $(PNR_EXE) || { echo "$@: $(PNR_EXE) is missing" >&2; exit 1; }
 	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR)
-	@echo "pnr: $(PNR_UNIT), logs in $(BUILD)/pnr/$(PNR_UNIT)"
+	@echo "pnr: $(PNR_UNIT)$(if $(PNR_PARAMS), with $(PNR_PARAMS)), logs in $(PNR_DIR)"
 	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_UNIT) \
 	  SYNTH_LISTS="rtl/common.f rtl/fp.f $(call pnr_list,$(PNR_UNIT))" \
+	  SYNTH_PARAMS="$(PNR_PARAMS)" SYNTH_DIR=$(PNR_SYNTH_DIR) \
 	  SYNTH_THREADS=$(PNR_CORES) SYNTH_HINTS=1 > $(PNR_DIR)/synth.log 2>&1; \
 	  status=$$?; tail -n 20 $(PNR_DIR)/synth.log; \
-	  test -s $(BUILD)/synth/$(PNR_UNIT)/$(PNR_UNIT).v || { echo "$@: no netlist for $(PNR_UNIT)" >&2; exit 1; }; \
+	  test -s $(PNR_SYNTH_DIR)/$(PNR_UNIT).v || { echo "$@: no netlist for $(PNR_UNIT)" >&2; exit 1; }; \
 	  test $$status = 0 || echo "$@: synthesis of $(PNR_UNIT) reported a failure, laid out all the same"
 	@mkdir -p $(PNR_RESULTS)
-	@cp $(BUILD)/synth/$(PNR_UNIT)/$(PNR_UNIT).v $(PNR_RESULTS)/1_2_yosys.v
+	@cp $(PNR_SYNTH_DIR)/$(PNR_UNIT).v $(PNR_RESULTS)/1_2_yosys.v
 	@cp $(PNR_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "laypnr: $(PNR_UNIT) through the flow on $(PNR_CORES) cores"
 	@timeout $(PNR_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -58,9 +72,9 @@ pnr-unit:
 	  tail -n 30 $(PNR_DIR)/flow.log >&2; echo "$@: the flow failed on $(PNR_UNIT)" >&2; exit 1; }
 ifeq ($(PNR_PROVE),1)
 	@proved=0; $(MAKE) --no-print-directory pnr-equivalence PNR_UNIT=$(PNR_UNIT) || proved=1; \
-	$(PYTHON) syn/pnr/report.py $(BUILD)/pnr/$(PNR_UNIT) && test $$proved = 0
+	$(PYTHON) syn/pnr/report.py $(PNR_DIR) && test $$proved = 0
 else
-	@echo "pnr: $(PNR_UNIT) laid out, the proof is left to make pnr-equivalence PNR_UNIT=$(PNR_UNIT)"
+	@echo "pnr: $(PNR_UNIT) laid out, the proof is left to make pnr-equivalence PNR_UNIT=$(PNR_UNIT)$(if $(PNR_PARAMS), PNR_PARAMS=\"$(PNR_PARAMS)\")"
 endif
 
 # Equivalence of the routed netlist and the RTL, in two jobs
@@ -92,12 +106,12 @@ pnr-equivalence:
 	done; \
 	sources=$$($(PYTHON) dv/run_tests.py files rtl/common.f rtl/fp.f $(call pnr_list,$(PNR_UNIT))) || exit 1; \
 	echo "gatesyn ref: $(PNR_UNIT)"; \
-	gatesyn ref --top $(PNR_UNIT) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+	gatesyn ref --top $(PNR_UNIT) $(addprefix -G ,$(PNR_PARAMS)) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
 	  --findings $$eq/in/ref.findings -o $$eq/in/ref.v $$sources > $$eq/ref.log 2>&1 || { \
 	  tail -n 20 $$eq/ref.log >&2; echo "equivalence reference failed" > $(PNR_DIR)/equivalence.rpt; exit 1; }; \
 	cp $(PNR_RESULTS)/1_2_yosys.v $$eq/in/net.v; \
 	cp $(PNR_RESULTS)/6_final.v $$eq/in/routed.v; \
-	cp -r $(BUILD)/synth/$(PNR_UNIT)/stages $(BUILD)/synth/$(PNR_UNIT)/hints $$eq/in/; \
+	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_SYNTH_DIR)/hints $$eq/in/; \
 	libs=; for lib in $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS); do libs="$$libs, '$$lib'"; done; \
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \

@@ -39,7 +39,16 @@ if {[info exists env(SYNTH_MEMORY_LIMIT)] && [string trim $env(SYNTH_MEMORY_LIMI
   set memory_limit $env(SYNTH_MEMORY_LIMIT)
 }
 set_memory_limit $memory_limit
-read_rtl -top $top $env(SYNTH_SOURCES)
+
+# Top parameters (NAME=VALUE, blank-separated), for a unit laid out at a
+# reduced size
+set params {}
+if {[info exists env(SYNTH_PARAMS)]} {
+  foreach param $env(SYNTH_PARAMS) {
+    lappend params -parameter $param
+  }
+}
+read_rtl -top $top {*}$params $env(SYNTH_SOURCES)
 read_sdc $env(SYNTH_SDC)
 
 # Build

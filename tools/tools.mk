@@ -47,6 +47,8 @@ test-sim:
 # barred cells are those that the ASAP7 platform bars. SYNTH_TOP and
 # SYNTH_LISTS pick one unit, with the library lists ahead of its own, and each
 # top gets its own folder. The netlist and the reports stay in that folder.
+# SYNTH_PARAMS sets parameters of the top (NAME=VALUE) and SYNTH_DIR names
+# another folder, for a unit at a reduced size.
 SYNTH_TOP ?= nh_top
 SYNTH_LISTS ?= rtl/nh.f
 SYNTH_SDC ?= syn/nh_top.sdc
@@ -54,6 +56,8 @@ SYNTH_THREADS ?= $(shell nproc)
 SYNTH_TIMEOUT ?= 3600
 SYNTH_HINTS ?= 0
 SYNTH_MEMORY_LIMIT ?=
+SYNTH_PARAMS ?=
+SYNTH_DIR ?= $(BUILD)/synth/$(SYNTH_TOP)
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
   AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -70,11 +74,12 @@ synth:
 	  test -f $$lib || { echo "$@: $$lib is missing" >&2; exit 1; }; \
 	done
 	@sources=$$($(PYTHON) dv/run_tests.py files $(SYNTH_LISTS)) || exit 1; \
-	out=$(BUILD)/synth/$(SYNTH_TOP); rm -rf $$out; mkdir -p $$out; \
+	out=$(SYNTH_DIR); rm -rf $$out; mkdir -p $$out; \
 	echo "gatesyn: $(SYNTH_TOP) from $(SYNTH_LISTS), log in $$out/synth.log"; \
 	SYNTH_TOP=$(SYNTH_TOP) SYNTH_SOURCES="$$sources" SYNTH_SDC=$(SYNTH_SDC) \
 	  SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
 	  SYNTH_OUT=$$out SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_HINTS=$(SYNTH_HINTS) SYNTH_MEMORY_LIMIT=$(SYNTH_MEMORY_LIMIT) \
+	  SYNTH_PARAMS="$(SYNTH_PARAMS)" \
 	  timeout $(SYNTH_TIMEOUT) gatesyn tools/synth.tcl > $$out/synth.log 2>&1; \
 	status=$$?; if test $$status != 0; then \
 	  grep -m 5 '^ERROR' $$out/synth.log >&2; \
