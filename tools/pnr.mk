@@ -77,75 +77,103 @@ else
 	@echo "pnr: $(PNR_UNIT) laid out, the proof is left to make pnr-equivalence PNR_UNIT=$(PNR_UNIT)$(if $(PNR_PARAMS), PNR_PARAMS=\"$(PNR_PARAMS)\")"
 endif
 
-# Equivalence of the routed netlist and the RTL, in two jobs
+# Equivalence of the routed netlist and the RTL, in three jobs
 #
-# The first proves the netlist of synthesis (the flow's 1_2_yosys.v) against
-# a reference of the RTL, with the stages and hints of the same synthesis run.
-# The second proves the routed netlist against that netlist register by
-# register (registers: paired). Layout keeps every register under its name and
-# changes only the logic between them (buffers, sizes, the clock tree), so the
-# second job is a check of combinational cones and takes about a minute, while
-# one job from the RTL straight to the routed netlist of nh_mshr had not ended
-# after 3,120 s, because the hints name the nets of synthesis. A paired claim
-# is stricter than the first job's, so the two together prove the routed
-# netlist against the RTL under mode: replace.
+# synth.yaml proves the netlist of synthesis without its register copies
+# (single.v of write_hints) against a reference of the RTL, with the stages of
+# the same run. copies.yaml proves the netlist that the flow was given
+# (1_2_yosys.v) against single.v under mode: reset, with the copies of the
+# hints as the map. route.yaml proves the routed netlist against 1_2_yosys.v
+# register by register (registers: paired). Layout keeps every register under
+# its name and changes only the logic between them, so the last job checks
+# combinational cones alone. The claims of mode: reset and of paired registers
+# are at least as strong as that of mode: replace, so the three together prove
+# the routed netlist against the RTL under mode: replace.
+#
+# One job from the reference to 1_2_yosys.v with the stages and the hints
+# together, as the rule was first written, took 11 min on nh_mshr at 32 MSHRs
+# and gave no answer at full size, where synth.yaml alone took 2.5 min at 32
+# MSHRs. A unit whose hints hold no copies goes without copies.yaml, and
+# synth.yaml then proves 1_2_yosys.v itself.
 #
 # eqcheck refuses a path through a link and inputs in its working folder, so
 # the reference, the netlists and the hints are copied one folder below it.
 # The flow writes the routed netlist without fill and tap cells. The reset is
-# named in the first job, because without it no relation between the
-# registers of nh_regs was found (exit 2): a register that the RTL resets may
-# power up in a state that the RTL never reaches. Only exit 0 passes in each
-# job; the first code that is not 0 goes to equivalence.rpt for the report
-# script, and each job's code to its own line in eq/exit.
+# named, because without it no relation between the registers of nh_regs was
+# found (exit 2): a register that the RTL resets may power up in a state that
+# the RTL never reaches. Each job runs under prlimit with EQ_MEMORY_GB of
+# address space, and budget_rss_gb is set a gigabyte below that, so that the
+# job ends with an answer of its own before the limit is reached. At a reduced
+# size an index field of the package's full width can read past the end of a
+# smaller table, which the reference gives as x, so golden_x is dont_care
+# there. Only exit 0 passes in each job; the first code that is not 0 goes to
+# equivalence.rpt for the report script, and each job's code to its own line
+# in eq/exit.
+EQ_MEMORY_GB ?= 12
+EQ_THREADS ?= $(PNR_CORES)
+EQ_GOLDEN_X ?= $(if $(PNR_PARAMS),dont_care,free)
+
 .PHONY: pnr-equivalence
 pnr-equivalence:
 	@eq=$(PNR_DIR)/eq; rm -rf $$eq; mkdir -p $$eq/in; \
 	for netlist in 1_2_yosys.v 6_final.v; do \
 	  test -s $(PNR_RESULTS)/$$netlist || { echo "$@: $(PNR_RESULTS)/$$netlist is missing" >&2; exit 1; }; \
 	done; \
+	for folder in stages hints; do \
+	  test -d $(PNR_SYNTH_DIR)/$$folder || { echo "$@: $(PNR_SYNTH_DIR)/$$folder is missing" >&2; exit 1; }; \
+	done; \
+	cmp -s $(PNR_SYNTH_DIR)/$(PNR_UNIT).v $(PNR_RESULTS)/1_2_yosys.v || { \
+	  echo "$@: $(PNR_SYNTH_DIR) is not the synthesis run that the flow was given" >&2; exit 1; }; \
 	sources=$$($(PYTHON) dv/run_tests.py files rtl/common.f rtl/fp.f $(call pnr_list,$(PNR_UNIT))) || exit 1; \
-	echo "gatesyn ref: $(PNR_UNIT)"; \
-	gatesyn ref --top $(PNR_UNIT) $(addprefix -G ,$(PNR_PARAMS)) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+	echo "gatesyn ref: $(PNR_UNIT)$(if $(PNR_PARAMS), with $(PNR_PARAMS))"; \
+	gatesyn ref --top $(PNR_UNIT) $(addprefix -G ,$(PNR_PARAMS)) \
+	  $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
 	  --findings $$eq/in/ref.findings -o $$eq/in/ref.v $$sources > $$eq/ref.log 2>&1 || { \
 	  tail -n 20 $$eq/ref.log >&2; echo "equivalence reference failed" > $(PNR_DIR)/equivalence.rpt; exit 1; }; \
 	cp $(PNR_RESULTS)/1_2_yosys.v $$eq/in/net.v; \
 	cp $(PNR_RESULTS)/6_final.v $$eq/in/routed.v; \
-	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_SYNTH_DIR)/hints $$eq/in/; \
+	cp -r $(PNR_SYNTH_DIR)/stages $$eq/in/; \
+	jobs="route synth"; synth_net=net.v; \
+	if test -s $(PNR_SYNTH_DIR)/hints/copies/single.v; then \
+	  cp -r $(PNR_SYNTH_DIR)/hints/copies $$eq/in/; \
+	  jobs="route copies synth"; synth_net=copies/single.v; \
+	fi; \
 	libs=; for lib in $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS); do libs="$$libs, '$$lib'"; done; \
-	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	common() { \
+	  echo "input_paths:"; \
+	  echo "  - ['in/$$1', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/$$2', 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(PNR_UNIT)'"; \
 	  echo "verilog_design2_top: '$(PNR_UNIT)'"; \
 	  echo "liberty_files: [$${libs#, }]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
-	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
+	  echo "budget_rss_gb: $$(($(EQ_MEMORY_GB) - 1))"; \
+	  echo "report_json: $$3.json"; \
+	}; \
+	{ common ref.v $$synth_net synth; \
+	  echo "mode: replace"; \
+	  echo "golden_x: $(EQ_GOLDEN_X)"; \
+	  echo "coarse_cells: true"; \
 	  echo "reset: {i_rst_n: 0}"; \
 	  echo "reset_cycles: 2"; \
-	  echo "hints: ['in/stages', 'in/hints']"; \
-	  echo "threads: $(PNR_CORES)"; \
-	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
-	  echo "report_json: synth.json"; \
+	  echo "hints: ['in/stages']"; \
 	} > $$eq/synth.yaml; \
-	{ echo "input_paths:"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(PNR_UNIT)'"; \
-	  echo "verilog_design2_top: '$(PNR_UNIT)'"; \
-	  echo "liberty_files: [$${libs#, }]"; \
+	{ common copies/single.v net.v copies; \
+	  echo "mode: reset"; \
+	  echo "reset: {i_rst_n: 0}"; \
+	  echo "reset_cycles: 2"; \
+	  echo "hints: ['in/copies']"; \
+	} > $$eq/copies.yaml; \
+	{ common net.v routed.v route; \
 	  echo "registers: paired"; \
-	  echo "clock: ['i_clk']"; \
-	  echo "threads: $(PNR_CORES)"; \
-	  echo "budget_wall_s: $(EQ_BUDGET_S)"; \
-	  echo "report_json: route.json"; \
 	} > $$eq/route.yaml; \
 	first=0; : > $$eq/exit; \
-	for job in route synth; do \
+	for job in $$jobs; do \
 	  echo "eqcheck: $(PNR_UNIT), $$job job, log in $$eq/$$job.log"; \
-	  ( cd $$eq && eqcheck --config $$job.yaml > $$job.log 2>&1 ); status=$$?; \
+	  ( cd $$eq && prlimit --as=$$(($(EQ_MEMORY_GB) * 1024 * 1024 * 1024)) \
+	    eqcheck --config $$job.yaml > $$job.log 2>&1 ); status=$$?; \
 	  echo "$$job $$status" >> $$eq/exit; \
 	  tail -n 1 $$eq/$$job.log; \
 	  test $$first != 0 || first=$$status; \
