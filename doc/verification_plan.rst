@@ -44,8 +44,9 @@ expected STATUS, REASON, QUEUE, JOB_TAG and INDEX, and the error log, which the
 bench pops through the registers after each batch of jobs, must hold the
 model's records (REASON, QUEUE, JOB_TAG, BAG, TABLE, INDEX), one for one.
 Cache records are matched on their reason with zero job fields and any INDEX,
-and up to four more of the same reason are accepted, because the
-specification does not say how many lookups report one bad word. Each
+and up to four more of the same reason are accepted. This is wider than the
+interface specification, which gives one record per bad cache word (section
+Corrected errors). Each
 ERR_COUNT must equal the records logged for its reason, and once the log has
 dropped records the counts must add up to the records logged and dropped.
 Which records the log keeps when it overflows, and the orders among them
@@ -113,6 +114,12 @@ Benches
      - ``nh_fin``
      - ``fin_model.py`` on ``fp_model.py``
      - mean scaling, output formats, poison, packing, job counts, throughput
+   * - regs
+     - ``nh_regs_tdesc``
+     - descriptors and outcomes written into the test
+     - commit checks, lookups, ECC counts, a double error clearing the valid
+       bit once, and a lookup of the old word taken from three cycles before
+       a commit of its table to eight after
    * - cache
      - ``nh_cache_tb``: ``nh_cache`` and ``nh_mshr`` wired together
      - a memory that keeps a version of every sector (``cache_env.py``), a
@@ -225,15 +232,37 @@ Jobs and results
        it otherwise.
      - X8, T3
      - R10
-   * - test_descriptor_rewrite (planned)
-     - A table committed again while jobs on it are in flight. Jobs
-       dispatched before keep their snapshot.
+   * - test_descriptor_commit_in_flight (``test_gaps_a.py``)
+     - Table 3 is committed again (FP32, D = 8 to FP16, D = 16 at another
+       base) while four jobs are held in flight by one row each answered
+       3,000 cycles late, one of them on table 3. That job must keep the old
+       descriptor. A job fetched before the commit, which cannot be dispatched
+       until one of the four completes after the write response, and jobs
+       rung after it must take the new one. A job rung just before TD_COMMIT
+       must match one of the two descriptors whole, as the specification allows
+       for a job dispatched between the write and its response, and the new
+       one if its descriptor fetch came after the response. A DISABLE commit and
+       an invalid one (D = 6) leave a job in flight unchanged, and the next
+       job is rejected with TABLE_INVALID.
      - X1
      -
-   * - test_large_table (planned)
-     - LAST_ROW = 2^32 - 1 with indices near it and the widest stride, and a
-       job of 65,535 bags.
-     - X1, X5
+   * - test_last_row_at_top (``test_gaps_a.py``)
+     - An FP32 (D = 8) and an INT8 (D = 128, three sectors) table of 2^32
+       rows at the widest stride (65,532 bytes), each with its last row ending
+       at 2^48. The same table 4 bytes higher must commit invalid. int64
+       indices 2^32 - 1, 2^32 - 2, 2^31, 2^31 - 1, the first index past the
+       table (2^32), 2^32 + 5, 2^33, 2^63 - 1 and -1, and int32 indices
+       2^31 - 1, -1 (the bits of LAST_ROW), -2 and -2^31, each under poison
+       (sum) and skip (max).
+     - X1, X5, E8
+     -
+   * - test_largest_batch (``test_gaps_a.py``)
+     - One job of 65,535 bags to the stream, 7 of 8 bags empty and the rest of
+       one or three rows, the last bag poisoned by an out-of-range index.
+       Every packet, the completion record (BAGS_OUT 65,535, BAG 65,534) and
+       the INDEX_OOR record are compared with the model. 150,000 cycles, about
+       75 s.
+     - X1, I1
      -
    * - test_output_backpressure (planned)
      - TREADY and WREADY held low for 64 and then 1,000 cycles with reads in
@@ -355,10 +384,18 @@ Row errors and timeouts
        read correct data from memory.
      - E7, C3, I3
      - S4
-   * - test_default_watchdog (planned)
-     - A dropped read at the default 4,096-cycle limit, retired within the
-       window the specification gives.
-     - E7
+   * - test_default_watchdog (``test_gaps_a.py``)
+     - The read-port limits at their reset value of 4,096 cycles, never
+       written. In one job six row reads are answered about 4,094 to 4,099
+       cycles after their AR handshake, one 3,640 cycles after and one never.
+       By the specification's section Watchdogs and late responses, an answer
+       taken up to LIMIT + 1 cycles after the handshake must be used, and a
+       later one must fail its rows with ROW_TIMEOUT and count once as
+       LATE_RESPONSE. Answers at exactly 4,097 and 4,098 cycles must be among
+       them. The unanswered read must fail, and the completion record may not
+       come before its retirement, 4,098 cycles after its AR handshake. The
+       failed rows are then read again from memory.
+     - E7, C3, I3
      - R8
 
 Output and completion errors
@@ -596,6 +633,53 @@ ECC errors
 reports all failing cases together (items E1 to E5). It fails and is listed in
 ``dv/known_issues.txt``, for the cache cases (see `ECC matrix`_).
 
+Three tests in ``test_gaps_a.py`` go further than the matrix for the
+descriptor and buffer RAMs. Like every test of that module, each ends by
+requiring every bench-top resource probe at its idle value once the ports
+are idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_descriptor_double_error_until_rewrite
+     - A commit takes a double error. The first job on the table is rejected
+       with TABLE_ECC, after which TD_VALID shows the table invalid, a job on
+       another table runs, and two more jobs on the table are rejected with
+       TABLE_INVALID. A commit of the same descriptor makes the table usable
+       again, and two jobs on it must match the model.
+     - E5, E1
+     -
+   * - test_commit_meets_descriptor_double_error
+     - 48 times, a commit takes a double error, a job on the table is rung,
+       and after 0 to 47 idle cycles the same descriptor is committed again
+       with one TD_COMMIT write. The job must either be rejected with
+       TABLE_ECC or match the model with the new descriptor, and both
+       outcomes must occur over the spacings. Once the commit's response has
+       come, TD_VALID must show the table valid whatever the job found, and
+       the next job must run. The job took the new descriptor at spacings 0
+       to 5 and found the old word from 6 on.
+     - E5, E1
+     -
+   * - test_index_beat_double_error
+     - Jobs whose offsets start at o[0] = 13 (int32) or 7 (int64), inside
+       the second beat of the index array. Every index read is held until
+       both offsets passes have been answered, the double error is armed, and
+       the reads are released oldest first, so the first index beat written
+       is the one where bag 0 starts. The job must end early (CSR_ECC) within
+       the bounds of the specification's section Early end of a job, with
+       INDEX o[0] in the record and the completion, not the start of the
+       beat. A weighted sum does the same with its weight reads held, after
+       every index read has been answered. The next job of the queue must run
+       normally. The test fails if any other control read comes while the
+       error is armed.
+     - E1
+     -
+
 Unit test cases
 ---------------
 
@@ -629,17 +713,25 @@ Unit test cases
        the mean within 1 ulp of float64 for every n
      - X1, X4, X6 to X9, T3, E8, E9
    * - red
-     - modes_and_dims, slot_patterns, one_row_bags, ecc_injection, throughput,
-       reset_midstream
+     - modes_and_dims, slot_patterns, one_row_bags, ecc_injection,
+       acc_error_behind_row_causes, throughput, reset_midstream
      - index-order pooling with eight bags open, has-data on skipped rows,
-       accumulator single and double errors with their events, at least 0.85
-       beats per cycle
+       accumulator single and double errors with their events, ACC_ECC
+       ranked behind the row causes of its bag, at least 0.85 beats per cycle
      - X7, X9, E2, E4
    * - fin
      - formats_and_pools, mean_cases, random_jobs, throughput
      - mean examples and every power-of-two count, output formats, poison,
        job counts, output rate
      - X3, X8, T3
+   * - regs
+     - commits_and_lookups, ecc_counts, lookup_meets_commit
+     - each commit check on its own, a table ending exactly at 2^48, DISABLE,
+       unwritten tables, a single error counted on every lookup until the
+       next commit, a double error counted once and then TABLE_INVALID, and
+       the valid bit of a commit kept when a lookup of the old word decodes
+       in the cycle after the commit's RAM write
+     - E2, E5
    * - cache
      - the 21 tests of `Cache bench`_
      - see `Cache bench`_
@@ -774,6 +866,12 @@ fixed seed of its own.
        with a double error found first by the invalidate walk give one event
        each with INDEX the set's lowest sector.
      -
+   * - test_three_bad_lines_in_a_bank
+     - Double errors in three data lines of one bank, hit in turn ten times
+       each. Every answer is correct, each line reports once to ten times
+       (with seed 1: once, once and three times, the bound of two dropped
+       lines per bank), and ECC_DOUBLE counts every event.
+     -
    * - test_data_events_with_error_port_held
      - The error port is held back while two data double errors wait and
        eight lookups of another corrupted line arrive. New requests wait for
@@ -813,8 +911,8 @@ Items are numbered in the order of their section of the requirements.
      - jobs as a CSR pair of up to 65,535 bags, int32 or int64
      - test_fp32_sum_all_queues, test_random,
        test_dimensions_and_index_widths, test_empty_bags_and_zero_bag_jobs,
-       model test_offsets.py. Planned: test_large_table,
-       test_descriptor_rewrite.
+       test_largest_batch, test_last_row_at_top,
+       test_descriptor_commit_in_flight, model test_offsets.py
    * - X2
      - optional FP32 weights
      - test_pool_modes_and_formats, test_random, test_out_of_range, red
@@ -830,7 +928,7 @@ Items are numbered in the order of their section of the requirements.
    * - X5
      - dimension 4 to 512, up to 2^32 rows
      - test_dimensions_and_index_widths, test_back_to_back_tables,
-       test_random. Planned: test_large_table for the row count.
+       test_random, test_last_row_at_top (2^32 rows)
    * - X6
      - dequantization with one rounding
      - fp dequant_edges and dequant_random, model test_int8_single_rounding,
@@ -865,7 +963,8 @@ Items are numbered in the order of their section of the requirements.
      - test_ecc_matrix, red ecc_injection
    * - E5
      - descriptor double error rejects the table's jobs until rewritten
-     - test_ecc_matrix (one job only, see `Not verified yet`_)
+     - test_descriptor_double_error_until_rewrite, test_ecc_matrix, regs
+       ecc_counts and lookup_meets_commit
    * - E6
      - row read error poisons the bag, control read error rejects the job
      - test_row_read_errors, test_random, test_control_read_errors,
@@ -875,11 +974,13 @@ Items are numbered in the order of their section of the requirements.
      - test_dropped_and_late_response, test_port_blocks_ar,
        test_generation_wrap, test_random, test_control_read_errors, cache
        test_watchdog_window and test_dropped_then_lookup_and_late_on_reused_id,
-       test_control_late_response, test_output_write_timeout and
-       test_completion_write_errors. Planned: test_default_watchdog.
+       test_control_late_response, test_output_write_timeout,
+       test_completion_write_errors and test_default_watchdog (the reset
+       limit)
    * - E8
      - out-of-range index poisons or is skipped, per job
-     - test_out_of_range, test_random, red slot_patterns
+     - test_out_of_range, test_random, test_last_row_at_top, red
+       slot_patterns
    * - E9
      - malformed CSR rejected with its position, next job runs
      - test_malformed_offsets, test_dispatch_rejections,
@@ -916,8 +1017,10 @@ Items are numbered in the order of their section of the requirements.
      - every ROB slot, MSHR and ID free after abort or timeout
      - test_dropped_and_late_response and test_generation_wrap (MSHR indices
        used again), test_port_blocks_ar and test_abort (a later job
-       completes), cache bench (every MSHR free at the end of a test).
-       Planned: test_resources_after_abort.
+       completes), cache bench (every MSHR free at the end of a test),
+       test_default_watchdog and test_index_beat_double_error (every
+       bench-top resource probe at its idle value after the time-outs and
+       after the early end). Planned: test_resources_after_abort.
    * - C1
      - row across a 4 KiB boundary
      - test_row_across_4k
@@ -1233,8 +1336,6 @@ in Formal proofs, Cache and MSHR protocol models and Mutation test.
 Not verified yet
 ----------------
 
-* test_ecc_matrix does not check that a second job on a table with a
-  descriptor double error is also rejected (E5).
 * Every test of output write errors fails one write per job, so the rule of
   the interface specification, section Completion record, for a job with
   several failed writes (the lowest bag, OUT_WRITE before OUT_TIMEOUT) has no
@@ -1244,13 +1345,16 @@ Not verified yet
 * A full completion ring holding back fetches and counts that wrap at 2^16
   have no test. Rings wrap only in test_random, where it depends on the ring
   sizes drawn, and no test checks a wrap.
-* A descriptor commit while jobs are in flight, tables with LAST_ROW near
-  2^32 - 1 and jobs of 65,535 bags have no test. The longest jobs, in
-  test_generation_wrap, have a few thousand bags.
-* Every timeout test at the top lowers the limit, so the default of 4,096
-  cycles is not run there. The retirement window is checked in the cache bench
-  at a limit of 200 cycles (test_watchdog_window) and at the top at 64 cycles
-  (test_generation_wrap).
+* test_commit_meets_descriptor_double_error steps the commit one cycle at a
+  time across the job's descriptor lookup, and it passed on an earlier design
+  in which a TABLE_ECC clear of the old word, decoded in the cycle after the
+  commit's RAM write, still cleared the new valid bit (a fault found by
+  reading the RTL and since fixed). The steps do not reach that cycle, so the
+  fault has no test at the ports.
+* At the default limit of 4,096 cycles only reads that AR accepted are timed
+  (test_default_watchdog). A read that waits behind a stalled AR is retired
+  4,097 cycles after its MSHR allocation, which the ports do not show, and
+  this is checked only at a limit of 500 cycles (test_port_blocks_ar).
 * Resources after an abort or a timeout (I3) are checked only by later jobs
   completing and, in the cache bench, by every MSHR being free at the end of a
   test. No job needs all 256 MSHRs and 512 gather-buffer slots after an
@@ -1278,6 +1382,10 @@ Not verified yet
   show when a row read is retired, and test_generation_wrap takes it from the
   poisoned bags for responses that come less than LIMIT + 2 cycles after
   their address.
-* No test has a bag with both an accumulator double error and a row error,
-  so the place of ACC_ECC among a bag's causes (interface specification,
-  section Completion record) is not checked.
+* The place of ACC_ECC among a bag's causes (interface specification,
+  section Completion record) is checked only in the red bench
+  (acc_error_behind_row_causes). No top test has a bag with both an
+  accumulator double error and a row error.
+* The orders in which error records reach the log, which the interface
+  specification fixes for three groups in section Errors, are not checked.
+  The top bench accepts any of the expected records up to 32.
