@@ -1124,12 +1124,16 @@ errors in several granules counts once.
    * - 6 gather buffer
      - once. Each slot is read once before it is released.
    * - 7 accumulator
-     - once if the word is read, and then with one ACC_ECC record. The word
-       is read by the next row of the bag that adds into the same chunk,
-       which writes a new word back, or else by the check pass when the bag
-       closes. A bag that is already poisoned when it closes outputs its NaN
-       row without the check pass, so an error in its last write to a chunk
-       is never read and not counted.
+     - once if the word is read, and then with one ACC_ECC record. Only the
+       bag's rows with data write the accumulator, one word per chunk, and a
+       row whose read failed counts as one. Skipped, out-of-range and lost
+       rows write nothing, and nothing is written before the bag's first row
+       with data, which reads nothing. Each later such row reads the word of
+       each chunk and writes a new one back. After the last row the check
+       pass reads every word, unless the bag is already poisoned, and then
+       the NaN row is output without reading. So an error in the bag's last
+       write to a chunk is read, and counted, only when the bag is not
+       poisoned at its close.
    * - 8 row metadata
      - once. Each row's word and each job's end word is read once.
 
