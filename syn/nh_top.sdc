@@ -18,16 +18,27 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Port budgets
 #
-# Every port faces a flop on the same clock behind a short wire.
+# Every port faces a flop on the same clock behind a short wire, and inside
+# nh_top that flop hangs on the same clock tree as ours. The budgets therefore
+# count from the clock at one of our own flops (the reference pin), which
+# arrives after the tree's insertion delay at each corner, and not from the
+# clock's source. Before the tree is built the clock is ideal and the
+# reference pin sees the plain edge.
 set data_inputs [all_inputs -no_clocks]
+set far_clock [lindex [all_registers -edge_triggered -clock_pins] 0]
+if {[llength $far_clock] > 0} {
+  set port_clock [list -clock clk -reference_pin $far_clock]
+} else {
+  set port_clock [list -clock clk]
+}
 
 # Inputs: the far flop's clock-to-q and the wire take at most a fifth of the period and at least 50 ps
-set_input_delay -max 500 -clock clk $data_inputs
-set_input_delay -min 50 -clock clk $data_inputs
+set_input_delay -max 500 {*}$port_clock $data_inputs
+set_input_delay -min 50 {*}$port_clock $data_inputs
 
 # Outputs: the far flop's setup and the wire take at most a fifth of the period, and its hold needs 20 ps
-set_output_delay -max 500 -clock clk [all_outputs]
-set_output_delay -min -20 -clock clk [all_outputs]
+set_output_delay -max 500 {*}$port_clock [all_outputs]
+set_output_delay -min -20 {*}$port_clock [all_outputs]
 
 # Port drive and load
 #
