@@ -34,6 +34,7 @@ CHECK_OTHER_RE = re.compile(
     rf"|\s+{NUMBER}\s+required"
     rf"|\s+{NUMBER}\s+slack \((met|violated)\)|)$")
 RULE_RE = re.compile(r"^(max_slew|max_capacitance|max_fanout): (\d+) nets are over the limit$")
+REFERENCE_PIN_RE = re.compile(r"\[SDC-002\] \S+: set_(input|output)_delay: -reference_pin is read as the clock at that pin$")
 SELF_CHECK_RE = re.compile(r"^self-check (proved|simulated|open)$")
 
 
@@ -62,8 +63,12 @@ def parse_log(text, path):
     if errors:
         raise ReportError(f"{path}: {errors[0]}")
 
-    # A constraint that was dropped or a register left untimed is no pass
-    constraints = [line for line in text.splitlines() if re.search(r"\[SDC-\d+\]", line)]
+    # A constraint that was dropped or a register left untimed is no pass.
+    # The one exception is gatesyn's note that a port delay's -reference_pin
+    # is read as the clock at that pin: the SDC counts the port budgets from
+    # a flop's clock pin, which is what gatesyn times them against.
+    constraints = [line for line in text.splitlines()
+                   if re.search(r"\[SDC-\d+\]", line) and not REFERENCE_PIN_RE.search(line)]
     if constraints:
         raise ReportError(f"{path}: {constraints[0]}")
     found = [ESTIMATE_RE.search(line) for line in text.splitlines() if "FLOW-040]" in line]
