@@ -29,6 +29,11 @@ export MACRO_PLACE_HALO = 10 10
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))regfile_place.tcl
 export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))regfile_blockage.tcl
 
+# The port budgets count from our earliest and latest flops once the clock
+# tree stands (reasons in the script). Repair after global routing takes
+# them in.
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))port_reference.tcl
+
 # Corners
 #
 # The macros have one Liberty view, which serves both corners.
