@@ -66,6 +66,13 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# nh_mshr's routed netlist is proved against that of synthesis register by
+# register, and cones rebuilt by pin swaps left that proof open, so its timing
+# repair keeps the pins as synthesis wired them
+ifeq ($(PNR_UNIT),nh_mshr)
+export SKIP_PIN_SWAP = 1
+endif
+
 # Hold is repaired with a small margin at both corners
 export HOLD_SLACK_MARGIN = 10
 
