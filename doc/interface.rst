@@ -304,8 +304,12 @@ An invalid descriptor clears the table's valid bit. Writing TD_COMMIT with
 DISABLE set clears the valid bit without a check. A job dispatched to a table
 whose valid bit is clear is rejected with TABLE_INVALID. The staging registers
 keep their values after a commit. A commit takes effect for every job
-dispatched after the write response. A job that was dispatched before keeps
-the snapshot it took at dispatch.
+dispatched after the write response, and a job dispatched before the
+TD_COMMIT write keeps the snapshot it took at dispatch. A job dispatched
+between the write and its response takes either the old or the new
+descriptor with its valid bit, whole and never mixed. When such a job finds
+an uncorrectable word in the old descriptor it is rejected with TABLE_ECC,
+and the valid bit stays as the commit sets it.
 
 Queue registers
 ~~~~~~~~~~~~~~~
@@ -617,9 +621,15 @@ that ran to its end with at least one poisoned bag or a failed output write,
 and OK otherwise. Skipped indices alone leave the status OK. The first error
 is the rejection or abort reason for REJECTED and ABORTED. For ERROR it is the
 cause of the lowest-numbered poisoned bag (the first cause in that bag's index
-order), or the output write error when no bag was poisoned. For an output
-write error, BAG and INDEX are those of its error record, the first such error
-of the job to be found. An invalidate command completes OK with zero counts.
+order), or the output write error when no bag was poisoned. ACC_ECC stands
+after every cause that a row of the bag has (INDEX_OOR, a row read error,
+ROB_ECC, META_ECC), so it is the bag's cause only when none of its rows has
+one. When several output writes of a job fail, the first error is the failed
+write of the lowest bag, and between two failed writes of that bag (a row
+written in more than one burst) OUT_WRITE comes before OUT_TIMEOUT. BAG is
+then that bag and INDEX zero, as in the write's error record. Neither choice
+depends on the order in which the errors are found. An invalidate command
+completes OK with zero counts.
 
 Error record
 ~~~~~~~~~~~~
@@ -652,7 +662,10 @@ An error record holds REASON, QUEUE, JOB_TAG, BAG, TABLE and INDEX.
        an invalidate command and for a job whose descriptor could not be
        read); BAG and INDEX zero
    * - CACHE_TAG_ECC, CACHE_DATA_ECC, LRU_ECC
-     - INDEX the sector address (byte address / 64); the rest zero
+     - INDEX the sector address (byte address / 64) of the lookup that found
+       the word, which for a tag word can be another line of the set; the set's
+       lowest sector (tag bits zero) when an invalidate walk or an error-fill
+       tag update found it; the rest zero
 
 The reason codes are:
 
@@ -885,9 +898,9 @@ Errors
 ------
 
 Every error increments ERR_COUNT of its reason and writes one error record
-into the log, except LATE_RESPONSE, which is counted only. When the log is
-full the record is dropped and ELOG_OVERFLOW counts it. Corrected single-bit
-errors increment ECC_SINGLE of their RAM and write no record.
+into the log, except LATE_RESPONSE, which is counted only. A full log drops
+the record (see below). Corrected single-bit errors increment ECC_SINGLE of
+their RAM and write no record.
 
 .. list-table::
    :header-rows: 1
@@ -976,6 +989,29 @@ record. Merging never changes the number of records. Weights are read only
 under weighted sum, whatever HAS_WEIGHTS says. After an invalidate has
 completed, every lookup in its range reads memory again.
 
+The error log is a queue of 32 records, and ELOG_POP removes the oldest.
+The order in which records arrive is free, between jobs that run at once and
+between the records of one job, except for these groups, each of which
+arrives in its own order:
+
+* Rejections at dispatch (RING_READ, RING_TIMEOUT, BAD_FIELD, NO_WEIGHTS,
+  TABLE_INVALID, TABLE_ECC) arrive in dispatch order, so those of one queue
+  are in ring order.
+* The INDEX_OOR and INDEX_SKIPPED records of one bag arrive in index order.
+* The ROW_SLVERR, ROW_DECERR, ROW_TIMEOUT and ROB_ECC records of one bag
+  arrive in index order.
+
+A record that arrives while the log holds 32, with no pop in that cycle, is
+dropped and counted in ELOG_OVERFLOW. Its reason is still counted in
+ERR_COUNT. While nothing is popped the log therefore keeps the records that
+arrive until it is full and drops the rest. For example, when N records are
+caused after the log was last empty and nothing is popped until all of them
+have arrived, the log holds min(N, 32) of them and ELOG_OVERFLOW has grown by
+the rest. Each held record matches one of the N, none is held more often than
+it was caused, and of each group above (one queue's rejections at dispatch,
+one bag's index records, one bag's row records) the log holds the first ones
+in that group's order.
+
 An uncorrectable cache word costs the lookup that finds it one memory read.
 A tag word with a double error is found when the lookup is decided, and the
 lookup then reads its sector as a bypass miss while the set is written back
@@ -1041,31 +1077,61 @@ counts it and what rewrites the word.
      - once. Each row's word is read once.
      - the next row in that entry
 
-A word with errors in several 64-bit granules counts once per corrected
-granule in the accumulator and once per word elsewhere. A gather buffer slot
-and a row's metadata word are each read once, so ECC_DOUBLE also counts an
-uncorrectable one once.
-
-An uncorrectable word of a cache RAM gives one error record (CACHE_TAG_ECC,
-LRU_ECC or CACHE_DATA_ECC) and one count in ECC_DOUBLE of its RAM, however
-many lookups meet it before it is rewritten. The first operation of the lookup
-pipeline that reads a tag or LRU word with a double error writes the set back,
-with that way invalid or the set's ages reset, and operations already reading
-the set use that result. The first hit that reads a data word with a double
-error drops the line, as for a corrected word, and hits of the sector already
-in flight read the sector from memory again without a record or a count. A
-word that is rewritten before anything reads it gives neither. The record's
-INDEX is the sector of the lookup that found the word, which for a tag word
-can be another line of the set than the one with the error. An invalidate walk
-or an error-fill tag update that finds a tag or LRU word gives the set's
-lowest sector (its tag bits zero).
-
 A bank of the cache drops at most two lines at a time for corrected and
-uncorrectable data words together, each for about ten cycles. A data word
-with an error in a third line of the same bank found in that time is counted,
-and logged if it is uncorrectable, on each read until one of its reads finds
-room, which then drops the line. This needs words with errors in three lines
-of one bank, so one injected error at a time always counts once.
+uncorrectable data words together, each for about ten cycles. A data word with
+an error in a third line of the same bank found in that time is counted, and
+logged if it is uncorrectable, on each read until one of its reads finds room,
+which then drops the line. This takes words with errors in three lines of one
+bank, so one injected error at a time always counts once. A word with errors
+in several 64-bit granules counts once per corrected granule in the
+accumulator and once per word elsewhere.
+
+The next table gives, for one word with a double error, how often ECC_DOUBLE
+of its RAM counts it. Each count goes with the action and the record given in
+`Errors`_. A word that is never read is not counted, and a word with double
+errors in several granules counts once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - RAM
+     - ECC_DOUBLE count
+   * - 0 table descriptors
+     - once. The lookup that finds the word clears the table's valid bit, so
+       later dispatches of the table are rejected with TABLE_INVALID without
+       reading the word until the next commit of that table rewrites it.
+   * - 1 error log
+     - once, when the record is read ahead. The record is shown with
+       ELOG_HEAD1.ECC set.
+   * - 2 offset, index and weight buffer
+     - once. The read that finds the word (the offset check or the bag
+       opening for an offset beat, the first index or weight a bag takes from
+       an index or weight beat) ends the job with CSR_ECC, and reads of the
+       same beat already under way are not counted.
+   * - 3 cache tag
+     - once, with one record, however many lookups meet the word. The first
+       operation of the lookup pipeline that reads the set writes it back with
+       that way invalid, and operations already reading the set use that
+       result instead of the RAM word.
+   * - 4 cache LRU
+     - once, with one record, as for the tag RAM (the set's ages reset)
+   * - 5 cache data
+     - once, with one record, however many hits meet the word, within the
+       bound of two lines per bank given above. The first hit that finds the
+       word drops the line, and hits of that sector already in flight read
+       memory again with no record or count.
+   * - 6 gather buffer
+     - once. Each slot is read once before it is released.
+   * - 7 accumulator
+     - once if the word is read, and then with one ACC_ECC record. The word
+       is read by the next row of the bag that adds into the same chunk,
+       which writes a new word back, or else by the check pass when the bag
+       closes. A bag that is already poisoned when it closes outputs its NaN
+       row without the check pass, so an error in its last write to a chunk
+       is never read and not counted.
+   * - 8 row metadata
+     - once. Each row's word and each job's end word is read once.
 
 The row metadata RAM holds the index, weight and poison state of each row the
 engine issues, and of each marker it issues in place of a row (for an empty bag

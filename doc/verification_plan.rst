@@ -48,6 +48,9 @@ and up to four more of the same reason are accepted, because the
 specification does not say how many lookups report one bad word. Each
 ERR_COUNT must equal the records logged for its reason, and once the log has
 dropped records the counts must add up to the records logged and dropped.
+Which records the log keeps when it overflows, and the orders among them
+that are fixed, are given in the interface specification, section Errors.
+The bench accepts any of the expected records up to 32.
 Every rejected job is followed by a good job in the same queue, which must
 pass.
 
@@ -397,6 +400,11 @@ Output and completion errors
        counts once in LATE_RESPONSE when it comes.
      - E1, E7
      -
+
+The first error of a job with several failed output writes, and the place of
+ACC_ECC among a bag's causes, are given in the interface specification,
+section Completion record. No test reaches either case yet (see `Not verified
+yet`_).
 
 Maintenance
 ~~~~~~~~~~~
@@ -1164,10 +1172,9 @@ ECC_SINGLE of its RAM. Every RAM not injected must count nothing.
        exactly one count in ECC_DOUBLE
 
 The RAM numbers are those of ECC_INJECT. A corrected error writes no record.
-For RAMs 0 to 6 the test accepts 1 to 16 counts in ECC_DOUBLE for each double
-error, since the word may be read more than once before it is written again.
-For the gather buffer this is wider than the specification, which reads each
-slot once.
+The ECC_DOUBLE count of each RAM is given in the interface specification,
+section Corrected errors. For RAMs 0 to 6 the test still accepts 1 to 16
+counts for each double error, which is wider than that rule.
 
 The test is listed in ``dv/known_issues.txt``. Every cache case looks up row 5,
 which stays cached after the first case, so the armed error lands on a later
@@ -1222,10 +1229,10 @@ Not verified yet
 
 * test_ecc_matrix does not check that a second job on a table with a
   descriptor double error is also rejected (E5).
-* Every test of output write errors fails one write per job. When several
-  writes of a job fail, the specification takes the first to be found, which
-  depends on timing, and the model takes the one of the lowest bag, so such a
-  case needs a tolerant check first.
+* Every test of output write errors fails one write per job, so the rule of
+  the interface specification, section Completion record, for a job with
+  several failed writes (the lowest bag, OUT_WRITE before OUT_TIMEOUT) has no
+  test.
 * Interrupts of all eight queues at once, register writes with partial WSTRB,
   and ERR_COUNT and the ECC counters cleared by a write have no test.
 * A full completion ring holding back fetches and counts that wrap at 2^16
@@ -1260,20 +1267,11 @@ Not verified yet
 * The specification does not say how many error records a cache tag, data or
   LRU double error gives when several lookups meet the same bad word before
   it is rewritten. test_ecc_matrix accepts one to five.
-* The specification does not say whether ECC_DOUBLE counts an uncorrectable
-  word once or on every read, except for gather buffer slots and rows'
-  metadata words, which are read once (section Corrected errors).
-  test_ecc_matrix accepts 1 to 16 counts in RAMs 0 to 6 but requires exactly
-  one in the accumulator, which the specification does not settle.
 * The specification does not bound the delay from MSHR allocation to the AR
   handshake, nor how long R may be held off. The ports alone therefore do not
   show when a row read is retired, and test_generation_wrap takes it from the
   poisoned bags for responses that come less than LIMIT + 2 cycles after
   their address.
-* The specification does not give the order of the error records of jobs
-  that run at once, and so which 32 are kept when the log overflows. The top
-  bench accepts any 32 of them, and test_error_log_overflow uses the
-  rejections of one queue, which are in ring order.
-* The specification does not say where ACC_ECC stands among a bag's causes
-  when the bag also has a row error, which decides the completion record's
-  first error.
+* No test has a bag with both an accumulator double error and a row error,
+  so the place of ACC_ECC among a bag's causes (interface specification,
+  section Completion record) is not checked.
