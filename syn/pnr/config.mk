@@ -46,10 +46,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 #
 # nh_cache is mostly RAM: 32 fakeram7_256x256 and 32 fakeram7_256x32 for the
 # data and 32 fakeregfile_128x64 for the tags and LRU bits. With their 10 um
-# halos they cover about 282,000 um2, the whole core at 45%, so its core is
-# sized for the macros, the channels between them and the logic beside them.
+# halos they cover about 282,000 um2, so its core is sized for them at 35%,
+# about 600 um square. At 20% (795 um) the clock tree reached the flops
+# 780 to 890 ps late, and at 42% the macro placer packed the macros to one
+# side and warned of about 107 wires too many between them.
 ifeq ($(PNR_UNIT),nh_cache)
-export CORE_UTILIZATION ?= 20
+export CORE_UTILIZATION ?= 35
 else
 export CORE_UTILIZATION ?= 45
 endif
