@@ -13,6 +13,9 @@ SLACK_RE = re.compile(rf"^(setup|hold) (\w+) ({NUMBER}) (\S+) (\S+)$")
 COUNT_RE = re.compile(r"^(unrouted|cells|macros) (\d+)$")
 AREA_RE = re.compile(rf"^area ({NUMBER})$")
 EQUIVALENCE_RE = re.compile(r"^equivalence exit (\d+)$")
+PORT_DECL_RE = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
+CLOCK_RE = re.compile(r"^create_clock .*\[get_ports \{(\S+)\}\]")
+PORT_DELAY_RE = re.compile(r"^set_(input|output)_delay .* -(min|max) .*\[get_ports \{([^}]*)\}\]$")
 
 
 class ReportError(Exception):
@@ -73,12 +76,45 @@ def parse_equivalence(path):
     return int(match.group(1))
 
 
+def ports_without_delays(netlist, sdc):
+    """Data ports of the routed netlist that lack a minimum or a maximum delay in the final SDC."""
+    ports = {"input": set(), "output": set()}
+    for line in read(netlist).splitlines():
+        declaration = PORT_DECL_RE.match(line)
+        if declaration:
+            kind, high, low, name = declaration.groups()
+            if high is None:
+                ports[kind].add(name)
+            else:
+                step = 1 if int(high) >= int(low) else -1
+                ports[kind].update(f"{name}[{bit}]" for bit in range(int(low), int(high) + step, step))
+    if not ports["input"] or not ports["output"]:
+        raise ReportError(f"{netlist}: no input or no output ports found")
+    delays = {(kind, bound): set() for kind in ports for bound in ("min", "max")}
+    clocks = set()
+    for line in read(sdc).splitlines():
+        clock = CLOCK_RE.match(line)
+        if clock:
+            clocks.add(clock.group(1))
+        delay = PORT_DELAY_RE.match(line)
+        if delay:
+            delays[(delay.group(1), delay.group(2))].update(delay.group(3).split())
+    missing = []
+    for kind, names in ports.items():
+        for name in sorted(names - clocks):
+            if name not in delays[(kind, "min")] or name not in delays[(kind, "max")]:
+                missing.append(name)
+    return missing
+
+
 def unit_figures(folder):
     unit = folder.name
     reports = folder / "reports" / "asap7" / unit / "base"
     figures = parse_signoff(reports / "6_signoff.rpt")
     figures["drc"] = count_drc(reports / "5_route_drc.rpt")
     figures["equivalence"] = parse_equivalence(folder / "equivalence.rpt")
+    results = folder / "results" / "asap7" / unit / "base"
+    figures["undelayed"] = ports_without_delays(results / "6_final.v", results / "6_final.sdc")
     misses = []
     for (check, corner), slack in sorted(figures["slack"].items()):
         if slack < 0:
@@ -88,6 +124,9 @@ def unit_figures(folder):
         misses.append(f"{figures['drc']} DRC violations")
     if figures["unrouted"]:
         misses.append(f"{figures['unrouted']} unrouted nets")
+    if figures["undelayed"]:
+        misses.append(f"{len(figures['undelayed'])} ports without a minimum and a maximum delay, "
+                      f"first {figures['undelayed'][0]}")
     if figures["equivalence"] != 0:
         misses.append(f"not proved equal to the RTL (exit {figures['equivalence']})")
     figures["misses"] = misses
