@@ -2,7 +2,10 @@
 // bypass), the waiters linked through their ROB slots, its port, generation
 // and age. Reads issue on the read port with fewer reads outstanding, or on
 // the other one while a port's AR is stuck, and answers (data, error or
-// watchdog retirement) are replayed to every waiter.
+// watchdog retirement) are replayed to every waiter. An R beat answers a read
+// only on the port the read was issued on, decided in the cycle R takes it,
+// and the age starts again when the read is presented on AR and when AR takes
+// it, so the watchdog's window can be seen at the ports.
 // State is in flops so that every MSHR ages and retires in parallel.
 module nh_mshr
   import nh_pkg::*;
@@ -85,22 +88,22 @@ module nh_mshr
   // ---------------------------------------------------------------------------
   // MSHR state
 
-  mshr_state_e                                         state_r            [NUM_MSHRS];
-  mshr_state_e                                         state_nxt          [NUM_MSHRS];
-  logic        [    READ_GEN_W-1:0]                    gen_r              [NUM_MSHRS];
-  logic        [    READ_GEN_W-1:0]                    gen_nxt            [NUM_MSHRS];
-  logic        [        WDOG_W-1:0]                    age_r              [NUM_MSHRS];
-  logic        [        WDOG_W-1:0]                    age_nxt            [NUM_MSHRS];
+  mshr_state_e                                         state_r       [NUM_MSHRS];
+  mshr_state_e                                         state_nxt     [NUM_MSHRS];
+  logic        [    READ_GEN_W-1:0]                    gen_r         [NUM_MSHRS];
+  logic        [    READ_GEN_W-1:0]                    gen_nxt       [NUM_MSHRS];
+  logic        [        WDOG_W-1:0]                    age_r         [NUM_MSHRS];
+  logic        [        WDOG_W-1:0]                    age_nxt       [NUM_MSHRS];
   logic        [     NUM_MSHRS-1:0]                    port_r;
   logic        [     NUM_MSHRS-1:0]                    port_nxt;
   logic        [     NUM_MSHRS-1:0]                    bypass_r;
   logic        [     NUM_MSHRS-1:0]                    bypass_nxt;
-  logic        [ SECTOR_ADDR_W-1:0]                    sector_r           [NUM_MSHRS];
-  logic        [ SECTOR_ADDR_W-1:0]                    sector_nxt         [NUM_MSHRS];
-  logic        [         WAY_W-1:0]                    way_r              [NUM_MSHRS];
-  logic        [         WAY_W-1:0]                    way_nxt            [NUM_MSHRS];
-  rd_err_e                                             err_r              [NUM_MSHRS];
-  rd_err_e                                             err_nxt            [NUM_MSHRS];
+  logic        [ SECTOR_ADDR_W-1:0]                    sector_r      [NUM_MSHRS];
+  logic        [ SECTOR_ADDR_W-1:0]                    sector_nxt    [NUM_MSHRS];
+  logic        [         WAY_W-1:0]                    way_r         [NUM_MSHRS];
+  logic        [         WAY_W-1:0]                    way_nxt       [NUM_MSHRS];
+  rd_err_e                                             err_r         [NUM_MSHRS];
+  rd_err_e                                             err_nxt       [NUM_MSHRS];
   logic        [     NUM_MSHRS-1:0]                    issue_r;
   logic        [     NUM_MSHRS-1:0]                    issue_nxt;
   logic        [     NUM_MSHRS-1:0]                    on_ar_r;
@@ -111,24 +114,26 @@ module nh_mshr
   logic        [     NUM_MSHRS-1:0]                    tag_done_nxt;
   logic        [     NUM_MSHRS-1:0]                    reserved_r;
   logic        [     NUM_MSHRS-1:0]                    reserved_nxt;
-  logic        [    ROB_SLOT_W-1:0]                    head_r             [NUM_MSHRS];
-  logic        [    ROB_SLOT_W-1:0]                    head_nxt           [NUM_MSHRS];
-  logic        [    ROB_SLOT_W-1:0]                    tail_r             [NUM_MSHRS];
-  logic        [    ROB_SLOT_W-1:0]                    tail_nxt           [NUM_MSHRS];
-  logic        [WAITER_COUNT_W-1:0]                    count_r            [NUM_MSHRS];
-  logic        [WAITER_COUNT_W-1:0]                    count_nxt          [NUM_MSHRS];
-  logic        [    ROB_SLOT_W-1:0]                    link_r             [ROB_SLOTS];
+  logic        [    ROB_SLOT_W-1:0]                    head_r        [NUM_MSHRS];
+  logic        [    ROB_SLOT_W-1:0]                    head_nxt      [NUM_MSHRS];
+  logic        [    ROB_SLOT_W-1:0]                    tail_r        [NUM_MSHRS];
+  logic        [    ROB_SLOT_W-1:0]                    tail_nxt      [NUM_MSHRS];
+  logic        [WAITER_COUNT_W-1:0]                    count_r       [NUM_MSHRS];
+  logic        [WAITER_COUNT_W-1:0]                    count_nxt     [NUM_MSHRS];
+  logic        [    ROB_SLOT_W-1:0]                    link_r        [ROB_SLOTS];
   logic        [     NUM_MSHRS-1:0]                    free_vec;
+  logic        [     NUM_MSHRS-1:0]                    wait_vec;
   logic        [     NUM_MSHRS-1:0]                    expired;
+  logic        [     NUM_MSHRS-1:0]                    restart;
+  logic        [     NUM_MSHRS-1:0]                    claimed;
 
   // ---------------------------------------------------------------------------
   // Per-port signals
 
-  logic        [         PORTS-1:0][    READ_ID_W-1:0] rx_id;
-  logic        [         PORTS-1:0][       MSHR_W-1:0] rx_mshr;
-  logic        [         PORTS-1:0]                    rx_match;
-  logic        [         PORTS-1:0]                    rx_accept;
-  rd_err_e     [         PORTS-1:0]                    rx_err;
+  logic        [         PORTS-1:0][       MSHR_W-1:0] r_mshr;
+  logic        [         PORTS-1:0]                    r_match;
+  logic        [         PORTS-1:0]                    r_claim;
+  rd_err_e     [         PORTS-1:0]                    r_err;
   logic        [         PORTS-1:0]                    rx_late;
   logic        [         PORTS-1:0]                    late_grant;
   logic        [         PORTS-1:0]                    timeout_push;
@@ -159,117 +164,29 @@ module nh_mshr
   // ---------------------------------------------------------------------------
   // Allocation candidates, taken in rotation from the free vector
 
-  logic        [   CACHE_BANKS-1:0]                    cand_valid_r;
-  logic        [   CACHE_BANKS-1:0][       MSHR_W-1:0] cand_idx_r;
-  logic        [        MSHR_W-1:0]                    alloc_ptr_r;
-  logic        [     NUM_MSHRS-1:0]                    cand_mask;
-  logic        [     NUM_MSHRS-1:0]                    upper_mask;
-  logic        [     NUM_MSHRS-1:0]                    pick_upper_vec;
-  logic        [     NUM_MSHRS-1:0]                    pick_lower_vec;
-  logic                                                upper_first_found;
-  logic        [        MSHR_W-1:0]                    upper_first;
-  logic                                                upper_second_found;
-  logic        [        MSHR_W-1:0]                    upper_second;
-  logic                                                lower_first_found;
-  logic        [        MSHR_W-1:0]                    lower_first;
-  logic                                                lower_second_found;
-  logic        [        MSHR_W-1:0]                    lower_second;
-  logic                                                pick_first_found;
-  logic        [        MSHR_W-1:0]                    pick_first;
-  logic                                                pick_second_found;
-  logic        [        MSHR_W-1:0]                    pick_second;
+  logic        [   CACHE_BANKS-1:0]                    cand_valid;
+  logic        [   CACHE_BANKS-1:0][       MSHR_W-1:0] cand_idx;
 
   always_comb begin
-    cand_mask = '0;
-    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
-      if (cand_valid_r[bank]) begin
-        cand_mask[cand_idx_r[bank]] = 1'b1;
-      end
-    end
     for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
-      free_vec[mshr]   = state_r[mshr] == M_FREE && !reserved_r[mshr] && !on_ar_r[mshr];
-      upper_mask[mshr] = mshr >= int'(alloc_ptr_r);
+      free_vec[mshr] = state_r[mshr] == M_FREE && !reserved_r[mshr] && !on_ar_r[mshr];
     end
   end
 
-  assign pick_upper_vec = free_vec & ~cand_mask & upper_mask;
-  assign pick_lower_vec = free_vec & ~cand_mask & ~upper_mask;
-
-  nh_find_first2 #(
-      .N(NUM_MSHRS)
-  ) u_pick_upper (
-      .i_vec          (pick_upper_vec),
-      .o_first_found  (upper_first_found),
-      .o_first_idx    (upper_first),
-      .o_first_onehot (),
-      .o_second_found (upper_second_found),
-      .o_second_idx   (upper_second),
-      .o_second_onehot()
+  nh_mshr_candidates #(
+      .NUM_MSHRS(NUM_MSHRS),
+      .MSHR_W   (MSHR_W)
+  ) u_candidates (
+      .i_clk,
+      .i_rst_n,
+      .i_free (free_vec),
+      .i_take (i_alloc_take),
+      .o_valid(cand_valid),
+      .o_idx  (cand_idx)
   );
 
-  nh_find_first2 #(
-      .N(NUM_MSHRS)
-  ) u_pick_lower (
-      .i_vec          (pick_lower_vec),
-      .o_first_found  (lower_first_found),
-      .o_first_idx    (lower_first),
-      .o_first_onehot (),
-      .o_second_found (lower_second_found),
-      .o_second_idx   (lower_second),
-      .o_second_onehot()
-  );
-
-  always_comb begin
-    pick_first_found = upper_first_found || lower_first_found;
-    pick_first = upper_first_found ? upper_first : lower_first;
-    if (upper_second_found) begin
-      pick_second_found = 1'b1;
-      pick_second = upper_second;
-    end else if (upper_first_found) begin
-      pick_second_found = lower_first_found;
-      pick_second = lower_first;
-    end else begin
-      pick_second_found = lower_second_found;
-      pick_second = lower_second;
-    end
-  end
-
-  assign o_alloc_ok  = cand_valid_r;
-  assign o_alloc_idx = cand_idx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cand_valid_r <= '0;
-      cand_idx_r   <= '0;
-      alloc_ptr_r  <= '0;
-    end else begin
-      logic need_first;
-      logic need_second;
-      need_first  = !cand_valid_r[0] || i_alloc_take[0];
-      need_second = !cand_valid_r[1] || i_alloc_take[1];
-      if (need_first && need_second) begin
-        cand_valid_r <= {pick_second_found, pick_first_found};
-        cand_idx_r   <= {pick_second, pick_first};
-        if (pick_second_found) begin
-          alloc_ptr_r <= pick_second + 1'b1;
-        end else if (pick_first_found) begin
-          alloc_ptr_r <= pick_first + 1'b1;
-        end
-      end else if (need_first) begin
-        cand_valid_r[0] <= pick_first_found;
-        cand_idx_r[0]   <= pick_first;
-        if (pick_first_found) begin
-          alloc_ptr_r <= pick_first + 1'b1;
-        end
-      end else if (need_second) begin
-        cand_valid_r[1] <= pick_first_found;
-        cand_idx_r[1]   <= pick_first;
-        if (pick_first_found) begin
-          alloc_ptr_r <= pick_first + 1'b1;
-        end
-      end
-    end
-  end
+  assign o_alloc_ok  = cand_valid;
+  assign o_alloc_idx = cand_idx;
 
   // Port choice: fewer reads outstanding, ties to port 0, and two allocations
   // in one cycle take one port each. While one port alone is marked blocked,
@@ -323,11 +240,27 @@ module nh_mshr
   end
 
   // ---------------------------------------------------------------------------
-  // Watchdog: every waiting read ages, and all expired reads retire at once
+  // Watchdog: every waiting read ages, and all expired reads retire at once.
+  // A read presented on AR, taken by AR or answered in the cycle it expires
+  // stays, so that what the ports show decides its fate.
 
   always_comb begin
+    restart = '0;
+    claimed = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (ar_load[port]) begin
+        restart[ar_pick[port]] = 1'b1;
+      end
+      if (ar_accept[port]) begin
+        restart[ar_mshr_r[port]] = 1'b1;
+      end
+      if (r_claim[port]) begin
+        claimed[r_mshr[port]] = 1'b1;
+      end
+    end
     for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
-      expired[mshr] = state_r[mshr] == M_WAIT && age_r[mshr] >= i_wdog_read[port_r[mshr]];
+      wait_vec[mshr] = state_r[mshr] == M_WAIT;
+      expired[mshr]  = wait_vec[mshr] && age_r[mshr] >= i_wdog_read[port_r[mshr]];
     end
   end
 
@@ -426,9 +359,12 @@ module nh_mshr
       end
     end
 
-    assign rx_mshr[port] = rx_id[port][MSHR_W-1:0];
-    assign rx_match[port] = state_r[rx_mshr[port]] == M_WAIT
-        && gen_r[rx_mshr[port]] == rx_id[port][READ_ID_W-1:MSHR_W];
+    // A beat answers a waiting read of this port under the read's generation.
+    // Any other beat is a late response, on the other port too.
+    assign r_mshr[port] = i_m_rd_rid[port][MSHR_W-1:0];
+    assign r_match[port] = wait_vec[r_mshr[port]] && port_r[r_mshr[port]] == 1'(port)
+        && gen_r[r_mshr[port]] == i_m_rd_rid[port][READ_ID_W-1:MSHR_W];
+    assign r_claim[port] = i_m_rd_rvalid[port] && o_m_rd_rready[port] && r_match[port];
 
     nh_mshr_port u_port (
         .i_clk,
@@ -452,14 +388,12 @@ module nh_mshr
         .o_ar_blocked   (ar_blocked[port]),
         .i_rvalid       (i_m_rd_rvalid[port]),
         .o_rready       (o_m_rd_rready[port]),
-        .i_rid          (i_m_rd_rid[port]),
+        .i_rmshr        (r_mshr[port]),
         .i_rdata        (i_m_rd_rdata[port]),
         .i_rresp        (i_m_rd_rresp[port]),
         .i_rlast        (i_m_rd_rlast[port]),
-        .o_rx_id        (rx_id[port]),
-        .i_rx_match     (rx_match[port]),
-        .o_rx_accept    (rx_accept[port]),
-        .o_rx_err       (rx_err[port]),
+        .i_rmatch       (r_match[port]),
+        .o_rerr         (r_err[port]),
         .i_timeout_found(timeout_found[port]),
         .i_timeout_mshr (timeout_mshr[port]),
         .o_timeout_push (timeout_push[port]),
@@ -576,13 +510,14 @@ module nh_mshr
       count_nxt[mshr] = count_r[mshr];
 
       // Aging saturates at the top
-      if (state_r[mshr] == M_WAIT && age_r[mshr] != '1) begin
+      if (restart[mshr]) begin
+        age_nxt[mshr] = '0;
+      end else if (wait_vec[mshr] && age_r[mshr] != '1) begin
         age_nxt[mshr] = age_r[mshr] + 1'b1;
       end
 
-      // Retirement unless the answer is taken in this cycle
-      if (expired[mshr] && !(rx_accept[0] && rx_mshr[0] == MSHR_W'(mshr))
-          && !(rx_accept[1] && rx_mshr[1] == MSHR_W'(mshr))) begin
+      // Retirement
+      if (expired[mshr] && !restart[mshr] && !claimed[mshr]) begin
         state_nxt[mshr] = M_PEND;
         gen_nxt[mshr]   = gen_r[mshr] + 1'b1;
         issue_nxt[mshr] = 1'b0;
@@ -592,7 +527,7 @@ module nh_mshr
     // Candidates taken by a decision are reserved until their allocation
     for (int bank = 0; bank < CACHE_BANKS; bank++) begin
       if (i_alloc_take[bank]) begin
-        reserved_nxt[cand_idx_r[bank]] = 1'b1;
+        reserved_nxt[cand_idx[bank]] = 1'b1;
       end
     end
 
@@ -627,10 +562,10 @@ module nh_mshr
       end
 
       // Answers
-      if (rx_accept[port]) begin
-        state_nxt[rx_mshr[port]] = M_DONE;
-        err_nxt[rx_mshr[port]]   = rx_err[port];
-        issue_nxt[rx_mshr[port]] = 1'b0;
+      if (r_claim[port]) begin
+        state_nxt[r_mshr[port]] = M_DONE;
+        err_nxt[r_mshr[port]]   = r_err[port];
+        issue_nxt[r_mshr[port]] = 1'b0;
       end
       if (timeout_push[port]) begin
         state_nxt[timeout_mshr[port]] = M_DONE;
@@ -738,18 +673,14 @@ module nh_mshr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_alloc_valid[bank] |-> state_r[i_alloc[bank].mshr] == M_FREE
         && (reserved_r[i_alloc[bank].mshr] || (i_alloc[bank].refetch && i_alloc_take[bank]
-        && i_alloc[bank].mshr == cand_idx_r[bank])))
+        && i_alloc[bank].mshr == cand_idx[bank])))
     else $error("nh_mshr: allocation of an MSHR that was not reserved");
-
-    a_take_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_take[bank] |-> cand_valid_r[bank])
-    else $error("nh_mshr: candidate taken while there was none");
 
     a_take_then_alloc :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_alloc_take[bank] && !(i_alloc_valid[bank] && i_alloc[bank].refetch)
         |=> i_alloc_valid[bank] && i_alloc[bank].mshr == $past(
-        cand_idx_r[bank]
+        cand_idx[bank]
     ))
     else $error("nh_mshr: a taken candidate was not allocated in the next cycle");
 
@@ -763,11 +694,6 @@ module nh_mshr
         i_tagop_done[bank] |-> state_r[i_tagop_done_mshr[bank]] == M_DONE)
     else $error("nh_mshr: tag update done for an MSHR not in its error fill");
   end
-
-  a_candidates_differ :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      &cand_valid_r |-> cand_idx_r[0] != cand_idx_r[1])
-  else $error("nh_mshr: both banks hold the same candidate");
 
   a_waiters_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
