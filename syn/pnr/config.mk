@@ -75,8 +75,15 @@ ifeq ($(PNR_UNIT),nh_mshr)
 export SKIP_PIN_SWAP = 1
 endif
 
-# Hold is repaired with a small margin at both corners
+# Hold is repaired with a small margin at both corners. nh_cache gets a
+# larger one: its macros' read data reach flops whose clock comes up to
+# 300 ps later, and routing took 15 ps off such a path after repair, which
+# left it 5 ps short at WC with the margin of 10 ps.
+ifeq ($(PNR_UNIT),nh_cache)
+export HOLD_SLACK_MARGIN = 30
+else
 export HOLD_SLACK_MARGIN = 10
+endif
 
 # Sign-off figures for the report script
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
