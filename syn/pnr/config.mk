@@ -77,7 +77,7 @@ endif
 
 # Hold is repaired with a small margin at both corners. nh_cache gets a
 # larger one: its macros' read data reach flops whose clock comes up to
-# 300 ps later, and routing took 15 ps off such a path after repair, which
+# 400 ps later, and routing took 15 ps off such a path after repair, which
 # left it 5 ps short at WC with the margin of 10 ps.
 ifeq ($(PNR_UNIT),nh_cache)
 export HOLD_SLACK_MARGIN = 30
