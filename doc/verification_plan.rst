@@ -1422,12 +1422,15 @@ Not verified yet
   that is held too long but released before then is not seen.
 * The weighted round-robin order between queues is checked only in the common
   bench (``tb_wrr_arb``). At the top the order between queues is free.
-* The formal proof of nh_csr is bounded at 10 cycles from reset, and the
-  line, replay and ID checks of nh_mshr at 9, at small sizes. Neither depth
-  reaches every state (for example a ring that wraps or an MSHR used twice).
-  The control master and ring fetch of nh_qmgr and the watchdog bound and
-  link check of nh_mshr are proved for all time. The offset check, the job
-  ends of nh_csr and the dispatch, abort and queue reset of nh_qmgr have no
+* The formal proof of the nh_csr window is bounded at 10 cycles from reset,
+  and the line, replay and ID checks of nh_mshr at 9, at small sizes. Neither
+  depth reaches every state (for example a ring that wraps or an MSHR used
+  twice). The control master, ring fetch and dispatch of nh_qmgr (with abort
+  and queue reset), the two offset passes and the job ends of nh_csr, and the
+  watchdog bound and link check of nh_mshr are proved for all time. The job
+  ends are proved with the window's rules for ends, closes and the end of job
+  as assumptions, and the bounds j <= F < k and k - j <= 16 of an early end
+  and nh_csr_stream have no proof. That no job is ever lost is shown by no
   proof (Formal proofs, sections Results and Not covered).
 * The specification does not say how many error records a cache tag, data or
   LRU double error gives when several lookups meet the same bad word before
