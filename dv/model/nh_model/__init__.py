@@ -6,12 +6,13 @@ from .formats import (ADDR_LIMIT, SECTOR_BYTES, Fmt, Opcode, OutFmt, Pool, Ram, 
 from .job import (WINDOW_BAGS, BagResult, EarlyEnd, JobModel, JobResult, StreamPacket, bag_of_position,
                   check_early_end, invalidated_sectors, stream_packet)
 from .memory import SparseMemory
-from .records import CompletionRecord, ErrorRecord, JobDesc, tuser_pack, tuser_unpack
+from .records import (DISPATCH_REASONS, INDEX_REASONS, ROW_REASONS, CompletionRecord, ErrorRecord, JobDesc,
+                      check_log_groups, log_group, tuser_pack, tuser_unpack)
 
 __all__ = [
-    "ADDR_LIMIT", "SECTOR_BYTES", "WINDOW_BAGS", "BagResult", "CompletionRecord", "EarlyEnd", "ErrorRecord", "Fmt",
+    "ADDR_LIMIT", "DISPATCH_REASONS", "INDEX_REASONS", "ROW_REASONS", "SECTOR_BYTES", "WINDOW_BAGS", "BagResult", "CompletionRecord", "EarlyEnd", "ErrorRecord", "Fmt",
     "JobDesc", "JobModel", "JobResult", "Opcode", "OutFmt", "Pool", "Ram", "Reason", "SparseMemory", "Status",
-    "StreamPacket", "TableDesc", "bag_of_position", "check_early_end", "decode_row", "encode_output", "fp",
-    "invalidated_sectors", "out_elem_bytes", "poison_row", "row_bytes", "sectors", "stream_packet", "tuser_pack",
+    "StreamPacket", "TableDesc", "bag_of_position", "check_early_end", "check_log_groups", "decode_row", "encode_output", "fp",
+    "invalidated_sectors", "log_group", "out_elem_bytes", "poison_row", "row_bytes", "sectors", "stream_packet", "tuser_pack",
     "tuser_unpack",
 ]

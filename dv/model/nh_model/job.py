@@ -8,6 +8,8 @@ from .formats import (ADDR_LIMIT, MAX_BAG_LEN, SECTOR_BYTES, Fmt, Opcode, OutFmt
 from .records import CompletionRecord, ErrorRecord, JobDesc, tuser_pack
 
 STREAM_BEAT_BYTES = 64
+# Of two failed writes of one bag, the first one here is the job's first error
+WRITE_RANK = (Reason.OUT_WRITE, Reason.OUT_TIMEOUT)
 
 
 @dataclass
@@ -191,7 +193,8 @@ class JobModel:
         offsets_failure is (reason, position) for a job whose first offsets
         pass fails on a control read or an offsets buffer word.
         write_failures maps a bag to OUT_WRITE or OUT_TIMEOUT for an output
-        row whose write failed or was retired.
+        row whose write failed or was retired, or to a list of them for a row
+        written in several bursts of which more than one failed.
         """
         completion = CompletionRecord(opcode=desc.opcode, queue=queue, tag=desc.tag)
         result = JobResult(desc=desc, queue=queue, completion=completion, table=table)
@@ -236,14 +239,19 @@ class JobModel:
         for bag in result.bags:
             result.errors.extend(bag.errors)
 
-        # Failed output writes leave the rows as they are and only set the status
-        failed_writes = sorted((bag, reason) for bag, reason in (write_failures or {}).items()
-                               if bag < desc.bags and desc.dest == 0)
-        for bag, reason in failed_writes:
+        # Failed output writes leave the rows as they are and only set the status. The
+        # lowest bag's failure is the first error, OUT_WRITE ahead of OUT_TIMEOUT.
+        failed_writes = []
+        for bag, reasons in (write_failures or {}).items():
+            if bag < desc.bags and desc.dest == 0:
+                reasons = [reasons] if isinstance(reasons, int) else list(reasons)
+                failed_writes += [(bag, WRITE_RANK.index(reason), reason) for reason in reasons]
+        failed_writes.sort()
+        for bag, _, reason in failed_writes:
             result.errors.append(ErrorRecord(reason, queue, desc.tag, bag, desc.table, 0))
         if failed_writes and not poisoned:
             completion.status = Status.ERROR
-            completion.bag, completion.reason = failed_writes[0]
+            completion.bag, _, completion.reason = failed_writes[0]
             completion.index = 0
         return result
 

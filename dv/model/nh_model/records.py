@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass, field, fields
 
-from .formats import ADDR_LIMIT
+from .formats import ADDR_LIMIT, Reason
 
 
 def _word(data, index):
@@ -168,6 +168,46 @@ class ErrorRecord:
             index=head2 | (head3 << 32),
         )
         return record, bool((head1 >> 30) & 1), bool((head1 >> 31) & 1)
+
+
+# Error log groups whose records arrive in their own order
+DISPATCH_REASONS = frozenset({Reason.RING_READ, Reason.RING_TIMEOUT, Reason.BAD_FIELD, Reason.NO_WEIGHTS,
+                              Reason.TABLE_INVALID, Reason.TABLE_ECC})
+INDEX_REASONS = frozenset({Reason.INDEX_OOR, Reason.INDEX_SKIPPED})
+ROW_REASONS = frozenset({Reason.ROW_SLVERR, Reason.ROW_DECERR, Reason.ROW_TIMEOUT, Reason.ROB_ECC})
+
+
+def log_group(record):
+    """The ordered group of a record, as far as its fields tell, or None for a record of no group.
+
+    Dispatch rejections are ordered per queue, index and row records per bag,
+    so the key of a bag's group is only unique while one job of the queue
+    uses its tag.
+    """
+    if record.reason in DISPATCH_REASONS:
+        return ("dispatch", record.queue)
+    if record.reason in INDEX_REASONS:
+        return ("index", record.queue, record.tag, record.bag)
+    if record.reason in ROW_REASONS:
+        return ("row", record.queue, record.tag, record.bag)
+    return None
+
+
+def check_log_groups(held, groups):
+    """Problems with the order of the records a log holds, oldest first.
+
+    groups maps a group key to every record of that group that was caused,
+    in the group's order. Of each group the log must hold the first ones, in
+    that order, and this holds whether or not the log dropped records.
+    """
+    problems = []
+    for key, caused in groups.items():
+        kept = [record for record in held if log_group(record) == key]
+        if kept != caused[:len(kept)]:
+            first = next(k for k in range(len(kept)) if k >= len(caused) or kept[k] != caused[k])
+            want = caused[first] if first < len(caused) else "nothing more"
+            problems.append(f"group {key}: held record {first} of the group is {kept[first]}, expected {want}")
+    return problems
 
 
 def tuser_pack(queue, tag, bag, poison):

@@ -356,3 +356,33 @@ def test_failed_output_writes():
     # Stream jobs write nothing to memory
     result = JobModel(memory).run(job(bags=3, tag=4, dest=1), 5, table, write_failures={0: Reason.OUT_WRITE})
     assert Reason.OUT_WRITE not in [error.reason for error in result.errors]
+
+
+def test_several_failed_output_writes():
+    memory, table = setup([f32s(1, 2, 3, 4)] * 4, offsets=(0, 1, 2, 3), indices=(1, 0, 3))
+    model = JobModel(memory)
+
+    # The lowest bag's failure is the first error, whatever order they were found in
+    failures = {2: Reason.OUT_WRITE, 1: Reason.OUT_TIMEOUT}
+    result = model.run(job(bags=3, tag=4), 5, table, write_failures=failures)
+    assert result.completion == CompletionRecord(status=Status.ERROR, opcode=1, reason=Reason.OUT_TIMEOUT, queue=5,
+                                                 tag=4, bags_out=3, bag=1)
+    assert set(result.errors) == {ErrorRecord(Reason.OUT_TIMEOUT, 5, 4, 1, 3, 0),
+                                  ErrorRecord(Reason.OUT_WRITE, 5, 4, 2, 3, 0)}
+
+    # Within one bag, OUT_WRITE comes before OUT_TIMEOUT
+    result = model.run(job(bags=3, tag=4), 5, table, write_failures={1: [Reason.OUT_TIMEOUT, Reason.OUT_WRITE]})
+    assert (result.completion.reason, result.completion.bag, result.completion.index) == (Reason.OUT_WRITE, 1, 0)
+    assert len(result.errors) == 2
+
+
+def test_accumulator_error_ranks_after_row_causes():
+    # Bag 0 has its accumulator error found before its failed row, bag 1 only the accumulator error
+    memory, table = setup([f32s(1, 2, 3, 4)] * 4, offsets=(0, 3, 4), indices=(1, 2, 3, 0))
+    model = JobModel(memory)
+    model.failed_rows = {(0, 3): Reason.ROW_SLVERR}
+    model.failed_bags = {0: Reason.ACC_ECC, 1: Reason.ACC_ECC}
+    result = model.run(job(bags=2, tag=4), 5, table)
+    assert result.bags[0].causes == [(Reason.ROW_SLVERR, 3), (Reason.ACC_ECC, 0)]
+    assert (result.completion.reason, result.completion.bag, result.completion.index) == (Reason.ROW_SLVERR, 0, 3)
+    assert result.completion.bags_poisoned == 2

@@ -2,7 +2,8 @@
 
 import random
 
-from nh_model import CompletionRecord, ErrorRecord, JobDesc, TableDesc, tuser_pack, tuser_unpack
+from nh_model import (CompletionRecord, ErrorRecord, JobDesc, Reason, TableDesc, check_log_groups, log_group,
+                      tuser_pack, tuser_unpack)
 
 
 def word(data, index):
@@ -120,3 +121,24 @@ def test_table_validity():
     assert TableDesc(base=0, last_row=0, stride=12, dim=4, fmt=4).is_valid()
     assert TableDesc(base=0, last_row=0, stride=2048, dim=512, fmt=0).is_valid()
     assert TableDesc(base=0, last_row=0, stride=4, dim=4, fmt=2).is_valid() is False
+
+
+def test_error_log_groups():
+    reject = [ErrorRecord(Reason.TABLE_INVALID, 2, tag, 0, 9, 0) for tag in range(3)]
+    rows = [ErrorRecord(Reason.ROW_SLVERR, 1, 7, 4, 0, index) for index in (30, 10, 20)]
+    skipped = ErrorRecord(Reason.INDEX_SKIPPED, 1, 7, 4, 0, 99)
+    other = ErrorRecord(Reason.ACC_ECC, 1, 7, 4, 0, 0)
+    assert log_group(reject[0]) == ("dispatch", 2)
+    assert log_group(rows[0]) == ("row", 1, 7, 4)
+    assert log_group(skipped) == ("index", 1, 7, 4)
+    assert log_group(other) is None
+    groups = {log_group(reject[0]): reject, log_group(rows[0]): rows, log_group(skipped): [skipped]}
+
+    # Groups may interleave with each other and with records of no group
+    assert check_log_groups([rows[0], reject[0], other, rows[1], skipped, reject[1], rows[2], reject[2]],
+                            groups) == []
+    # A full log keeps the first ones of each group
+    assert check_log_groups([rows[0], reject[0], rows[1]], groups) == []
+    assert check_log_groups([rows[0], reject[1]], groups)
+    assert check_log_groups([rows[1], rows[0]], groups)
+    assert check_log_groups(reject + [reject[0]], groups)
