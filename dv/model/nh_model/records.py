@@ -193,20 +193,30 @@ def log_group(record):
     return None
 
 
-def check_log_groups(held, groups):
+def check_log_groups(held, groups, first=True):
     """Problems with the order of the records a log holds, oldest first.
 
     groups maps a group key to every record of that group that was caused,
-    in the group's order. Of each group the log must hold the first ones, in
-    that order, and this holds whether or not the log dropped records.
+    in the group's order. Of each group the log holds the first ones, in
+    that order, when nothing was popped until every record had arrived.
+    With first False, records were popped in between, so the log may also
+    have dropped some in the middle of a group, and those held need only be
+    in the group's order.
     """
     problems = []
     for key, caused in groups.items():
         kept = [record for record in held if log_group(record) == key]
-        if kept != caused[:len(kept)]:
-            first = next(k for k in range(len(kept)) if k >= len(caused) or kept[k] != caused[k])
-            want = caused[first] if first < len(caused) else "nothing more"
-            problems.append(f"group {key}: held record {first} of the group is {kept[first]}, expected {want}")
+        if first:
+            if kept != caused[:len(kept)]:
+                place = next(k for k in range(len(kept)) if k >= len(caused) or kept[k] != caused[k])
+                want = caused[place] if place < len(caused) else "nothing more"
+                problems.append(f"group {key}: held record {place} of the group is {kept[place]}, expected {want}")
+            continue
+        rest = iter(caused)
+        for place, record in enumerate(kept):
+            if not any(record == other for other in rest):
+                problems.append(f"group {key}: held record {place} of the group, {record}, is out of order")
+                break
     return problems
 
 

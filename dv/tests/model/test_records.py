@@ -142,3 +142,7 @@ def test_error_log_groups():
     assert check_log_groups([rows[0], reject[1]], groups)
     assert check_log_groups([rows[1], rows[0]], groups)
     assert check_log_groups(reject + [reject[0]], groups)
+    # With pops in between, the held ones need only keep the group's order
+    assert check_log_groups([rows[0], rows[2], reject[2]], groups, first=False) == []
+    assert check_log_groups([rows[2], rows[0]], groups, first=False)
+    assert check_log_groups(reject + [reject[0]], groups, first=False)
