@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, RisingEdge, Timer, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiWriteBus
 
-from nh_model import ErrorRecord, JobDesc, JobModel, Reason, SparseMemory, TableDesc
+from nh_model import ErrorRecord, JobDesc, JobModel, Reason, SparseMemory, TableDesc, check_log_groups, log_group
 
 from . import regs
 from .ctrl import CtrlReadSlave, FaultList, LoggedTarget, WriteSlave
@@ -30,6 +30,7 @@ IDLE_INPUTS = [
     "m_out_awready", "m_out_wready", "m_out_bvalid", "m_axis_tready",
 ]
 LOGGED_REASONS = [r for r in Reason if r not in (Reason.NONE, Reason.LATE_RESPONSE)]
+LOG_ENTRIES = 32
 
 
 class TbError(AssertionError):
@@ -62,6 +63,8 @@ class Env:
         self.logged_total = Counter()
         self.dropped_total = 0
         self.records = []
+        # Ordered groups of the log that a check could not settle, for the test's log
+        self.open_groups = 0
         self.doorbell_cycles = []
         self.reset_cycles = []
 
@@ -454,14 +457,23 @@ class Env:
     async def read_counters(self):
         return [await self.read(regs.err_count(reason)) for reason in range(32)]
 
-    def check_error_records(self, records, required, optional, overflow):
-        """Logged records against the expected ones; returns a list of problems."""
+    def check_error_records(self, records, required, optional, overflow, groups=None, whole=False):
+        """Logged records against the expected ones; returns a list of problems.
+
+        records are the ones held, oldest first, and overflow the ones dropped
+        since the log was last emptied. groups maps each ordered group of the
+        log that the run settles to its records in order. With whole, records
+        is everything the log held when it was drained, so a log that dropped
+        records must have been full.
+        """
         problems = []
         required = list(required)
         optional = list(optional)
+        held = []
         for record, ecc in records:
             if ecc:
                 continue
+            held.append(record)
             for pool in (required, optional):
                 match = next((e for e in pool if _matches(e, record)), None)
                 if match is not None:
@@ -473,6 +485,12 @@ class Env:
             problems.append(f"{len(required)} expected error records missing, first {required[0]}")
         elif len(required) > overflow:
             problems.append(f"{len(required)} expected error records missing with {overflow} dropped")
+        elif overflow > len(required) + len(optional):
+            problems.append(f"{overflow} records dropped, but only {len(required) + len(optional)} expected "
+                            f"ones are not in the log")
+        if whole and overflow and len(records) != LOG_ENTRIES:
+            problems.append(f"the log dropped {overflow} records but held {len(records)}, not {LOG_ENTRIES}")
+        problems += check_log_groups(held, groups or {}, first=whole)
         return problems
 
     def _expected_records(self, jobs):
@@ -480,18 +498,41 @@ class Env:
         optional = list(self.optional_errors)
         self.expected_errors.clear()
         self.optional_errors.clear()
+        # Ordered groups of the log, kept only where the run fixes every record of the group
+        groups = {}
+        owners = {}
+        unsettled = {log_group(record) for record in required + optional}
         for job in jobs:
             if job.ended_early:
                 # Bags before the first open one ran in full; rows of open bags may have been issued
                 required.append(ErrorRecord(job.early.reason, job.queue, job.desc.tag, 0, job.desc.table,
                                             job.record.index))
+                settled = []
                 for bag in job.results[0].bags[:job.record.bags_out]:
-                    (required if bag.bag < job.first_open else optional).extend(bag.errors)
+                    if bag.bag < job.first_open:
+                        required.extend(bag.errors)
+                        settled.extend(bag.errors)
+                    else:
+                        optional.extend(bag.errors)
+                        unsettled.update(log_group(record) for record in bag.errors)
             else:
                 required += job.results[0].errors
+                settled = job.results[0].errors
                 for other in job.results[1:]:
                     optional += other.errors
-        return required, optional
+                    unsettled.update(log_group(record) for record in other.errors)
+            for record in settled:
+                key = log_group(record)
+                if key is None:
+                    continue
+                # A bag's key is made of its queue, tag and bag, so a tag used by two jobs leaves it open
+                if key[0] != "dispatch" and owners.setdefault(key, id(job)) != id(job):
+                    unsettled.add(key)
+                groups.setdefault(key, []).append(record)
+        for key in unsettled:
+            groups.pop(key, None)
+        self.open_groups += len(unsettled - {None})
+        return required, optional, groups
 
     async def check(self, final=False, max_cycles=100_000, settle=200, records=None):
         """Wait for the jobs, then compare outputs, records, error log and counters with the model."""
@@ -501,15 +542,16 @@ class Env:
         problems = self.scoreboard.check(final)
         checked = [job for jobs in self.scoreboard.jobs.values() for job in jobs
                    if job.checked and id(job) not in before]
-        required, optional = self._expected_records(checked)
+        required, optional, groups = self._expected_records(checked)
 
-        if records is None:
+        whole = records is None
+        if whole:
             records = await self.drain_error_log()
         overflow = await self.read(regs.ELOG_OVERFLOW)
         if overflow:
             await self.write(regs.ELOG_OVERFLOW, 0)
         self.records = records
-        problems += self.check_error_records(records, required, optional, overflow)
+        problems += self.check_error_records(records, required, optional, overflow, groups, whole)
 
         # Counters count every event, logged or dropped
         self.logged_total.update(record.reason for record, ecc in records)
