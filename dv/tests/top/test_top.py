@@ -765,10 +765,9 @@ async def ecc_case(env, ram, double, tags, table_number):
     if await env.read(regs.ECC_INJECT) >> 31 != 1 and ram not in (Ram.DESC,):
         env.dut._log.info(f"RAM {ram}: ARM already consumed")
     base = env.tables[table_number]
-    low_single = 0 if double else 1
-    env.expected_ecc[ram] = (env.expected_ecc.get(ram, (0, 0, 0))[0] + low_single,
-                             env.expected_ecc.get(ram, (0, 0, 0))[1] + int(double),
-                             env.expected_ecc.get(ram, (0, 0, 0))[2] + (16 if double else 0))
+    # A double error counts exactly once in its RAM, whatever reads meet it
+    low_single, low_double, high_double = env.expected_ecc.get(ram, (0, 0, 0))
+    env.expected_ecc[ram] = (low_single + int(not double), low_double + int(double), high_double + int(double))
     queue = 0
     if ram == Ram.DESC:
         await env.write_table(table_number, base, check=False)
@@ -808,8 +807,6 @@ async def ecc_case(env, ram, double, tags, table_number):
         desc = env.make_job(table_number, [[8, 9]], next(tags))
         if double:
             env.model.failed_bags = {0: Reason.ACC_ECC}
-            low_single, low_double, _ = env.expected_ecc[ram]
-            env.expected_ecc[ram] = (low_single, low_double, low_double)
         await env.submit(queue, desc)
         env.model.failed_bags = {}
     elif ram == Ram.META:
@@ -818,8 +815,6 @@ async def ecc_case(env, ram, double, tags, table_number):
         desc = env.make_job(table_number, [[10, 11]], next(tags))
         if double:
             env.model.failed_rows = {(0, 10): Reason.META_ECC}
-            low_single, low_double, _ = env.expected_ecc[ram]
-            env.expected_ecc[ram] = (low_single, low_double, low_double)
         await env.submit(queue, desc)
         env.model.failed_rows = {}
     await env.check()
@@ -856,16 +851,12 @@ async def ecc_cache_case(env, ram, double, bit, tags, table_number):
     if await env.read(regs.ECC_INJECT) >> 31:
         problems.append(f"ARM is still set after the job that filled row {row}'s line")
 
-    # Each bag looks up every sector of the row once. The specification does not
-    # settle how many of these lookups meet a double error before the word is
-    # rewritten or the line dropped, only that each one that does is counted and
-    # logged, so we accept one to all of them.
-    lookups = 2 * len(row_sectors)
+    # Each bag looks up every sector of the row once. However many of these
+    # lookups meet the double error, it gives one record and one count.
     low_single, low_double, high_double = env.expected_ecc.get(ram, (0, 0, 0))
     if double:
-        env.expected_ecc[ram] = (low_single, low_double + 1, high_double + lookups)
+        env.expected_ecc[ram] = (low_single, low_double + 1, high_double + 1)
         env.expected_errors.append(ErrorRecord(reason, 0, 0, 0, 0, None))
-        env.optional_errors += [ErrorRecord(reason, 0, 0, 0, 0, None)] * (lookups - 1)
     else:
         env.expected_ecc[ram] = (low_single + 1, low_double, high_double)
     mark = len(env.hbm.log)
@@ -884,8 +875,9 @@ async def ecc_cache_case(env, ram, double, bit, tags, table_number):
     if double:
         if singles:
             problems.append(f"ECC_SINGLE rose by {singles} after a double error")
-        if doubles != len(found):
-            problems.append(f"ECC_DOUBLE rose by {doubles} with {len(found)} {reason.name} records")
+        if (doubles, len(found)) != (1, 1):
+            problems.append(f"ECC_DOUBLE rose by {doubles} with {len(found)} {reason.name} records, expected one "
+                            f"of each")
         # The ages an LRU double error resets do not show at the ports, so that case
         # is checked by its records, counters and output only
         for record in found:
