@@ -2,7 +2,8 @@
 
 import cocotb
 
-from nh_model import Fmt, Reason, log_group
+from nh_model import Fmt, Ram, Reason, Status, log_group
+from nhtb import regs
 from nhtb.env import LOG_ENTRIES, Env
 from nhtb.hbm import DECERR, SLVERR
 
@@ -75,4 +76,43 @@ async def test_error_log_keeps_first_records(dut):
         env.fail(f"the log held records of queue {queues_held} only, so the jobs did not run at once")
     if env.open_groups:
         env.fail(f"{env.open_groups} ordered groups could not be checked")
+    await env.finish()
+
+
+# First error of a bag with an accumulator error and a row error
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_acc_ecc_after_row_error(dut):
+    """An accumulator double error found before a failed row of its bag: the row's error is the first error."""
+    env = await Env.create(dut, seed=82, max_cycles=200_000)
+    await env.setup_queue(0)
+    table = await aligned_table(env, 0, 32, {30: SLVERR, 31: DECERR})
+    env.hbm.set_latency(20, 60)
+    tags = tag_counter(0x3100)
+
+    # The armed write is bag 0's first accumulator word, which rows 1 or 2 read back
+    # before row 30 fails, so the bag has ACC_ECC first in index order
+    cases = [
+        ([[1, 2, 30], [3, 4]], Reason.ROW_SLVERR, 0, 30),
+        # The lowest poisoned bag decides, here by its accumulator error alone
+        ([[5, 6, 7], [8, 31, 9]], Reason.ACC_ECC, 0, 0),
+        ([[10, 11, 31, 12]], Reason.ROW_DECERR, 0, 31),
+    ]
+    for number, (bags, reason, bag, index) in enumerate(cases):
+        await env.write(regs.ECC_INJECT, Ram.ACC | (1 << 8) | (2 << 16) | (1 << 31))
+        desc = env.make_job(0, bags, next(tags))
+        env.model.failed_bags = {0: Reason.ACC_ECC}
+        result = env.expect_result(0, desc)
+        env.model.failed_bags = {}
+        completion = result.completion
+        if (completion.status, completion.reason, completion.bag, completion.index) != (Status.ERROR, reason, bag,
+                                                                                      index):
+            env.fail(f"case {number}: the model gives {completion}, expected {reason.name} in bag {bag}")
+        job = await env.submit(0, desc, results=[result])
+        env.expected_ecc[Ram.ACC] = (0, number + 1, number + 1)
+        await env.check()
+        if await env.read(regs.ECC_INJECT) >> 31:
+            env.fail(f"case {number}: ARM still set after the job")
+        dut._log.info(f"case {number}: first error {Reason(job.record.reason).name} bag {job.record.bag} "
+                      f"index {job.record.index}")
     await env.finish()
