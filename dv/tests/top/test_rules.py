@@ -4,10 +4,14 @@ import cocotb
 
 from nh_model import Fmt, Ram, Reason, Status, log_group
 from nhtb import regs
+from nhtb.ctrl import Fault
 from nhtb.env import LOG_ENTRIES, Env
 from nhtb.hbm import DECERR, SLVERR
 
 SECTOR = 64
+OUT_WATCHDOG = 200
+OUT_ROW_BYTES = 256
+OUT_STRIDE = 320
 
 
 def tag_counter(start):
@@ -15,6 +19,18 @@ def tag_counter(start):
     while True:
         value = (value + 1) & 0xFFFF
         yield value
+
+
+def random_bags(rng, count, rows, longest=8):
+    return [[rng.randrange(rows) for _ in range(rng.randint(1, longest))] for _ in range(count)]
+
+
+async def wait_until(env, condition, cycles, what):
+    for _ in range(cycles // 32):
+        if condition():
+            return
+        await env.idle(32)
+    env.fail(f"{what} not seen within {cycles} cycles")
 
 
 async def aligned_table(env, number, rows, failing):
@@ -115,4 +131,73 @@ async def test_acc_ecc_after_row_error(dut):
             env.fail(f"case {number}: ARM still set after the job")
         dut._log.info(f"case {number}: first error {Reason(job.record.reason).name} bag {job.record.bag} "
                       f"index {job.record.index}")
+    await env.finish()
+
+
+# Several failed output writes of one job
+
+async def note_held_writes(env, count):
+    await wait_until(env, lambda: sum(delayed for *_, delayed in env.out_write.faulted) >= count, 20_000,
+                     f"{count} held output writes")
+    for address, _, _, delayed in env.out_write.faulted:
+        if delayed:
+            env.scoreboard.retired_writes.add(address)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_output_writes_fail_in_several_bags(dut):
+    """Failed writes in several bags of a job: the lowest bag is the first error, whichever failure came first."""
+    env = await Env.create(dut, seed=83, max_cycles=200_000)
+    await env.setup_queue(3)
+    await env.write(regs.WDOG_OUT, OUT_WATCHDOG)
+    await env.write_table(0, env.new_table(32, OUT_ROW_BYTES // 4, Fmt.FP32))
+    tags = tag_counter(0x3200)
+
+    def failing_job(bags, faults, **fields):
+        desc = env.make_job(0, bags, next(tags), out_stride=OUT_STRIDE, **fields)
+        failures = {}
+        for bag, fault, reason, part in faults:
+            start = desc.out_base + bag * OUT_STRIDE
+            fault.start, fault.end = part if part else (start, start + OUT_ROW_BYTES)
+            env.out_write.faults.append(fault)
+            failures.setdefault(bag, []).append(reason)
+        return desc, env.expect_result(3, desc, write_failures=failures)
+
+    # SLVERR on bag 4, DECERR on bag 1 and a held response on bag 3: bag 1 is the first error
+    first = failing_job(random_bags(env.rng, 6, 32), [
+        (4, Fault(response="slverr"), Reason.OUT_WRITE, None),
+        (1, Fault(response="decerr"), Reason.OUT_WRITE, None),
+        (3, Fault(hold=True), Reason.OUT_TIMEOUT, None)])
+    # A held response on bag 0 is found a watchdog period after the SLVERR of bag 2, and still comes first
+    second = failing_job(random_bags(env.rng, 4, 32), [
+        (2, Fault(response="slverr"), Reason.OUT_WRITE, None),
+        (0, Fault(hold=True), Reason.OUT_TIMEOUT, None)])
+    # Bag 1's row crosses a 4 KiB boundary, so it takes two bursts: the first held, the second SLVERR
+    area = env.alloc(8192, 4096, 0)
+    out_base = area + 4096 - OUT_STRIDE - OUT_ROW_BYTES // 2
+    row = out_base + OUT_STRIDE
+    third = failing_job(random_bags(env.rng, 3, 32), [
+        (1, Fault(hold=True), Reason.OUT_TIMEOUT, (row, area + 4096)),
+        (1, Fault(response="slverr"), Reason.OUT_WRITE, (area + 4096, row + OUT_ROW_BYTES))], out_base=out_base)
+    expected = [(Reason.OUT_WRITE, 1), (Reason.OUT_TIMEOUT, 0), (Reason.OUT_WRITE, 1)]
+
+    jobs = []
+    for (desc, result), (reason, bag) in zip((first, second, third), expected):
+        completion = result.completion
+        if (completion.status, completion.reason, completion.bag, completion.index) != (Status.ERROR, reason, bag, 0):
+            env.fail(f"the model gives {completion}, expected {reason.name} in bag {bag}")
+        jobs.append(await env.submit(3, desc, results=[result]))
+    await note_held_writes(env, 3)
+    await env.wait_jobs()
+    if len(env.out_write.faulted) != 7:
+        env.fail(f"{len(env.out_write.faulted)} output writes met their fault, expected 7")
+    for job in jobs:
+        dut._log.info(f"{job.label}: first error {Reason(job.record.reason).name} bag {job.record.bag}")
+
+    # The held responses come after their writes were retired, each one late
+    if env.out_write.responder.release() != 3:
+        env.fail("the three held output write responses were not all waiting")
+    await env.idle(100)
+    env.expected_late = (3, 3)
+    await env.submit(3, env.make_job(0, random_bags(env.rng, 4, 32), next(tags), out_stride=OUT_STRIDE))
     await env.finish()
