@@ -569,11 +569,10 @@ def rows_output_poisoned(env, jobs, table):
 async def test_generation_wrap(dut):
     """Late responses on both read ports while MSHR IDs are retired past a generation wrap.
 
-    The engine ages a row read from its MSHR allocation, which the ports do
-    not show, so a response taken less than LIMIT + 2 cycles after its address
-    may have come after the read was retired. Every bag has one row, so the
-    poisoned bags tell which of those reads failed. A response taken later is
-    always late and must fail its row.
+    ARREADY stays high, so every read is accepted in the cycle its address is
+    first shown. A read accepted in cycle A takes a beat handshaked in cycles
+    A + 1 to A + LIMIT + 1 and is retired otherwise, so the handshake cycles
+    alone tell which rows fail.
     """
     env = await Env.create(dut, seed=46, max_cycles=4_000_000)
     clock = RunClock(env, "test_generation_wrap")
@@ -643,16 +642,21 @@ async def test_generation_wrap(dut):
     if not across:
         env.fail("no late response arrived after its MSHR index's generation wrapped")
 
-    # Every response taken after LIMIT + 1 cycles failed its row; the others may have
-    row_of = {read.address // SECTOR: read.address // SECTOR - table.base // SECTOR for read in env.hbm.log}
-    overdue = {row_of[read.address // SECTOR] for read in env.hbm.log
-               if stalled.taken[id(read)] - read.accepted >= WATCHDOG_FLOOR + 2}
-    failed = rows_output_poisoned(env, jobs, table)
-    used = sorted(overdue - failed)
-    if used:
-        env.fail(f"{len(used)} rows were output with data taken after their read was retired, first row {used[0]}")
-    dut._log.info(f"{len(failed)} rows failed: {len(overdue)} taken after the limit, {len(failed - overdue)} taken "
-                  f"sooner but after the read was retired by its age from allocation")
+    # A row fails exactly when its beat was handshaked LIMIT + 2 or more cycles after its AR handshake
+    unanswered = [read for read in env.hbm.log if not hasattr(read, "answered")]
+    if unanswered:
+        env.fail(f"{len(unanswered)} row reads have no R handshake, first at {unanswered[0].address:#x}")
+    spans = {read.address // SECTOR - table.base // SECTOR: read.answered - read.accepted for read in env.hbm.log}
+    failed = {row for row, span in spans.items() if span >= WATCHDOG_FLOOR + 2}
+    edge = Counter(span for span in spans.values() if WATCHDOG_FLOOR <= span <= WATCHDOG_FLOOR + 3)
+    poisoned = rows_output_poisoned(env, jobs, table)
+    dut._log.info(f"{len(failed)} rows taken {WATCHDOG_FLOOR + 2} or more cycles after their address, "
+                  f"{len(poisoned)} output poisoned; answers by cycles after the AR handshake near the limit "
+                  f"{dict(sorted(edge.items()))}")
+    if poisoned != failed:
+        env.fail(f"{len(poisoned - failed)} rows poisoned with their beat in time, first "
+                 f"{sorted(poisoned - failed)[:1]}, and {len(failed - poisoned)} pooled with a late beat, first "
+                 f"{sorted(failed - poisoned)[:1]}")
 
     # The model fails those rows, each with one record and one late response
     env.model.row_faults = {table.row_address(row) // SECTOR: Reason.ROW_TIMEOUT for row in failed}
