@@ -44,13 +44,17 @@ expected STATUS, REASON, QUEUE, JOB_TAG and INDEX, and the error log, which the
 bench pops through the registers after each batch of jobs, must hold the
 model's records (REASON, QUEUE, JOB_TAG, BAG, TABLE, INDEX), one for one.
 Cache records are matched on their reason with zero job fields and any INDEX,
-and up to four more of the same reason are accepted, because the
-specification does not say how many lookups report one bad word. Each
-ERR_COUNT must equal the records logged for its reason, and once the log has
-dropped records the counts must add up to the records logged and dropped.
-Which records the log keeps when it overflows, and the orders among them
-that are fixed, are given in the interface specification, section Errors.
-The bench accepts any of the expected records up to 32.
+one record for each bad word. Each ERR_COUNT must equal the records logged
+for its reason, and once the log has dropped records the counts must add up
+to the records logged and dropped. The order of the records is free except
+for the groups of the interface specification, section Errors (one queue's
+rejections at dispatch, one bag's index records, one bag's row records). Of
+each group the log must hold the first records, in the group's order, a log
+that dropped records must hold 32, and no more records may be dropped than
+expected ones are missing. A group is left unchecked where the run does not
+settle it: a bag that an early end may have cut, a job with more than one
+acceptable result, or a tag used by two jobs of a queue in one check. Tests
+that pop the log while records arrive require only the group's order.
 Every rejected job is followed by a good job in the same queue, which must
 pass.
 
@@ -371,10 +375,11 @@ Row errors and timeouts
        85% of the rows answered 100 to 2,000 cycles late with inverted data,
        until one MSHR index has been retired 272 times. At least one late
        response must come after its index's generation wrapped, and all
-       within 256 x 64 cycles. A row whose response came LIMIT + 2 or more
-       cycles after its address must fail, each failed row gives one
-       ROW_TIMEOUT record and one LATE_RESPONSE count, and the failed rows then
-       read correct data from memory.
+       within 256 x 64 cycles. ARREADY stays high, so by the specification's
+       section Watchdogs and late responses a row must fail exactly when its
+       R handshake came LIMIT + 2 or more cycles after its AR handshake. Each
+       failed row gives one ROW_TIMEOUT record and one LATE_RESPONSE count,
+       and the failed rows then read correct data from memory.
      - E7, C3, I3
      - S4
    * - test_default_watchdog (``test_gaps_a.py``)
@@ -430,11 +435,27 @@ Output and completion errors
        counts once in LATE_RESPONSE when it comes.
      - E1, E7
      -
-
-The first error of a job with several failed output writes, and the place of
-ACC_ECC among a bag's causes, are given in the interface specification,
-section Completion record. No test reaches either case yet (see `Not verified
-yet`_).
+   * - test_output_writes_fail_in_several_bags (``test_rules.py``)
+     - Three jobs at a 200-cycle output limit. SLVERR on bag 4, DECERR on bag
+       1 and a held response on bag 3 must give OUT_WRITE of bag 1 as the
+       first error. A held response on bag 0 and SLVERR on bag 2 must give
+       OUT_TIMEOUT of bag 0, found a watchdog period after the SLVERR. A row
+       across a 4 KiB boundary, its first burst held and its second SLVERR,
+       must give OUT_WRITE. Each failed write logs its record, the three held
+       responses count once each in LATE_RESPONSE after release, and every
+       row is written as the model gives it.
+     - E1, E7
+     -
+   * - test_acc_ecc_after_row_error (``test_rules.py``)
+     - An accumulator double error armed before each of three jobs, so that
+       bag 0's accumulator word is read back by its second or third row. With
+       a later row of bag 0 failing (SLVERR, DECERR), the row error must be
+       the first error and ACC_ECC is logged as well. With the failed row in
+       bag 1, ACC_ECC of bag 0 must be the first error. ECC_DOUBLE of the
+       accumulator must count exactly one for each job, and every other RAM
+       nothing.
+     - E1, E4
+     -
 
 Maintenance
 ~~~~~~~~~~~
@@ -562,6 +583,15 @@ Registers and interrupts
        ELOG_OVERFLOW clears on a write, and the next record is logged.
      - E1
      -
+   * - test_error_log_keeps_first_records (``test_rules.py``)
+     - Four queues rung at once, each with two rounds of a job with five
+       skipped indices in one bag and six failed rows (SLVERR and DECERR, not
+       in address order) in another, and a job rejected at dispatch. Of the
+       96 records the log must hold 32, from more than one queue, with the
+       first records of each group in order, and ELOG_OVERFLOW must count
+       the rest.
+     - E1
+     -
    * - test_error_log (planned)
      - ERR_COUNT and the ECC counters cleared by a write, a register write
        with partial WSTRB (SLVERR, no effect).
@@ -623,8 +653,7 @@ ECC errors
 ~~~~~~~~~~
 
 ``test_ecc_matrix`` runs every case of the `ECC matrix`_ one after another and
-reports all failing cases together (items E1 to E5). It fails and is listed in
-``dv/known_issues.txt``, for the cache cases (see `ECC matrix`_).
+reports all failing cases together (items E1 to E5).
 
 Three tests in ``test_gaps_a.py`` go further than the matrix for the
 descriptor and buffer RAMs. Like every test of that module, each ends by
@@ -927,19 +956,20 @@ Items are numbered in the order of their section of the requirements.
    * - E1
      - one record and one count per error, one completion per job
      - every top test (log, counters and records are compared at each
-       check), test_error_log_overflow
+       check), test_error_log_overflow, test_error_log_keeps_first_records,
+       test_output_writes_fail_in_several_bags
    * - E2
      - single-bit errors corrected and counted in every RAM
-     - test_ecc_matrix (a known issue), common secded and ecc inject, red
+     - test_ecc_matrix, common secded and ecc inject, red
        ecc_injection, cache test_ecc_single_counted_once
    * - E3
      - a cache tag or data double error drops the line and reads the sector
        again, output unchanged
-     - test_double_error_round_trip (a known issue), test_ecc_matrix (a known
-       issue, output and record only), cache test_ecc_recovery
+     - test_double_error_round_trip (a known issue), test_ecc_matrix, cache
+       test_ecc_recovery
    * - E4
      - gather buffer or accumulator double error poisons that bag only
-     - test_ecc_matrix, red ecc_injection
+     - test_ecc_matrix, test_acc_ecc_after_row_error, red ecc_injection
    * - E5
      - descriptor double error rejects the table's jobs until rewritten
      - test_descriptor_double_error_until_rewrite, test_ecc_matrix
@@ -1230,9 +1260,9 @@ ECC_SINGLE of its RAM. Every RAM not injected must count nothing.
    * - 3 cache tag
      - corrected, counted
      - CACHE_TAG_ECC, line invalidated, sector read again, outputs unchanged
-     - a fill, then two lookups of the line. One record is required and up to
-       four more accepted (reason only, job fields zero, any INDEX), and
-       outputs must equal the model.
+     - a fill, then two lookups of the line. Exactly one record (reason only,
+       job fields zero, INDEX a sector of the row) and one count are
+       required, and outputs must equal the model.
    * - 4 cache LRU
      - corrected, counted
      - LRU_ECC, ages of the set reset, outputs unchanged
@@ -1260,16 +1290,9 @@ ECC_SINGLE of its RAM. Every RAM not injected must count nothing.
 
 The RAM numbers are those of ECC_INJECT. A corrected error writes no record.
 The ECC_DOUBLE count of each RAM is given in the interface specification,
-section Corrected errors. For RAMs 0 to 6 the test still accepts 1 to 16
-counts for each double error, which is wider than that rule.
-
-The test is listed in ``dv/known_issues.txt``. Every cache case looks up row 5,
-which stays cached after the first case, so the armed error lands on a later
-write. ECC_SINGLE and ECC_DOUBLE of the tag and LRU RAMs then count only in
-the following case, and those of the data RAM never do. With a fresh row per
-case, the tag single error is still never counted and the double errors are
-still counted one case late. The other cases are reported with them, so their
-outcome is in the test's log.
+section Corrected errors, and every double error of the test must count
+exactly once in its RAM. Each cache case first invalidates row 5 and fills
+its line with the error armed, so the armed write is that fill.
 
 Seeds and the watchdog
 ----------------------
@@ -1314,10 +1337,6 @@ in Formal proofs, Cache and MSHR protocol models and Mutation test.
 Not verified yet
 ----------------
 
-* Every test of output write errors fails one write per job, so the rule of
-  the interface specification, section Completion record, for a job with
-  several failed writes (the lowest bag, OUT_WRITE before OUT_TIMEOUT) has no
-  test.
 * Interrupts of all eight queues at once, register writes with partial WSTRB,
   and ERR_COUNT and the ECC counters cleared by a write have no test.
 * A full completion ring holding back fetches and counts that wrap at 2^16
@@ -1348,18 +1367,19 @@ Not verified yet
   link check of nh_mshr are proved for all time. The offset check, the job
   ends of nh_csr and the dispatch, abort and queue reset of nh_qmgr have no
   proof (Formal proofs, sections Results and Not covered).
-* With a memory that answers later than the specification's bound, both read
-  ports can take an answer for one MSHR in the same cycle, which would give
-  it two answers. This was found by reading nh_mshr and has no test, because
-  the bound is a requirement on the memory system.
-* The specification does not say how many error records a cache tag, data or
-  LRU double error gives when several lookups meet the same bad word before
-  it is rewritten. test_ecc_matrix accepts one to five.
-* The specification does not bound the delay from MSHR allocation to the AR
-  handshake, nor how long R may be held off. The ports alone therefore do not
-  show when a row read is retired, and test_generation_wrap takes it from the
-  poisoned bags for responses that come less than LIMIT + 2 cycles after
-  their address.
-* No test has a bag with both an accumulator double error and a row error,
-  so the place of ACC_ECC among a bag's causes (interface specification,
-  section Completion record) is not checked.
+* An accumulator word that is never read (the last write to its chunk of a
+  bag already poisoned at its close) must count nothing. No test checks it,
+  because the ports do not show which accumulator write ECC_INJECT takes
+  first, a bag's first row or a word written before it, and only the first
+  leaves the word unread.
+* The log order of a group's records is not checked where the run leaves
+  the group open: a bag that an early end may have cut, a job with more than
+  one acceptable result, or a tag used by two jobs of a queue between two
+  checks (see `Method`_). test_error_log_keeps_first_records checks every
+  group it makes. Rejections at dispatch are checked in ring order per
+  queue, not in dispatch order across queues, which the ports do not show.
+* A read-port beat answers a read only on its own port (interface
+  specification, section Read ports and a blocked AR channel), so the two
+  ports never answer one read twice. No test sends such a beat. The bench's
+  read ports answer only the reads they accepted, and the beat needs a memory
+  that breaks the bound on late responses.
