@@ -8,11 +8,13 @@ from .job import (WINDOW_BAGS, BagResult, EarlyEnd, JobModel, JobResult, StreamP
 from .memory import SparseMemory
 from .records import (DISPATCH_REASONS, INDEX_REASONS, ROW_REASONS, CompletionRecord, ErrorRecord, JobDesc,
                       check_log_groups, log_group, tuser_pack, tuser_unpack)
+from .watchdog import row_read_retired, stored_limit
 
 __all__ = [
-    "ADDR_LIMIT", "DISPATCH_REASONS", "INDEX_REASONS", "ROW_REASONS", "SECTOR_BYTES", "WINDOW_BAGS", "BagResult", "CompletionRecord", "EarlyEnd", "ErrorRecord", "Fmt",
-    "JobDesc", "JobModel", "JobResult", "Opcode", "OutFmt", "Pool", "Ram", "Reason", "SparseMemory", "Status",
-    "StreamPacket", "TableDesc", "bag_of_position", "check_early_end", "check_log_groups", "decode_row", "encode_output", "fp",
-    "invalidated_sectors", "log_group", "out_elem_bytes", "poison_row", "row_bytes", "sectors", "stream_packet", "tuser_pack",
-    "tuser_unpack",
+    "ADDR_LIMIT", "BagResult", "CompletionRecord", "DISPATCH_REASONS", "EarlyEnd", "ErrorRecord", "Fmt",
+    "INDEX_REASONS", "JobDesc", "JobModel", "JobResult", "Opcode", "OutFmt", "Pool", "ROW_REASONS", "Ram", "Reason",
+    "SECTOR_BYTES", "SparseMemory", "Status", "StreamPacket", "TableDesc", "WINDOW_BAGS", "bag_of_position",
+    "check_early_end", "check_log_groups", "decode_row", "encode_output", "fp", "invalidated_sectors", "log_group",
+    "out_elem_bytes", "poison_row", "row_bytes", "row_read_retired", "sectors", "stored_limit", "stream_packet",
+    "tuser_pack", "tuser_unpack",
 ]
