@@ -1230,8 +1230,10 @@ ECC matrix
 ``test_ecc_matrix`` arms ECC_INJECT with an even bit below 16 (a data bit in
 every RAM), runs the traffic that writes and then reads the RAM, and checks
 the outputs, the records and ECC_SINGLE and ECC_DOUBLE of every RAM. A single
-error must leave everything as the model gives it and count at least once in
-ECC_SINGLE of its RAM. Every RAM not injected must count nothing.
+error must leave everything as the model gives it and count exactly once in
+ECC_SINGLE of its RAM, or at least once for the descriptor and buffer RAMs,
+whose word can be read more than once before it is rewritten. Every RAM not
+injected must count nothing.
 
 .. list-table::
    :header-rows: 1

@@ -765,7 +765,10 @@ async def ecc_case(env, ram, double, tags, table_number):
     if await env.read(regs.ECC_INJECT) >> 31 != 1 and ram not in (Ram.DESC,):
         env.dut._log.info(f"RAM {ram}: ARM already consumed")
     base = env.tables[table_number]
-    # A double error counts exactly once in its RAM, whatever reads meet it
+    # A double error counts exactly once in its RAM, whatever reads meet it, and so
+    # does a single error in a RAM whose words are each read once
+    if ram in (Ram.ERRLOG, Ram.ROB, Ram.ACC, Ram.META):
+        env.exact_single.add(ram)
     low_single, low_double, high_double = env.expected_ecc.get(ram, (0, 0, 0))
     env.expected_ecc[ram] = (low_single + int(not double), low_double + int(double), high_double + int(double))
     queue = 0

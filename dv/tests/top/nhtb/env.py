@@ -60,6 +60,8 @@ class Env:
         self.expected_late = (0, 0)
         # RAM -> (least ECC_SINGLE, least ECC_DOUBLE, most ECC_DOUBLE); zero for all others
         self.expected_ecc = {}
+        # RAMs whose ECC_SINGLE must equal the least count exactly
+        self.exact_single = set()
         self.logged_total = Counter()
         self.dropped_total = 0
         self.records = []
@@ -574,8 +576,9 @@ class Env:
         for ram in range(9):
             single, double = await self.read(regs.ecc_single(ram)), await self.read(regs.ecc_double(ram))
             low_single, low_double, high_double = self.expected_ecc.get(ram, (0, 0, 0))
-            if single < low_single or (low_single == 0 and single):
-                problems.append(f"ECC_SINGLE[{ram}] is {single}, expected {'at least ' if low_single else ''}"
+            exact = low_single == 0 or ram in self.exact_single
+            if single < low_single or (exact and single != low_single):
+                problems.append(f"ECC_SINGLE[{ram}] is {single}, expected {'' if exact else 'at least '}"
                                 f"{low_single}")
             if not low_double <= double <= high_double:
                 problems.append(f"ECC_DOUBLE[{ram}] is {double}, expected {low_double} to {high_double}")
