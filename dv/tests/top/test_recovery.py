@@ -10,7 +10,7 @@ from cocotb.utils import get_sim_time
 import numpy as np
 
 from nh_model import (ADDR_LIMIT, CompletionRecord, EarlyEnd, ErrorRecord, Fmt, JobDesc, JobResult, Reason, Status,
-                      TableDesc, invalidated_sectors, poison_row)
+                      TableDesc, invalidated_sectors, poison_row, row_read_retired)
 from nhtb import regs
 from nhtb.env import Env
 
@@ -642,12 +642,14 @@ async def test_generation_wrap(dut):
     if not across:
         env.fail("no late response arrived after its MSHR index's generation wrapped")
 
-    # A row fails exactly when its beat was handshaked LIMIT + 2 or more cycles after its AR handshake
+    # A row fails exactly when its beat was handshaked LIMIT + 2 or more cycles after its AR handshake.
+    # ARREADY stays high, so every address is accepted in the cycle it is first shown.
     unanswered = [read for read in env.hbm.log if not hasattr(read, "answered")]
     if unanswered:
         env.fail(f"{len(unanswered)} row reads have no R handshake, first at {unanswered[0].address:#x}")
     spans = {read.address // SECTOR - table.base // SECTOR: read.answered - read.accepted for read in env.hbm.log}
-    failed = {row for row, span in spans.items() if span >= WATCHDOG_FLOOR + 2}
+    failed = {read.address // SECTOR - table.base // SECTOR for read in env.hbm.log
+              if row_read_retired(1, read.accepted, read.accepted, read.answered)}
     edge = Counter(span for span in spans.values() if WATCHDOG_FLOOR <= span <= WATCHDOG_FLOOR + 3)
     poisoned = rows_output_poisoned(env, jobs, table)
     dut._log.info(f"{len(failed)} rows taken {WATCHDOG_FLOOR + 2} or more cycles after their address, "
