@@ -655,6 +655,13 @@ ECC errors
 ``test_ecc_matrix`` runs every case of the `ECC matrix`_ one after another and
 reports all failing cases together (items E1 to E5).
 
+``test_tag_error_found_by_invalidate`` (``test_rules.py``, items E1 and E3)
+fills a one-sector row with a tag double error armed and then invalidates the
+row before any lookup reads the set. The walk must give exactly one
+CACHE_TAG_ECC record, with INDEX the sector modulo 512 (the set's lowest
+sector), and one ECC_DOUBLE count, and the next two lookups of the row must
+read it from memory once, with no further record.
+
 Three tests in ``test_gaps_a.py`` go further than the matrix for the
 descriptor and buffer RAMs. Like every test of that module, each ends by
 requiring every bench-top resource probe at its idle value once the ports
@@ -965,8 +972,8 @@ Items are numbered in the order of their section of the requirements.
    * - E3
      - a cache tag or data double error drops the line and reads the sector
        again, output unchanged
-     - test_double_error_round_trip (a known issue), test_ecc_matrix, cache
-       test_ecc_recovery
+     - test_double_error_round_trip (a known issue), test_ecc_matrix,
+       test_tag_error_found_by_invalidate, cache test_ecc_recovery
    * - E4
      - gather buffer or accumulator double error poisons that bag only
      - test_ecc_matrix, test_acc_ecc_after_row_error, red ecc_injection

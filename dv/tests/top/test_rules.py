@@ -2,13 +2,15 @@
 
 import cocotb
 
-from nh_model import Fmt, Ram, Reason, Status, log_group
+from nh_model import ErrorRecord, Fmt, JobDesc, Ram, Reason, Status, log_group
 from nhtb import regs
 from nhtb.ctrl import Fault
 from nhtb.env import LOG_ENTRIES, Env
 from nhtb.hbm import DECERR, SLVERR
 
 SECTOR = 64
+# Cache sets, so a sector's set is its number modulo this
+SETS = 512
 OUT_WATCHDOG = 200
 OUT_ROW_BYTES = 256
 OUT_STRIDE = 320
@@ -200,4 +202,38 @@ async def test_output_writes_fail_in_several_bags(dut):
     await env.idle(100)
     env.expected_late = (3, 3)
     await env.submit(3, env.make_job(0, random_bags(env.rng, 4, 32), next(tags), out_stride=OUT_STRIDE))
+    await env.finish()
+
+
+# Record of an uncorrectable tag word found by an invalidate walk
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_tag_error_found_by_invalidate(dut):
+    """A tag double error that an invalidate-range walk finds first: one record, INDEX the set's lowest sector."""
+    env = await Env.create(dut, seed=84, max_cycles=100_000)
+    await env.setup_queue(0)
+    table = await aligned_table(env, 0, 16, {})
+    tags = tag_counter(0x3300)
+    row = 9
+    sector = table.row_address(row) // SECTOR
+
+    # The row's fill writes the tag with the flips, and nothing reads the set before the walk
+    await env.write(regs.ECC_INJECT, Ram.TAG | (1 << 8) | (4 << 16) | (1 << 31))
+    await env.submit(0, env.make_job(0, [[row]], next(tags)))
+    await env.check()
+    if await env.read(regs.ECC_INJECT) >> 31:
+        env.fail("ARM still set after the job that filled the row's line")
+    start = table.row_address(row)
+    await env.submit(0, JobDesc(opcode=2, tag=next(tags), inv_start=start, inv_end=start + SECTOR))
+    env.expected_errors.append(ErrorRecord(Reason.CACHE_TAG_ECC, 0, 0, 0, 0, sector % SETS))
+    env.expected_ecc[Ram.TAG] = (0, 1, 1)
+    await env.check()
+
+    # The set was written back with the way invalid, so the row misses once more with no record
+    mark = len(env.hbm.log)
+    await env.submit(0, env.make_job(0, [[row], [row]], next(tags)))
+    await env.check()
+    reads = [read.address // SECTOR for read in env.hbm.log[mark:]]
+    if reads != [sector]:
+        env.fail(f"the row was read {len(reads)} times after the walk, expected once: {[hex(s) for s in reads]}")
     await env.finish()
