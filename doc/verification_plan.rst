@@ -629,7 +629,7 @@ Performance
        with a double error injected, and the bag is run again. It may take at
        most one round trip longer, must read that one sector again, and must
        give one record with INDEX the sector address, one count in
-       ECC_DOUBLE and the model's output. Listed in ``dv/known_issues.txt``.
+       ECC_DOUBLE and the model's output.
      - T4, E3
      -
    * - test_mixed_hits (planned)
@@ -972,7 +972,7 @@ Items are numbered in the order of their section of the requirements.
    * - E3
      - a cache tag or data double error drops the line and reads the sector
        again, output unchanged
-     - test_double_error_round_trip (a known issue), test_ecc_matrix,
+     - test_double_error_round_trip, test_ecc_matrix,
        test_tag_error_found_by_invalidate, cache test_ecc_recovery
    * - E4
      - gather buffer or accumulator double error poisons that bag only
@@ -1020,7 +1020,7 @@ Items are numbered in the order of their section of the requirements.
        test_mean_long_bag, test_mean_power_of_two
    * - T4
      - a cache double error adds at most one round trip
-     - test_double_error_round_trip (a known issue, see `Performance`_)
+     - test_double_error_round_trip (see `Performance`_)
    * - I1
      - one output per bag, in job order
      - every top test (scoreboard)
