@@ -7,6 +7,7 @@ from nh_model import (CompletionRecord, EarlyEnd, ErrorRecord, Fmt, JobDesc, Out
                       TableDesc, sectors)
 from nhtb import perf, regs
 from nhtb.env import Env
+from nhtb.resources import check_idle_resources
 from nhtb.scoreboard import Scoreboard
 
 ALL_ONES_64 = (1 << 64) - 1
@@ -483,6 +484,7 @@ async def test_dropped_and_late_response(dut):
         await ClockCycles(dut.clk, 100)
     await env.submit(0, env.make_job(0, [[7, 1]], next(tags)))
     await env.finish()
+    await check_idle_resources(env)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -521,6 +523,7 @@ async def test_port_blocks_ar(dut):
     await ClockCycles(dut.clk, 500)
     await env.submit(0, env.make_job(0, [[1, 2]], next(tags)))
     await env.finish()
+    await check_idle_resources(env)
     if env.counters[Reason.ROW_TIMEOUT] != len(failed):
         env.fail(f"ERR_COUNT[ROW_TIMEOUT] is {env.counters[Reason.ROW_TIMEOUT]}, {len(failed)} rows were never read")
 
@@ -593,6 +596,7 @@ async def test_control_read_errors(dut):
     await env.submit(1, desc, results=[result])
     await env.submit(1, env.make_job(0, random_bags(env.rng, 3, 32), next(tags), dest=1))
     await env.finish()
+    await check_idle_resources(env)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -648,6 +652,7 @@ async def test_abort(dut):
     await env.finish()
     if other.record.status != Status.OK:
         env.fail("the other queue's job was disturbed by the abort")
+    await check_idle_resources(env)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -694,6 +699,7 @@ async def test_queue_reset(dut):
     for queue in (0, 2, 3):
         if any(job.record.status != Status.OK for job in env.scoreboard.jobs[queue]):
             env.fail(f"queue {queue} was disturbed by the reset of queue 1")
+    await check_idle_resources(env)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
