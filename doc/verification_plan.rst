@@ -733,6 +733,15 @@ CACHE_TAG_ECC record, with INDEX the sector modulo 512 (the set's lowest
 sector), and one ECC_DOUBLE count, and the next two lookups of the row must
 read it from memory once, with no further record.
 
+``test_acc_ecc_last_write`` (``test_rules.py``, items E1 and E4) arms an
+accumulator double error before each of four one-bag jobs, so that the first
+row with data takes it. By the accumulator row of the ECC_DOUBLE table in the
+interface specification, section Corrected errors, the word is read, counted
+once and logged as ACC_ECC for bags [5, 30] (row 30 failing, which still
+adds) and [1000, 5, 1001] under SKIP (the check pass reads it). It is never
+read, with no count and no record, for [30] alone and for [5, 1000] without
+SKIP, whose bags are poisoned at their close.
+
 Three tests in ``test_gaps_a.py`` go further than the matrix for the
 descriptor and buffer RAMs. Like every test of that module, each ends by
 requiring every bench-top resource probe at its idle value once the ports
@@ -1061,7 +1070,8 @@ Items are numbered in the order of their section of the requirements.
        test_tag_error_found_by_invalidate, cache test_ecc_recovery
    * - E4
      - gather buffer or accumulator double error poisons that bag only
-     - test_ecc_matrix, test_acc_ecc_after_row_error, red ecc_injection
+     - test_ecc_matrix, test_acc_ecc_after_row_error,
+       test_acc_ecc_last_write, red ecc_injection
    * - E5
      - descriptor double error rejects the table's jobs until rewritten
      - test_descriptor_double_error_until_rewrite, test_ecc_matrix, regs
@@ -1456,11 +1466,6 @@ Not verified yet
   link check of nh_mshr are proved for all time. The offset check, the job
   ends of nh_csr and the dispatch, abort and queue reset of nh_qmgr have no
   proof (Formal proofs, sections Results and Not covered).
-* An accumulator word that is never read (the last write to its chunk of a
-  bag already poisoned at its close) must count nothing. No test checks it,
-  because the ports do not show which accumulator write ECC_INJECT takes
-  first, a bag's first row or a word written before it, and only the first
-  leaves the word unread.
 * The log order of a group's records is not checked where the run leaves
   the group open: a bag that an early end may have cut, a job with more than
   one acceptable result, or a tag used by two jobs of a queue between two

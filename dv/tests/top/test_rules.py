@@ -136,6 +136,49 @@ async def test_acc_ecc_after_row_error(dut):
     await env.finish()
 
 
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_acc_ecc_last_write(dut):
+    """An accumulator double error in a bag's last write is read by the check pass only if the bag is not poisoned."""
+    env = await Env.create(dut, seed=85, max_cycles=200_000)
+    await env.setup_queue(0)
+    table = await aligned_table(env, 0, 32, {30: SLVERR})
+    env.hbm.set_latency(20, 60)
+    tags = tag_counter(0x3400)
+
+    # Only rows with data write the accumulator, a failed row among them, and the
+    # first of them takes the armed flip: (bags, SKIP, whether the word is read, first error)
+    cases = [
+        # Row 30 reads row 5's word before it fails
+        ([[5, 30]], 0, True, (Reason.ROW_SLVERR, 30)),
+        # Row 30's own write is the last one, and the bag is poisoned at its close
+        ([[30]], 0, False, (Reason.ROW_SLVERR, 30)),
+        # Row 5's write is the last one, since an out-of-range index writes nothing
+        ([[5, 1000]], 0, False, (Reason.INDEX_OOR, 1000)),
+        # A skipped index writes nothing either, and the bag is not poisoned, so the check pass reads the word
+        ([[1000, 5, 1001]], 1, True, (Reason.ACC_ECC, 0)),
+    ]
+    counted = 0
+    for number, (bags, skip, read, (reason, index)) in enumerate(cases):
+        await env.write(regs.ECC_INJECT, Ram.ACC | (1 << 8) | (2 << 16) | (1 << 31))
+        desc = env.make_job(0, bags, next(tags), skip=skip)
+        env.model.failed_bags = {0: Reason.ACC_ECC} if read else {}
+        result = env.expect_result(0, desc)
+        env.model.failed_bags = {}
+        completion = result.completion
+        if (completion.status, completion.reason, completion.bag, completion.index) != (Status.ERROR, reason, 0,
+                                                                                      index):
+            env.fail(f"case {number}: the model gives {completion}, expected {reason.name} in bag 0")
+        job = await env.submit(0, desc, results=[result])
+        counted += read
+        env.expected_ecc[Ram.ACC] = (0, counted, counted)
+        await env.check()
+        if await env.read(regs.ECC_INJECT) >> 31:
+            env.fail(f"case {number}: ARM still set after the job")
+        dut._log.info(f"case {number}: first error {Reason(job.record.reason).name} index {job.record.index}, "
+                      f"ECC_DOUBLE[7] {counted}")
+    await env.finish()
+
+
 # Several failed output writes of one job
 
 async def note_held_writes(env, count):
