@@ -1124,12 +1124,16 @@ errors in several granules counts once.
    * - 6 gather buffer
      - once. Each slot is read once before it is released.
    * - 7 accumulator
-     - once if the word is read, and then with one ACC_ECC record. The word
-       is read by the next row of the bag that adds into the same chunk,
-       which writes a new word back, or else by the check pass when the bag
-       closes. A bag that is already poisoned when it closes outputs its NaN
-       row without the check pass, so an error in its last write to a chunk
-       is never read and not counted.
+     - once if the word is read, and then with one ACC_ECC record. Only the
+       bag's rows with data write the accumulator, one word per chunk, and a
+       row whose read failed counts as one. Skipped, out-of-range and lost
+       rows write nothing, and nothing is written before the bag's first row
+       with data, which reads nothing. Each later such row reads the word of
+       each chunk and writes a new one back. After the last row the check
+       pass reads every word, unless the bag is already poisoned, and then
+       the NaN row is output without reading. So an error in the bag's last
+       write to a chunk is read, and counted, only when the bag is not
+       poisoned at its close.
    * - 8 row metadata
      - once. Each row's word and each job's end word is read once.
 
@@ -1431,7 +1435,18 @@ jobs ended by the reset are written before the counts clear. Reads already
 issued are never cancelled: they end with data, an error or a timeout, and
 every resource they hold returns to free.
 
-None of these touches another queue.
+None of these touches another queue. From the cycle after an ABORT or RESET
+write, no job or command of the queue is dispatched until PAUSE reads 0 again
+or the reset has completed. Dispatch takes one job at a time and a job taken
+in the cycle of the write still goes ahead, so another queue waits on the
+aborted queue for at most that one job. Its dispatch takes 4 cycles of work
+(table lookup, its answer, the checks and the hand-over to the offset check),
+plus every cycle in which the table lookup, the error log or the offset check
+of an earlier job holds it up. With none of those holding it up, a job of
+another queue that is ready, with fewer than four jobs in flight, is
+dispatched at most 5 cycles after the write. Beyond that, the aborted queue's
+jobs count among the four in flight until their completion records are
+written, like any other job.
 
 Performance
 -----------

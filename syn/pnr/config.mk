@@ -29,6 +29,11 @@ export MACRO_PLACE_HALO = 10 10
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))regfile_place.tcl
 export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))regfile_blockage.tcl
 
+# The port budgets count from our earliest and latest flops once the clock
+# tree stands (reasons in the script). Repair after global routing takes
+# them in.
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))port_reference.tcl
+
 # Corners
 #
 # The macros have one Liberty view, which serves both corners.
@@ -41,10 +46,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 #
 # nh_cache is mostly RAM: 32 fakeram7_256x256 and 32 fakeram7_256x32 for the
 # data and 32 fakeregfile_128x64 for the tags and LRU bits. With their 10 um
-# halos they cover about 282,000 um2, the whole core at 45%, so its core is
-# sized for the macros, the channels between them and the logic beside them.
+# halos they cover about 282,000 um2, so its core is sized for them at 35%,
+# about 600 um square. At 20% (795 um) the clock tree reached the flops
+# 780 to 890 ps late, and at 42% the macro placer packed the macros to one
+# side and warned of about 107 wires too many between them.
 ifeq ($(PNR_UNIT),nh_cache)
-export CORE_UTILIZATION ?= 20
+export CORE_UTILIZATION ?= 35
 else
 export CORE_UTILIZATION ?= 45
 endif
@@ -61,8 +68,22 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Hold is repaired with a small margin at both corners
+# nh_mshr's routed netlist is proved against that of synthesis register by
+# register, and cones rebuilt by pin swaps left that proof open, so its timing
+# repair keeps the pins as synthesis wired them
+ifeq ($(PNR_UNIT),nh_mshr)
+export SKIP_PIN_SWAP = 1
+endif
+
+# Hold is repaired with a small margin at both corners. nh_cache gets a
+# larger one: its macros' read data reach flops whose clock comes up to
+# 400 ps later, and routing took 15 ps off such a path after repair, which
+# left it 5 ps short at WC with the margin of 10 ps.
+ifeq ($(PNR_UNIT),nh_cache)
+export HOLD_SLACK_MARGIN = 30
+else
 export HOLD_SLACK_MARGIN = 10
+endif
 
 # Sign-off figures for the report script
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
