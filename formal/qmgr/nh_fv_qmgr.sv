@@ -5,7 +5,9 @@ module nh_fv_qmgr
   import nh_pkg::*;
   import nh_qmgr_pkg::*;
 #(
-    parameter int SLOTS = 4
+    parameter int SLOTS = 4,
+    // 1 bounds the environment's answer times and checks the record bound
+    parameter bit RESPONSE = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -624,6 +626,128 @@ module nh_fv_qmgr
     end
   end
 
+  // Response bound. Every job of the order still owed its record has an age,
+  // counted from its push. With the job done within DONE_BOUND cycles of its
+  // push, AW and W each taken within WAIT_BOUND cycles of being offered and no
+  // commands, its record must be on W and taken within RECORD_BOUND cycles.
+  localparam int DONE_BOUND = 4;
+  localparam int WAIT_BOUND = 3;
+  localparam int RECORD_BOUND = DONE_BOUND + (NUM_JOB_SLOTS + 1) * WAIT_BOUND;
+  localparam int AGE_W = 6;
+
+  logic [ORDER_DEPTH-1:0]            owed;
+  logic [ORDER_DEPTH-1:0][AGE_W-1:0] age_r;
+  logic [NUM_JOB_SLOTS-1:0][AGE_W-1:0] done_age_r;
+  logic [AGE_W-1:0]                  aw_wait_r;
+  logic [AGE_W-1:0]                  w_wait_r;
+  logic [ORDER_DEPTH-1:0]            record_late;
+  logic [NUM_JOB_SLOTS-1:0]          done_missed;
+  logic                              ages_ok;
+  logic                              done_due_ok;
+  logic                              done_kept_ok;
+  logic                              waits_ok;
+  int                                issue_wait;
+  logic                              slack_ok;
+
+  always_comb begin
+    for (int entry = 0; entry < ORDER_DEPTH; entry++) begin
+      owed[entry] = {1'b0, ORDER_IDX_W'(ORDER_IDX_W'(entry) - record_next_r[ORDER_IDX_W-1:0])}
+          < order_tail_r - record_next_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_r      <= '0;
+      done_age_r <= '0;
+      aw_wait_r  <= '0;
+      w_wait_r   <= '0;
+    end else begin
+      for (int entry = 0; entry < ORDER_DEPTH; entry++) begin
+        if (push_valid && order_tail_r[ORDER_IDX_W-1:0] == ORDER_IDX_W'(entry)) begin
+          age_r[entry] <= '0;
+        end else if (owed[entry] && !(job_record
+            && record_next_r[ORDER_IDX_W-1:0] == ORDER_IDX_W'(entry)) && age_r[entry] != '1) begin
+          age_r[entry] <= age_r[entry] + 1'b1;
+        end
+      end
+      for (int slot = 0; slot < NUM_JOB_SLOTS; slot++) begin
+        if (push_valid && i_push_slot == JOB_SLOT_W'(slot)) begin
+          done_age_r[slot] <= '0;
+        end else if (slot_busy_r[slot] && !slot_done_r[slot] && done_age_r[slot] != '1) begin
+          done_age_r[slot] <= done_age_r[slot] + 1'b1;
+        end
+      end
+      aw_wait_r <= awvalid && !awready && aw_wait_r != '1 ? aw_wait_r + 1'b1 : '0;
+      w_wait_r  <= wvalid && !i_wready && w_wait_r != '1 ? w_wait_r + 1'b1 : '0;
+    end
+  end
+
+  // Ages of the owed jobs fall from the oldest to the newest, and a job not
+  // yet done is as old as its slot's wait for done
+  always_comb begin
+    ages_ok = 1'b1;
+    for (int entry = 0; entry < ORDER_DEPTH; entry++) begin
+      record_late[entry] = owed[entry] && int'(age_r[entry]) >= RECORD_BOUND;
+    end
+    for (int place = 0; place < ORDER_DEPTH; place++) begin
+      logic [ORDER_IDX_W-1:0] entry;
+      logic [ORDER_IDX_W-1:0] next;
+      entry = record_next_r[ORDER_IDX_W-1:0] + ORDER_IDX_W'(place);
+      next  = entry + 1'b1;
+      if (place + 1 < ORDER_DEPTH && ORDER_W'(place + 1) < ORDER_W'(order_tail_r - record_next_r)) begin
+        ages_ok = ages_ok && age_r[entry] > age_r[next];
+      end
+    end
+    waits_ok = int'(aw_wait_r) < WAIT_BOUND && int'(w_wait_r) < WAIT_BOUND
+        && (awvalid || aw_wait_r == '0) && (wvalid || w_wait_r == '0)
+        && !cmd_valid_r && !(wvalid && !record_pending)
+        && !u_cpl.ws_busy[WR_SLOT_CMD] && !u_cpl.written_r[WR_SLOT_CMD];
+    done_due_ok = 1'b1;
+    done_kept_ok = 1'b1;
+    // Each owed job keeps its age plus its worst wait for the record below
+    // the bound: the wait for AW and W to go, then one turn per record ahead
+    issue_wait = 0;
+    if (awvalid && WAIT_BOUND - 1 - int'(aw_wait_r) > issue_wait) begin
+      issue_wait = WAIT_BOUND - 1 - int'(aw_wait_r);
+    end
+    if (wvalid && WAIT_BOUND - 1 - int'(w_wait_r) > issue_wait) begin
+      issue_wait = WAIT_BOUND - 1 - int'(w_wait_r);
+    end
+    slack_ok = 1'b1;
+    for (int place = 0; place < ORDER_DEPTH; place++) begin
+      logic [ORDER_IDX_W-1:0] entry;
+      entry = record_next_r[ORDER_IDX_W-1:0] + ORDER_IDX_W'(place);
+      if (ORDER_W'(place) < ORDER_W'(order_tail_r - record_next_r)) begin
+        if (place == 0 && record_pending) begin
+          slack_ok = slack_ok && int'(age_r[entry]) + WAIT_BOUND - 1 - int'(w_wait_r) < RECORD_BOUND;
+        end else begin
+          slack_ok = slack_ok && int'(age_r[entry]) + issue_wait
+              + WAIT_BOUND * (place - int'(record_pending) + 1) < RECORD_BOUND;
+        end
+      end
+    end
+    for (int slot = 0; slot < NUM_JOB_SLOTS; slot++) begin
+      done_missed[slot] = slot_busy_r[slot] && !slot_done_r[slot]
+          && int'(done_age_r[slot]) >= DONE_BOUND - 1
+          && !(done_valid && i_done_slot == JOB_SLOT_W'(slot));
+    end
+    for (int place = 0; place < NUM_JOB_SLOTS; place++) begin
+      logic [ORDER_IDX_W-1:0] entry;
+      logic [JOB_SLOT_W-1:0] slot;
+      entry = retire_next_r[ORDER_IDX_W-1:0] + ORDER_IDX_W'(place);
+      slot  = order_slot_r[entry];
+      if (ORDER_W'(place) < harness_count && slot_busy_r[slot]) begin
+        done_kept_ok = done_kept_ok && u_cpl.done_r[slot] == slot_done_r[slot];
+      end
+      if (ORDER_W'(place) < harness_count && slot_busy_r[slot] && !slot_done_r[slot]) begin
+        done_due_ok = done_due_ok && UNIT_PTR_W'(place) >= unit_issued && owed[entry]
+            && done_age_r[slot] == age_r[entry]
+            && int'(done_age_r[slot]) < DONE_BOUND;
+      end
+    end
+  end
+
   // Writes on their way, oldest first, with generations as for the reads
   localparam int WRITE_PLACES = MEM_DEPTH + 2;
 
@@ -698,6 +822,22 @@ module nh_fv_qmgr
             && job_retire_slot == order_slot_r[retire_next_r[ORDER_IDX_W-1:0]]
             && retire_queue == order_queue_r[retire_next_r[ORDER_IDX_W-1:0]]);
       end
+      if (RESPONSE) begin
+        m_cmd_none : assume (!i_cmd_offer);
+        m_done_due : assume (done_missed == '0);
+        if (awvalid && int'(aw_wait_r) >= WAIT_BOUND - 1) begin
+          m_aw_due : assume (awready);
+        end
+        if (wvalid && int'(w_wait_r) >= WAIT_BOUND - 1) begin
+          m_w_due : assume (i_wready);
+        end
+        a_record_bound : assert (record_late == '0);
+        h_ages : assert (ages_ok);
+        h_done_due : assert (done_due_ok);
+        h_done_kept : assert (done_kept_ok);
+        h_waits : assert (waits_ok);
+        h_slack : assert (slack_ok);
+      end
       h_read_gen : assert (&place_ok);
       h_order : assert (cpl_order_ok);
       h_write_gen : assert (&wplace_ok);
@@ -745,6 +885,56 @@ module nh_fv_qmgr
       && retire_queue == order_queue_r[retire_next_r[ORDER_IDX_W-1:0]])
   else $error("nh_fv_qmgr: job slot %0d retired out of dispatch order or with another queue",
               job_retire_slot);
+
+  if (RESPONSE) begin : g_response
+    m_cmd_none :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n) !i_cmd_offer)
+    else $error("nh_fv_qmgr: command offered while the record bound is checked");
+
+    m_done_due :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n) done_missed == '0)
+    else $error("nh_fv_qmgr: job slots %b not done within %0d cycles of their push", done_missed,
+                DONE_BOUND);
+
+    m_aw_due :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n)
+        awvalid && int'(aw_wait_r) >= WAIT_BOUND - 1 |-> awready)
+    else $error("nh_fv_qmgr: AW not taken within %0d cycles", WAIT_BOUND);
+
+    m_w_due :
+    assume property (@(posedge i_clk) disable iff (!i_rst_n)
+        wvalid && int'(w_wait_r) >= WAIT_BOUND - 1 |-> i_wready)
+    else $error("nh_fv_qmgr: W not taken within %0d cycles", WAIT_BOUND);
+
+    for (genvar entry = 0; entry < ORDER_DEPTH; entry++) begin : g_entry
+      a_record_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          push_valid && order_tail_r[ORDER_IDX_W-1:0] == ORDER_IDX_W'(entry)
+          |=> ##[0:RECORD_BOUND-1] job_record && record_next_r[ORDER_IDX_W-1:0] == ORDER_IDX_W'(entry))
+      else $error("nh_fv_qmgr: no record within %0d cycles for the job pushed to entry %0d",
+                  RECORD_BOUND, entry);
+    end
+
+    h_ages :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ages_ok)
+    else $error("nh_fv_qmgr: ages of the owed jobs out of dispatch order");
+
+    h_done_due :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) done_due_ok)
+    else $error("nh_fv_qmgr: age of a job not done disagrees with its slot's");
+
+    h_done_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) done_kept_ok)
+    else $error("nh_fv_qmgr: done flags of nh_qmgr_cpl disagree with the jobs done");
+
+    h_waits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) waits_ok)
+    else $error("nh_fv_qmgr: AW or W wait out of bounds, or a command on its way");
+
+    h_slack :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) slack_ok)
+    else $error("nh_fv_qmgr: an owed job's age and wait exceed %0d cycles", RECORD_BOUND);
+  end
 
   h_read_gen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &place_ok)

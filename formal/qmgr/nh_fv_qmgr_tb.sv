@@ -78,6 +78,61 @@ module nh_fv_qmgr_tb;
       .i_err_ready  (err_ready)
   );
 
+  // A second harness checks the record bound, with no commands and with the
+  // done, AW and W answers hurried along whenever one falls due
+  logic                  bound_done_offer;
+  logic [JOB_SLOT_W-1:0] bound_done_slot;
+  logic                  bound_awready;
+  logic                  bound_wready;
+  int                    bound_records = 0;
+  int                    bound_oldest = 0;
+
+  always_comb begin
+    bound_done_offer = done_offer;
+    bound_done_slot  = done_slot;
+    for (int slot = 0; slot < NUM_JOB_SLOTS; slot++) begin
+      if (u_bound.slot_busy_r[slot] && !u_bound.slot_done_r[slot]
+          && int'(u_bound.done_age_r[slot]) >= u_bound.DONE_BOUND - 1) begin
+        bound_done_offer = 1'b1;
+        bound_done_slot  = JOB_SLOT_W'(slot);
+      end
+    end
+    bound_awready = awready || int'(u_bound.aw_wait_r) >= u_bound.WAIT_BOUND - 1;
+    bound_wready  = wready || int'(u_bound.w_wait_r) >= u_bound.WAIT_BOUND - 1;
+  end
+
+  nh_fv_qmgr #(
+      .SLOTS   (RD_SLOTS),
+      .RESPONSE(1'b1)
+  ) u_bound (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_arready    (arready),
+      .i_r_offer    (r_offer),
+      .i_rresp      (rresp),
+      .i_rdata_raw  (rdata_raw),
+      .i_wdog_raw   (4'd15),
+      .i_late_hold  (1'b0),
+      .i_csr_offer  (csr_offer),
+      .i_csr_tag    (csr_tag),
+      .i_csr_len    (csr_len),
+      .i_fetch_offer(fetch_offer),
+      .i_fetch_queue(fetch_queue),
+      .i_push_offer (push_offer),
+      .i_push_slot  (push_slot),
+      .i_push_queue (push_queue),
+      .i_push_reject(push_reject),
+      .i_done_offer (bound_done_offer),
+      .i_done_slot  (bound_done_slot),
+      .i_cmd_offer  (1'b0),
+      .i_cmd_queue  (cmd_queue),
+      .i_awready    (bound_awready),
+      .i_wready     (bound_wready),
+      .i_b_offer    (1'b1),
+      .i_bresp      (bresp),
+      .i_err_ready  (err_ready)
+  );
+
   // Inputs change on the falling edge, so a reset pulse is seen alike by the
   // design and by each assertion's disable condition
   always @(negedge clk) begin
@@ -147,6 +202,12 @@ module nh_fv_qmgr_tb;
       if (u_fv.job_retire) begin
         retired <= retired + 1;
       end
+      if (u_bound.job_record) begin
+        bound_records <= bound_records + 1;
+        if (int'(u_bound.age_r[u_bound.record_next_r[u_bound.ORDER_IDX_W-1:0]]) > bound_oldest) begin
+          bound_oldest <= int'(u_bound.age_r[u_bound.record_next_r[u_bound.ORDER_IDX_W-1:0]]);
+        end
+      end
       if (u_fv.cpl_late) begin
         cpl_lates <= cpl_lates + 1;
       end
@@ -155,14 +216,15 @@ module nh_fv_qmgr_tb;
 
   final begin
     if (answered == 0 || timeouts == 0 || fetch_ends == 0 || lates == 0 || records == 0
-        || retired == 0 || cpl_lates == 0) begin
+        || retired == 0 || cpl_lates == 0 || bound_records == 0) begin
       $error(
-          "nh_fv_qmgr_tb: %0d reads answered, %0d timed out, %0d fetches ended, %0d late, %0d records, %0d retired, %0d late B",
-          answered, timeouts, fetch_ends, lates, records, retired, cpl_lates);
+          "nh_fv_qmgr_tb: %0d reads answered, %0d timed out, %0d fetches ended, %0d late, %0d records, %0d retired, %0d late B, %0d bounded records",
+          answered, timeouts, fetch_ends, lates, records, retired, cpl_lates, bound_records);
     end else begin
       $display(
-          "nh_fv_qmgr_tb: finished %0d cycles, %0d reads answered, %0d timed out, %0d fetches, %0d late answers, %0d records, %0d jobs retired, %0d late B",
-          CYCLES, answered, timeouts, fetch_ends, lates, records, retired, cpl_lates);
+          "nh_fv_qmgr_tb: finished %0d cycles, %0d reads answered, %0d timed out, %0d fetches, %0d late answers, %0d records, %0d jobs retired, %0d late B, %0d bounded records (oldest at age %0d of %0d)",
+          CYCLES, answered, timeouts, fetch_ends, lates, records, retired, cpl_lates, bound_records,
+          bound_oldest, u_bound.RECORD_BOUND);
     end
   end
 
