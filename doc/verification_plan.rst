@@ -1430,7 +1430,11 @@ Not verified yet
   watchdog bound and link check of nh_mshr are proved for all time. The job
   ends are proved with the window's rules for ends, closes and the end of job
   as assumptions, and the bounds j <= F < k and k - j <= 16 of an early end
-  and nh_csr_stream have no proof. That no job is ever lost is shown by no
+  and nh_csr_stream have no proof. That a job is never lost is proved only
+  for its last link: nh_qmgr_cpl has a job's completion record taken within
+  19 cycles of its push when the job's done comes within 4 cycles, AW and W
+  are each taken within 3 cycles and no command record is offered. That
+  nh_csr and nh_out bring every dispatched job to its done is shown by no
   proof (Formal proofs, sections Results and Not covered).
 * The specification does not say how many error records a cache tag, data or
   LRU double error gives when several lookups meet the same bad word before
