@@ -851,6 +851,9 @@ module nh_fv_qmgr
     c_late_then_reuse : cover (i_rst_n && late && arvalid && mem_count_r == 3'd2);
     c_retire_full : cover (i_rst_n && job_retire && slot_busy_r == '1);
     c_cpl_late : cover (i_rst_n && cpl_late && awvalid);
+    if (RESPONSE) begin
+      c_record_old : cover (i_rst_n && job_record && int'(age_r[record_next_r[ORDER_IDX_W-1:0]]) >= 8);
+    end
   end
 `else
   a_id_free :
