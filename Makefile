@@ -19,9 +19,10 @@ KNOWN_ISSUES ?= dv/known_issues.txt
 # Wall-clock limit of each bench in seconds, and the processes that the
 # benches and their tests share. The benches run at once, and the top bench
 # runs its tests as separate processes. On 8 cores shared with other builds
-# the model bench took 1 minute, common, fin, fp and red 1.5 to 3.5, cache 4,
-# and top 16.5 (11 of them to build).
-BENCH_TIMEOUT ?= 600 cache=900 top=1800
+# the model bench took 1.5 minutes, regs 1, common, fin, fp and red 2.5 to 4.5,
+# cache 5, and top 27: its build and then its longest test, the ring count
+# wrap, which alone took 17.
+BENCH_TIMEOUT ?= 600 cache=900 top=2700
 TEST_JOBS ?= $(shell nproc)
 RUN_TESTS = $(PYTHON) dv/run_tests.py --benches $(BENCH_DIR) --known $(KNOWN_ISSUES) \
   $(foreach limit,$(BENCH_TIMEOUT),--timeout $(limit)) --jobs $(TEST_JOBS)

@@ -6,8 +6,11 @@
 # task that does not pass. A bench passes only when the simulator exits 0 and
 # the bench printed its own "finished" line, which it does only after every
 # check it carries was exercised.
-FORMAL_PROOFS ?= fifo rr_arb wrr_arb find_first2 secded elog rob out csr mshr qmgr ring slots disp check open csrjob
-FORMAL_TIMEOUT ?= 900
+# The slowest folders come first, so that their tasks start first.
+# The nh_rob and nh_mshr tasks took up to 900 s on a loaded machine, so
+# every task has twice that.
+FORMAL_PROOFS ?= mshr rob qmgr csr open csrjob disp check elog out ring slots secded fifo rr_arb wrr_arb find_first2
+FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 4
 FORMAL_SIM_TIMEOUT ?= 600
 

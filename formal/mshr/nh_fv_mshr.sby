@@ -27,7 +27,7 @@ cover: mode cover
 cover: depth 12
 cover_answer: mode cover
 cover_answer: depth 12
-timeout 900
+timeout 1800
 
 [engines]
 smtbmc bitwuzla

@@ -7,7 +7,7 @@ prove: mode prove
 prove: depth 5
 cover: mode cover
 cover: depth 8
-timeout 900
+timeout 1800
 
 [engines]
 smtbmc bitwuzla
