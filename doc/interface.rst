@@ -1084,7 +1084,9 @@ logged if it is uncorrectable, on each read until one of its reads finds room,
 which then drops the line. This takes words with errors in three lines of one
 bank, so one injected error at a time always counts once. A word with errors
 in several 64-bit granules counts once per corrected granule in the
-accumulator and once per word elsewhere.
+accumulator and once per word elsewhere. The cache tag RAM keeps one word per set, with
+the tags of its eight ways in granules of their own, so a set with a corrected
+way and an uncorrectable way counts once in each counter.
 
 The next table gives, for one word with a double error, how often ECC_DOUBLE
 of its RAM counts it. Each count goes with the action and the record given in

@@ -1479,3 +1479,14 @@ Not verified yet
   checks (see `Method`_). test_error_log_keeps_first_records checks every
   group it makes. Rejections at dispatch are checked in ring order per
   queue, not in dispatch order across queues, which the ports do not show.
+* The bound on cache data words with errors in three lines of one bank is
+  checked only in the cache bench (test_three_bad_lines_in_a_bank). That
+  uncorrectable tag and LRU words count once rests on the forwarding of the
+  last four decisions over a RAM read, which simulation shows and no proof
+  does. A refill of a sector that lands with a new bad word while its scrub
+  slot is still held would not be counted, which the memory round trip
+  should rule out but nothing shows.
+* A double error in a bag's last write to an accumulator chunk is not read,
+  and so neither counted nor logged, when the bag is already poisoned at its
+  close. This is the specified rule, and no test injects such an error into
+  a poisoned bag.
