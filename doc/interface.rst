@@ -109,7 +109,8 @@ Transfers on each master
    * - Master
      - Transfers
    * - control, reads
-     - Job descriptors (two beats), offsets, indices and weights. INCR bursts
+     - Job descriptors (two beats), offsets, bag bases, indices or codes,
+       and weights. INCR bursts
        of 32-byte beats (``arsize`` 5) of 1 to 16 beats that never cross a
        4 KiB boundary. Addresses are aligned to 32 bytes. ID is
        {8-bit generation, 4-bit transaction slot}.
@@ -159,8 +160,10 @@ Global registers
    * - 0x0004
      - VERSION
      - RO
-     - 0x00010000
-     - constant
+     - 0x00010100
+     - [31:16] major, [15:8] minor, [7:0] zero. Release 1.0 read
+       0x00010000. This release adds the FP8 row formats and delta-encoded
+       indices.
    * - 0x0008
      - STATUS
      - RO
@@ -294,7 +297,8 @@ table number to TD_COMMIT. The commit checks the staged descriptor and writes
 it whole into the descriptor RAM with its valid bit. A descriptor is valid
 when all of these hold:
 
-* FORMAT is 0 (FP32), 1 (FP16), 2 (BF16), 3 (INT8) or 4 (INT4);
+* FORMAT is 0 (FP32), 1 (FP16), 2 (BF16), 3 (INT8), 4 (INT4), 5 (FP8 E4M3)
+  or 6 (FP8 E5M2);
 * DIM is 4 to 512 and a multiple of 4;
 * the base address and STRIDE are multiples of 4;
 * STRIDE is at least the row size (see `Row formats`_);
@@ -453,6 +457,14 @@ A ring entry is 64 bytes.
    * - 0
      - [23]
      - HAS_WEIGHTS
+   * - 0
+     - [24]
+     - DELTA: the index array holds delta codes (see `Delta-encoded
+       indices`_)
+   * - 0
+     - [26:25]
+     - CODE_W: size of a delta code, 0 for 8 bits, 1 for 16 bits, 2 for 32
+       bits
    * - 1
      - [15:0]
      - JOB_TAG, returned in the completion record and the stream
@@ -474,8 +486,14 @@ A ring entry is 64 bytes.
    * - 10
      - [31:0]
      - OUT_STRIDE: bytes between output rows
-   * - 11 to 15
-     - 
+   * - 11
+     -
+     - reserved
+   * - 12, 13
+     - [47:0]
+     - BASES: address of the B bag bases of a delta job
+   * - 14, 15
+     -
      - reserved
 
 For the invalidate-range command, words 2 and 3 hold the start byte address
@@ -487,15 +505,23 @@ wraps past 2^48 - 1 and is treated as the two ranges [start, 2^48) and
 [0, end), so start 0xFFFF_FFFF_FFC8 with end 0x50 invalidates the last sector
 and the sectors at 0x0 and 0x40. A range whose end equals its start is empty
 and invalidates nothing. The invalidate-all command uses only OPCODE and
-JOB_TAG. Bits not listed are ignored.
+JOB_TAG.
+
+Software must write every bit and word that the table does not list as zero,
+and a job's DELTA, CODE_W and BASES as zero when it does not use delta codes.
+The engine ignores them, so a later release can give them a meaning. Because
+release 1.0 ignored DELTA, a driver must read VERSION before it sets DELTA.
 
 A job is checked at dispatch in this order, and the first check that fails
 gives the reason:
 
-1. BAD_FIELD when OPCODE is not 1, 2 or 3, OUT_FMT is 3, OFFSETS or INDICES
-   is not a multiple of the element size (4 or 8), POOL is weighted sum and
-   WEIGHTS is not a multiple of 4, or DEST is memory and OUT_BASE or
-   OUT_STRIDE is not a multiple of 4.
+1. BAD_FIELD when OPCODE is not 1, 2 or 3, OUT_FMT is 3, OFFSETS is not a
+   multiple of the element size (4 or 8), INDICES is not a multiple of the
+   element size (without DELTA) or of the code size (1, 2 or 4 bytes, with
+   DELTA), DELTA is set with CODE_W 3, DELTA is set and BASES is not a
+   multiple of 4, POOL is weighted sum and WEIGHTS is not a multiple of 4,
+   or DEST is memory and OUT_BASE or OUT_STRIDE is not a multiple of 4.
+   Without DELTA, CODE_W and BASES are not checked.
 2. NO_WEIGHTS when POOL is weighted sum without HAS_WEIGHTS.
 3. TABLE_INVALID or TABLE_ECC when the table cannot be used.
 4. BAD_FIELD when DEST is memory and OUT_STRIDE is less than the output row
@@ -534,6 +560,38 @@ table). A job with B = 0 reads no offsets and completes OK with no output.
 
 An index i is out of range when i < 0 or i > LAST_ROW of the job's table.
 
+Delta-encoded indices
+~~~~~~~~~~~~~~~~~~~~~
+
+A job with DELTA set gives each bag's rows as a base and a running sum of
+codes. The offsets keep their meaning and width, but position k now names
+code c[k] at INDICES + k x s, where s is the code size of CODE_W (1, 2 or 4
+bytes). Each code is a signed integer of that size. Bag b also has a base,
+an unsigned 32-bit row number at BASES + 4b, whatever IDX64 says. The row
+number at position k of bag b is
+
+   r[k] = (base[b] + c[o[b]] + c[o[b]+1] + ... + c[k]) mod 2^32
+
+with every code sign-extended. The row number is unsigned, so it is out of
+range only when it is greater than LAST_ROW, also in an int32 job. An
+out-of-range row is poisoned or skipped as the job's SKIP bit says, and a
+skipped position still counts in the running sum. Weights stay one per
+position, at WEIGHTS + 4k. An empty bag reads no code, and its base is read
+but not used. Every record that names a row of a delta job (INDEX_OOR,
+INDEX_SKIPPED, the row read errors and ROB_ECC) carries the decoded row
+number r[k], zero-extended to 64 bits, in INDEX.
+
+For example, take 8-bit codes and a bag of four positions with base
+0xFFFF_FFFE and codes {+1, -3, +5, 0x7F}. The rows are 0xFFFF_FFFF, 0xFFFF_FFFC,
+0x0000_0001 (the sum wraps past 2^32) and 0x0000_0080. On a table with
+LAST_ROW = 0xFFFF_FFFF every one is in range, even in an int32 job. On a table
+with LAST_ROW = 99 and SKIP set, the first, second and fourth are skipped,
+with INDEX_SKIPPED records of INDEX 0xFFFF_FFFF, 0xFFFF_FFFC and 0x80, and the
+bag pools row 1 alone.
+
+The bases are read in the second offsets pass (see `Early end of a job`_), so
+a job rejected in the first pass reads none.
+
 Row formats
 ~~~~~~~~~~~
 
@@ -562,6 +620,12 @@ Row r of a table starts at base + r x STRIDE. With dimension D:
      - ceil4(D/2) + 8
      - D unsigned nibbles, element k in byte k/2 (low nibble first), pad,
        FP32 scale, FP32 bias
+   * - FP8 E4M3
+     - D
+     - D E4M3 values, element k in byte k, no scale or bias
+   * - FP8 E5M2
+     - D
+     - D E5M2 values, element k in byte k, no scale or bias
 
 ceil4 rounds up to a multiple of 4. For example an INT8 row of dimension 128
 is 136 bytes and, at a 64-byte aligned start, touches three sectors. Pad bytes
@@ -644,7 +708,8 @@ An error record holds REASON, QUEUE, JOB_TAG, BAG, TABLE and INDEX.
      - Fields
    * - INDEX_OOR, INDEX_SKIPPED, ROW_SLVERR, ROW_DECERR, ROW_TIMEOUT,
        ROB_ECC
-     - every field, INDEX the index value of the row
+     - every field, INDEX the index value of the row (the decoded row number
+       in a delta job)
    * - ACC_ECC, META_ECC
      - QUEUE, JOB_TAG, BAG and TABLE; INDEX zero
    * - OFFSET_RANGE, OFFSET_ORDER, BAG_TOO_LONG
@@ -777,9 +842,59 @@ results take their sign from IEEE 754 rules for round to nearest.
 Each row element is first turned into FP32:
 
 * FP32 as is, except that a NaN becomes 0x7FC00000;
-* FP16 and BF16 widen exactly, a NaN becomes 0x7FC00000;
+* FP16, BF16, FP8 E4M3 and FP8 E5M2 widen exactly, and a NaN becomes
+  0x7FC00000. The two FP8 formats are those of the OCP 8-bit Floating Point
+  Specification (OFP8). E4M3 has bias 7, no infinities and only S.1111.111
+  as NaN, so its largest value is 448. E5M2 has bias 15 and IEEE 754
+  infinities and NaNs, and its largest finite value is 57,344. Every FP8
+  value, subnormals included, is a normal FP32 value or a signed zero, and
+  an E5M2 infinity becomes the FP32 infinity of its sign (see the table
+  below);
 * INT8 and INT4: fma(scale, q, bias) with one rounding, where q is the
   unsigned element (0 to 255 or 0 to 15).
+
+Some FP8 codes and their FP32 values:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 22 40
+
+   * - Format
+     - Code
+     - FP32
+     - Value
+   * - E4M3
+     - 0x01
+     - 0x3B000000
+     - 2^-9, the smallest subnormal
+   * - E4M3
+     - 0x7E
+     - 0x43E00000
+     - 448, the largest value
+   * - E4M3
+     - 0x80
+     - 0x80000000
+     - -0
+   * - E4M3
+     - 0x7F, 0xFF
+     - 0x7FC00000
+     - NaN
+   * - E5M2
+     - 0x01
+     - 0x37800000
+     - 2^-16, the smallest subnormal
+   * - E5M2
+     - 0x7B
+     - 0x47600000
+     - 57,344, the largest finite value
+   * - E5M2
+     - 0x7C, 0xFC
+     - 0x7F800000, 0xFF800000
+     - +infinity, -infinity
+   * - E5M2
+     - 0x7D to 0x7F, 0xFD to 0xFF
+     - 0x7FC00000
+     - NaN
 
 Then, per element, with acc starting at +0 for every bag:
 
@@ -930,13 +1045,13 @@ their RAM and write no record.
    * - malformed offsets
      - OFFSET_RANGE, OFFSET_ORDER, BAG_TOO_LONG
      - job REJECTED before any output; the next job runs
-   * - offset, index or weight read SLVERR or DECERR
+   * - offset, base, index or weight read SLVERR or DECERR
      - CSR_READ
      - job REJECTED (see `Early end of a job`_)
-   * - offset, index or weight read retired by the watchdog
+   * - offset, base, index or weight read retired by the watchdog
      - CSR_TIMEOUT
      - job REJECTED (see `Early end of a job`_)
-   * - uncorrectable offset, index or weight buffer word
+   * - uncorrectable offset, base, index or weight buffer word
      - CSR_ECC
      - job REJECTED (see `Early end of a job`_)
    * - out-of-range index, SKIP clear
@@ -1048,9 +1163,9 @@ counts it and what rewrites the word.
      - once, when the record is read ahead to be shown in the registers
      - a later record in that entry
    * - 2 offset, index and weight buffer
-     - index and weight beats once, on the first index or weight a bag takes
-       from the beat. Offset beats once per read of the beat, by the offset
-       check or by the bag opening.
+     - index, code, weight and base beats once, on the first index, code,
+       weight or base a bag takes from the beat. Offset beats once per read
+       of the beat, by the offset check or by the bag opening.
      - the next burst landing in that entry
    * - 3 cache tag
      - once. The first operation of the lookup pipeline that reads the set
@@ -1108,9 +1223,10 @@ errors in several granules counts once.
        ELOG_HEAD1.ECC set.
    * - 2 offset, index and weight buffer
      - once. The read that finds the word (the offset check or the bag
-       opening for an offset beat, the first index or weight a bag takes from
-       an index or weight beat) ends the job with CSR_ECC, and reads of the
-       same beat already under way are not counted.
+       opening for an offset beat, the first base, index, code or weight a
+       bag takes from its beat) ends the job with CSR_ECC, and reads of the
+       same beat already under way are not counted. A bad base word counts
+       once however many bag openings read it.
    * - 3 cache tag
      - once, with one record, however many lookups meet the word. The first
        operation of the lookup pipeline that reads the set writes it back with
@@ -1165,7 +1281,8 @@ Early end of a job
 
 The engine reads a job's offsets twice. The first pass checks all of them, and
 no bag of the job opens before it has finished. The second pass opens the bags
-into a window, in bag order, and the window prefetches each open bag's indices
+into a window, in bag order (a delta job reads each bag's base in this pass
+too, and a bag opens only with its base), and the window prefetches each open bag's indices
 and weights and issues its rows. A bag closes when its last row has been
 issued, and bags close in bag order. The window holds at most 16 open bags, of
 one job or of several.
@@ -1182,6 +1299,8 @@ are:
 * an index or weight read answered with SLVERR or DECERR (CSR_READ), or
   retired by the watchdog (CSR_TIMEOUT);
 * an uncorrectable word read from the index or weight buffer (CSR_ECC);
+* a failed or retired base read, or an uncorrectable base word, of a delta
+  job;
 * a failure of the second offsets pass: a failed or retired read, an
   uncorrectable offsets buffer word, or offsets that no longer pass the checks
   of `Offsets and indices`_ because memory changed between the passes (the
@@ -1205,7 +1324,7 @@ word of the same job writes no record and is not counted in ERR_COUNT.
 
 Which bags were open depends on memory timing, but the error record narrows
 it down. Its INDEX holds a position p in the job's arrays, where position k is
-offset o[k], index k or the weight of index k. For a failed index or weight
+offset o[k], index or code k, the weight of position k, or base k. For a failed index or weight
 read, the read was made for one bag F, and p is the position of the read's
 first element that belongs to F. That is o[F] for the first read of the bag,
 and the position of the first element of the read's first beat for a later
@@ -1225,6 +1344,13 @@ found from p. The outputs allowed for each cause are:
    * - uncorrectable index or weight buffer word
      - the position of the first row of bag F that was read from the word
      - j <= F < k
+   * - base read error or timeout
+     - the first base position of the read (positions below 0 do not
+       count)
+     - k <= p
+   * - uncorrectable base word
+     - the first base position in the word
+     - k <= p
    * - second offsets pass: failed or retired read
      - the position of the first offset of the read
      - k <= max(p - 1, 0)
@@ -1259,8 +1385,8 @@ The completion record of a job ended early holds:
    * - OPCODE, JOB_TAG
      - those of the descriptor
    * - REASON
-     - the cause: CSR_READ, CSR_TIMEOUT, CSR_ECC, an offsets check reason, or
-       ABORTED
+     - the cause: CSR_READ, CSR_TIMEOUT, CSR_ECC (also for a base read or
+       word), an offsets check reason, or ABORTED
    * - BAGS_OUT
      - k
    * - BAGS_POISONED
@@ -1406,7 +1532,7 @@ Error injection
 ~~~~~~~~~~~~~~~
 
 Writing ECC_INJECT with ARM set arms RAM number RAM (0 descriptor, 1 error
-log, 2 offset, index and weight buffer, 3 cache tag, 4 cache LRU, 5 cache
+log, 2 offset, base, index and weight buffer, 3 cache tag, 4 cache LRU, 5 cache
 data, 6 gather buffer, 7 accumulator, 8 row metadata). The next write into
 that RAM stores its encoded word with bit BIT flipped, and with DOUBLE also
 bit BIT + 1 (BIT must then be even). ARM then clears. BIT counts from bit 0 of
@@ -1465,6 +1591,8 @@ testbench and are reported by ``make test``.
    * - INT8, D = 128, bags of 40, all hits, 200 bags, stream output
      - lanes busy at least 85% of the cycles from the first doorbell to the
        last completion (32 lanes per beat)
+   * - the same with FP8 E4M3 rows, and with INT8 rows and 8-bit delta codes
+     - the same as INT8
    * - FP32, D = 64, bags of 40, all misses, memory latency 200 cycles,
        FP32 output, 200 bags
      - at least 55% of 128 bytes per cycle of read data on the two ports

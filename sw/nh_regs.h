@@ -33,6 +33,8 @@
 #define NH_REG_ECC_DOUBLE(m)    (0x0184u + 8u * (m))
 
 #define NH_ID_VALUE             0x4E48534Cu
+#define NH_VERSION_VALUE        0x00010100u
+#define NH_VERSION_1_0          0x00010000u
 #define NH_STATUS_CACHE_READY   (1u << 0)
 #define NH_WDOG_DEFAULT         4096u
 #define NH_WDOG_MIN             64u
@@ -80,7 +82,11 @@
 #define NH_QSTATUS_IN_FLIGHT(v) (((v) >> 4) & 0x7u)
 
 /* Row formats, pooling modes, output formats */
-enum nh_row_format { NH_FMT_FP32 = 0, NH_FMT_FP16 = 1, NH_FMT_BF16 = 2, NH_FMT_INT8 = 3, NH_FMT_INT4 = 4 };
+enum nh_row_format {
+  NH_FMT_FP32 = 0, NH_FMT_FP16 = 1, NH_FMT_BF16 = 2, NH_FMT_INT8 = 3, NH_FMT_INT4 = 4,
+  NH_FMT_FP8_E4M3 = 5, NH_FMT_FP8_E5M2 = 6
+};
+enum nh_code_width { NH_CODE_8 = 0, NH_CODE_16 = 1, NH_CODE_32 = 2 };
 enum nh_pool { NH_POOL_SUM = 0, NH_POOL_WSUM = 1, NH_POOL_MEAN = 2, NH_POOL_MAX = 3 };
 enum nh_out_format { NH_OUT_FP32 = 0, NH_OUT_BF16 = 1, NH_OUT_FP16 = 2 };
 enum nh_opcode { NH_OP_JOB = 1, NH_OP_INV_RANGE = 2, NH_OP_INV_ALL = 3 };
@@ -107,20 +113,26 @@ enum nh_reason {
 /* Job descriptor, one 64-byte ring entry */
 struct nh_job_desc {
   uint32_t control;     /* [3:0] opcode, [13:8] table, [17:16] pool, [19:18] out format,
-                           [20] stream, [21] int64, [22] skip, [23] has weights */
+                           [20] stream, [21] int64, [22] skip, [23] has weights,
+                           [24] delta codes, [26:25] code width */
   uint32_t tag_bags;    /* [15:0] job tag, [31:16] bags */
   uint64_t offsets;     /* also the start address of an invalidate range */
   uint64_t indices;     /* also the end address of an invalidate range */
   uint64_t weights;
   uint64_t out_base;
   uint32_t out_stride;
-  uint32_t reserved[5];
+  uint32_t reserved11;  /* written as zero */
+  uint64_t bases;       /* delta jobs: B unsigned 32-bit bag bases */
+  uint32_t reserved[2]; /* written as zero */
 };
 
 #define NH_JOB_CONTROL(op, table, pool, out_fmt, stream, idx64, skip, has_weights)             \
   (((uint32_t)(op) & 0xFu) | (((uint32_t)(table) & 0x3Fu) << 8) | (((uint32_t)(pool) & 3u) << 16) | \
    (((uint32_t)(out_fmt) & 3u) << 18) | ((stream) ? (1u << 20) : 0u) | ((idx64) ? (1u << 21) : 0u) | \
    ((skip) ? (1u << 22) : 0u) | ((has_weights) ? (1u << 23) : 0u))
+
+/* OR into the control word of a delta job; check VERSION first, since 1.0 ignores it */
+#define NH_JOB_DELTA(code_width) ((1u << 24) | (((uint32_t)(code_width) & 3u) << 25))
 
 /* Completion record, 32 bytes */
 struct nh_completion {

@@ -90,8 +90,18 @@ package nh_pkg;
     FMT_FP16 = 3'd1,
     FMT_BF16 = 3'd2,
     FMT_INT8 = 3'd3,
-    FMT_INT4 = 3'd4
+    FMT_INT4 = 3'd4,
+    FMT_FP8_E4M3 = 3'd5,
+    FMT_FP8_E5M2 = 3'd6
   } row_fmt_e;
+
+  // Size of one delta code; CODE_INVALID never reaches a job slot
+  typedef enum logic [1:0] {
+    CODE_8 = 2'd0,
+    CODE_16 = 2'd1,
+    CODE_32 = 2'd2,
+    CODE_INVALID = 2'd3
+  } code_w_e;
 
   typedef enum logic [1:0] {
     POOL_SUM  = 2'd0,
@@ -222,10 +232,13 @@ package nh_pkg;
     dest_e dest;
     oor_e oor;
     logic idx64;
+    logic delta;
+    code_w_e code_w;
     logic [BAG_W-1:0] num_bags;
     logic [ADDR_W-1:0] offsets_addr;
     logic [ADDR_W-1:0] indices_addr;
     logic [ADDR_W-1:0] weights_addr;
+    logic [ADDR_W-1:0] bases_addr;
     logic [ADDR_W-1:0] out_base;
     logic [OUT_STRIDE_W-1:0] out_stride;
   } job_ctx_t;
@@ -438,6 +451,7 @@ package nh_pkg;
       FMT_FP16, FMT_BF16: row_bytes = dim12 << 1;
       FMT_INT8: row_bytes = ((dim12 + 12'd3) & ~12'd3) + 12'd8;
       FMT_INT4: row_bytes = (((dim12 >> 1) + 12'd3) & ~12'd3) + 12'd8;
+      FMT_FP8_E4M3, FMT_FP8_E5M2: row_bytes = dim12;
       default: row_bytes = '0;
     endcase
   endfunction

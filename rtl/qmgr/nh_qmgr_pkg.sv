@@ -36,6 +36,8 @@ package nh_qmgr_pkg;
     logic idx64;
     oor_e oor;
     logic has_weights;
+    logic delta;
+    logic [1:0] code_w;
     logic [JOB_TAG_W-1:0] tag;
     logic [BAG_W-1:0] num_bags;
     logic [ADDR_W-1:0] offsets_addr;
@@ -43,6 +45,7 @@ package nh_qmgr_pkg;
     logic [ADDR_W-1:0] weights_addr;
     logic [ADDR_W-1:0] out_base;
     logic [OUT_STRIDE_W-1:0] out_stride;
+    logic [ADDR_W-1:0] bases_addr;
   } job_desc_t;
 
   typedef enum logic [1:0] {
@@ -103,6 +106,8 @@ package nh_qmgr_pkg;
     result.idx64 = data[21];
     result.oor = oor_e'(data[22]);
     result.has_weights = data[23];
+    result.delta = data[24];
+    result.code_w = data[26:25];
     result.tag = data[47:32];
     result.num_bags = data[63:48];
     result.offsets_addr = data[64+:ADDR_W];
@@ -117,6 +122,7 @@ package nh_qmgr_pkg;
     result = desc;
     result.out_base = data[0+:ADDR_W];
     result.out_stride = data[64+:OUT_STRIDE_W];
+    result.bases_addr = data[128+:ADDR_W];
     return result;
   endfunction
 
@@ -133,10 +139,13 @@ package nh_qmgr_pkg;
     ctx.dest = desc.dest;
     ctx.oor = desc.oor;
     ctx.idx64 = desc.idx64;
+    ctx.delta = desc.delta;
+    ctx.code_w = code_w_e'(desc.code_w);
     ctx.num_bags = desc.num_bags;
     ctx.offsets_addr = desc.offsets_addr;
     ctx.indices_addr = desc.indices_addr;
     ctx.weights_addr = desc.weights_addr;
+    ctx.bases_addr = desc.bases_addr;
     ctx.out_base = desc.out_base;
     ctx.out_stride = desc.out_stride;
     return ctx;

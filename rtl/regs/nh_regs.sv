@@ -111,7 +111,7 @@ module nh_regs
   localparam logic [5:0] Q_IRQ_STATUS = 6'h38;
 
   localparam logic [31:0] ID_VALUE = 32'h4E48_534C;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
 
   // Write channel holding
   logic aw_held_r;
