@@ -107,7 +107,8 @@ module nh_regs_tdesc
         COMMIT_PRODUCT: begin
           span_r <= i_commit_desc.last_row * i_commit_desc.stride;
           row_end_r <= {1'b0, i_commit_desc.base} + 49'(staged_row_bytes);
-          shape_ok_r <= (i_commit_desc.fmt inside {FMT_FP32, FMT_FP16, FMT_BF16, FMT_INT8, FMT_INT4})
+          shape_ok_r <= (i_commit_desc.fmt inside {FMT_FP32, FMT_FP16, FMT_BF16, FMT_INT8, FMT_INT4,
+                                                   FMT_FP8_E4M3, FMT_FP8_E5M2})
               && (i_commit_desc.dim >= DIM_W'(DIM_MIN)) && (i_commit_desc.dim <= DIM_W'(DIM_MAX))
               && (i_commit_desc.dim[1:0] == 2'b00) && (i_commit_desc.base[1:0] == 2'b00)
               && (i_commit_desc.stride[1:0] == 2'b00)
