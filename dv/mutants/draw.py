@@ -607,6 +607,25 @@ def candidates(units, operator_names):
     return found
 
 
+def added_lines(since):
+    """Lines of rtl/ that the work tree adds or changes against a revision."""
+    result = subprocess.run(["git", "diff", "--unified=0", "--no-color", since, "--", "rtl"], cwd=ROOT,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        raise SystemExit(f"git diff against {since} failed: {result.stderr.strip()}")
+    added = set()
+    path = None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            path = None if text == "+++ /dev/null" else text[len("+++ b/"):]
+            continue
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and path:
+            start, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+            added.update((path, number) for number in range(start, start + count))
+    return added
+
+
 def share(total, weights):
     """Largest-remainder split of total over the units by weight."""
     whole = sum(weights.values())
@@ -649,6 +668,8 @@ def main():
     parser.add_argument("--add", action="store_true", help="append to the existing table instead of starting it")
     parser.add_argument("--list", action="store_true", help="print the candidates and draw nothing")
     parser.add_argument("--table", type=Path, default=mutant_table.TABLE)
+    parser.add_argument("--since", metavar="REV",
+                        help="draw only from lines that the work tree adds or changes against REV")
     args = parser.parse_args()
 
     units = [unit for unit in args.units.split(",") if unit]
@@ -660,6 +681,9 @@ def main():
         raise SystemExit(f"no rtl folder for units: {' '.join(missing)}")
 
     found = candidates(units, read_operators())
+    if args.since:
+        added = added_lines(args.since)
+        found = [item for item in found if (item["file"], item["line"]) in added]
     if args.list:
         for item in found:
             print("\t".join(str(item[key]) for key in ("unit", "file", "line", "class", "operator", "old", "new")))
