@@ -62,6 +62,8 @@ module nh_qmgr_disp
   logic                                 no_weights_r;
   logic        [        BAG_W-1:0]      last_bag;
   logic        [              2:0]      elem_mask;
+  logic        [              2:0]      index_mask;
+  logic                                 delta_bad;
   logic        [             31:0]      row_span_lo_r;
   logic        [             31:0]      row_span_hi_r;
   logic        [       ADDR_W+1:0]      last_row_start_r;
@@ -101,10 +103,25 @@ module nh_qmgr_disp
   assign last_bag = disp_desc_r.num_bags - 1'b1;
   assign elem_mask = disp_desc_r.idx64 ? 3'b111 : 3'b011;
 
+  // A delta job aligns its indices to the code size and its bases to 4 bytes
+  always_comb begin
+    index_mask = elem_mask;
+    if (disp_desc_r.delta) begin
+      unique case (code_w_e'(disp_desc_r.code_w))
+        CODE_8:  index_mask = 3'b000;
+        CODE_16: index_mask = 3'b001;
+        default: index_mask = 3'b011;
+      endcase
+    end
+  end
+
+  assign delta_bad = disp_desc_r.delta
+      && (code_w_e'(disp_desc_r.code_w) == CODE_INVALID || disp_desc_r.bases_addr[1:0] != '0);
+
   always_ff @(posedge i_clk) begin
     field_bad_r <= disp_desc_r.opcode != OP_JOB || disp_desc_r.out_fmt == 2'd3
         || (disp_desc_r.offsets_addr[2:0] & elem_mask) != '0
-        || (disp_desc_r.indices_addr[2:0] & elem_mask) != '0
+        || (disp_desc_r.indices_addr[2:0] & index_mask) != '0 || delta_bad
         || (disp_desc_r.pool == POOL_WSUM && disp_desc_r.weights_addr[1:0] != '0)
         || (disp_desc_r.dest == DEST_MEM
             && (disp_desc_r.out_base[1:0] != '0 || disp_desc_r.out_stride[1:0] != '0));

@@ -141,11 +141,20 @@ package nh_qmgr_pkg;
     ctx.idx64 = desc.idx64;
     ctx.delta = desc.delta;
     ctx.code_w = code_w_e'(desc.code_w);
+    ctx.bases_addr = desc.bases_addr;
+
+    // The delta fields mean nothing without DELTA, and a rejected CODE_W 3 becomes 8 bits
+    if (!desc.delta || ctx.code_w == CODE_INVALID) begin
+      ctx.code_w = CODE_8;
+    end
+    if (!desc.delta) begin
+      ctx.bases_addr = '0;
+    end
+
     ctx.num_bags = desc.num_bags;
     ctx.offsets_addr = desc.offsets_addr;
     ctx.indices_addr = desc.indices_addr;
     ctx.weights_addr = desc.weights_addr;
-    ctx.bases_addr = desc.bases_addr;
     ctx.out_base = desc.out_base;
     ctx.out_stride = desc.out_stride;
     return ctx;
