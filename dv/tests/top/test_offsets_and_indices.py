@@ -1,0 +1,141 @@
+"""Top-level tests of offsets and indices inside a beat: an order fault in lane 0, a double error where a bag starts."""
+
+import cocotb
+from cocotb.triggers import ClockCycles
+from cocotb.utils import get_sim_time
+
+from nh_model import EarlyEnd, Fmt, JobDesc, Pool, Ram, Reason, Status
+from nhtb import regs
+from nhtb.common import tag_counter, wait_until
+from nhtb.ctrl import Fault
+from nhtb.env import Env
+from nhtb.resources import check_idle_resources
+
+
+# Offset order in the first lane of a beat
+
+def offsets_job(env, table, tag, offsets, idx64=0):
+    """A job with the offsets as given, at a 64-byte aligned address, and indices enough for them."""
+    size = 8 if idx64 else 4
+    offsets_at = env.alloc(size * len(offsets), 64)
+    env.mem.write(offsets_at, b"".join((o & ((1 << 8 * size) - 1)).to_bytes(size, "little") for o in offsets))
+    count = max([o for o in offsets if 0 <= o < 1 << 20] + [1])
+    indices_at = env.alloc(size * count, 64)
+    env.mem.write(indices_at, b"".join((k % 8).to_bytes(size, "little") for k in range(count)))
+    return JobDesc(opcode=1, table=table, tag=tag, bags=len(offsets) - 1, offsets=offsets_at, indices=indices_at,
+                   idx64=idx64, dest=1)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_offsets_order_at_beat_start(dut):
+    """An offset below its predecessor in the first lane of a 32-byte beat is OFFSET_ORDER, in both widths."""
+    env = await Env.create(dut, seed=22, max_cycles=100_000)
+    await env.setup_queue(0)
+    await env.write_table(0, env.new_table(8, 8, Fmt.FP32))
+    tag = 0x600
+    good = list(range(0, 41, 2))
+    # Lane 0 of the second and third beat: offsets 8 and 16 of int32, 4 and 8 of int64
+    for idx64, positions in ((0, (8, 16)), (1, (4, 8))):
+        for position in positions:
+            bad = list(good)
+            bad[position] = bad[position - 1] - 1
+            tag += 1
+            job = await env.submit(0, offsets_job(env, 0, tag, bad, idx64))
+            if job.results[0].completion.status != Status.REJECTED:
+                env.fail(f"offsets {bad} are not malformed in the model")
+            tag += 1
+            await env.submit(0, env.make_job(0, [[1, 2], [3]], tag, dest=1))
+    await env.finish()
+
+
+# Index beat double error
+
+class StartsIn(Fault):
+    """A fault for every read that starts in a byte range."""
+
+    def matches(self, number, address, length):
+        return self.start <= address < self.end
+
+
+async def index_beat_case(env, queue, tags, idx64, held="indices"):
+    """Bag 0 starts inside a beat of the index or weight array, and that beat takes a double error.
+
+    Every read of the held array waits until the reads before it are
+    answered, the error is armed, and the reads are released oldest first.
+    The first is bag 0's first read, so the record's INDEX must be o[0], not
+    the start of the beat.
+    """
+    size = 8 if idx64 else 4
+    element = size if held == "indices" else 4
+    first = 32 // size + 32 // size // 2 + 1
+    lengths = [27, 6, 30, 4]
+    offsets = [first]
+    for length in lengths:
+        offsets.append(offsets[-1] + length)
+    indices = [env.rng.randrange(64) for _ in range(offsets[-1])]
+    weights = [env.rng.getrandbits(1) << 31 | env.rng.randint(118, 130) << 23 | env.rng.getrandbits(23)
+               for _ in indices]
+    offsets_at = env.alloc(size * len(offsets), 64)
+    indices_at = env.alloc(size * len(indices), 64)
+    weights_at = env.alloc(4 * len(weights), 64)
+    mask = (1 << 8 * size) - 1
+    env.mem.write(offsets_at, b"".join((o & mask).to_bytes(size, "little") for o in offsets))
+    env.mem.write(indices_at, b"".join((i & mask).to_bytes(size, "little") for i in indices))
+    env.mem.write(weights_at, b"".join(w.to_bytes(4, "little") for w in weights))
+    if held == "indices":
+        desc = env.make_job(0, [[]] * len(lengths), next(tags), idx64=idx64, dest=1)
+    else:
+        desc = env.make_job(0, [[]] * len(lengths), next(tags), pool=Pool.WSUM, idx64=idx64, weights=[], dest=1)
+    desc.offsets, desc.indices, desc.weights = offsets_at, indices_at, weights_at
+    array = getattr(desc, held)
+    beat_of_first = array + first * element // 32 * 32
+
+    early = EarlyEnd(Status.REJECTED, Reason.CSR_ECC, "bag")
+    env.ctrl_faults.append(StartsIn(array, array + element * len(indices), hold=True, uses=1000))
+    held_before = len(env.ctrl_delayed)
+    job = await env.submit(queue, desc, early=early)
+    responder = env.ctrl_read.responder
+    await wait_until(env, lambda: len(env.ctrl_delayed) > held_before, 5_000, f"the first read of the {held}")
+    await wait_until(env, lambda: responder.waiting == len(responder.held) and env.ctrl_read.r_channel.idle(),
+                     2_000, "the reads before it answered")
+    await ClockCycles(env.dut.clk, 20)
+
+    bit = 2 * env.rng.randrange(8)
+    armed_at = get_sim_time("ns")
+    await env.write(regs.ECC_INJECT, Ram.CSRBUF | (1 << 8) | (bit << 16) | (1 << 31))
+    env.ctrl_faults.clear()
+    _, address, beats = env.ctrl_delayed[held_before]
+    held_reads = {(rid, start) for rid, start, _ in env.ctrl_delayed[held_before:]}
+    others = [read for read in env.ctrl_reads if read[0] >= armed_at and (read[1], read[2]) not in held_reads]
+    responder.release()
+    if others:
+        env.fail(f"a control read at {others[0][2]:#x} came while the error was armed, so it may have taken it")
+    if address != beat_of_first:
+        env.fail(f"the first {held} read starts at {address:#x}, not at the beat of o[0] ({beat_of_first:#x})")
+    early.first_position = (address - array) // element
+    env.dut._log.info(f"first {held} read of {beats} beats from position {early.first_position}, o[0] {first}")
+    await env.wait_jobs()
+    if job.record.index != first:
+        env.fail(f"CSR_ECC record INDEX {job.record.index}, expected o[0] = {first}")
+    low_single, low_double, high_double = env.expected_ecc.get(Ram.CSRBUF, (0, 0, 0))
+    env.expected_ecc[Ram.CSRBUF] = (low_single, low_double + 1, high_double + 1)
+    await env.check()
+    await check_idle_resources(env)
+
+    # The next job of the queue runs normally
+    await env.submit(queue, env.make_job(0, [[1, 2, 3], [4]], next(tags), idx64=idx64, dest=1))
+    await env.check()
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def test_index_beat_double_error(dut):
+    """A double error in the index or weight beat where an open bag starts: CSR_ECC with INDEX the bag's first position."""
+    env = await Env.create(dut, seed=46, max_cycles=20_000)
+    await env.setup_queue(0)
+    await env.write_table(0, env.new_table(64, 16, Fmt.FP32))
+    tags = tag_counter(0x4600)
+    await index_beat_case(env, 0, tags, idx64=0)
+    await index_beat_case(env, 0, tags, idx64=1)
+    await index_beat_case(env, 0, tags, idx64=0, held="weights")
+    await env.finish()
+    await check_idle_resources(env)
