@@ -135,9 +135,9 @@ Benches
        assertions of every master
      - ``nh_model``, an HBM model of our own on the read ports and
        cocotbext-axi on the other ports
-     - everything seen at the ports, in ``test_top.py``,
-       ``test_recovery.py``, ``test_random.py``, ``test_numerics.py`` and
-       ``test_gaps_b.py`` (see `Top-level test cases`_)
+     - everything seen at the ports, in ``test_top.py``, ``test_random.py``
+       and one test module for each subject, such as ``test_recovery.py``
+       or ``test_descriptors.py`` (see `Top-level test cases`_)
 
 The HBM model answers one sector per read after a random or fixed latency,
 reorders responses across IDs, returns SLVERR or DECERR by sector, delays or
@@ -151,13 +151,16 @@ slots, and busy MSHRs, read IDs, control read and write slots, output write
 slots and job slots. Once the ports are idle (nothing valid on any master, no
 response owed by the bench, every expected completion record written) every
 probe must read its idle value (512 free slots, nothing busy) within 512
-cycles. Every test of ``test_gaps_b.py`` ends with this check, and so do
-test_abort, test_queue_reset, test_doorbell_after_queue_reset, test_random,
-and the tests of timeouts, late responses and control and output write
-errors (test_dropped_and_late_response, test_port_blocks_ar,
-test_generation_wrap, test_row_read_timeout_at_reset_limit,
-test_control_read_errors, test_control_late_response,
-test_completion_write_errors and test_output_write_timeout).
+cycles. Every test of ``test_descriptors.py``,
+``test_resources_and_recovery.py`` and ``test_rings_and_interrupts.py`` ends
+with this check, and so do test_register_strobes_and_counter_clear,
+test_index_beat_double_error, test_abort, test_queue_reset,
+test_doorbell_after_queue_reset, test_random, and the tests of timeouts, late
+responses and control and output write errors (test_dropped_and_late_response,
+test_port_blocks_ar, test_generation_wrap,
+test_row_read_timeout_at_reset_limit, test_control_read_errors,
+test_control_late_response, test_completion_write_errors and
+test_output_write_timeout).
 
 Top-level test cases
 --------------------
@@ -250,7 +253,7 @@ Jobs and results
        it otherwise.
      - X8, T3
      - R10
-   * - test_descriptor_commit_in_flight (``test_gaps_a.py``)
+   * - test_descriptor_commit_in_flight (``test_descriptors.py``)
      - Table 3 is committed again (FP32, D = 8 to FP16, D = 16 at another
        base) while four jobs are held in flight by one row each answered
        3,000 cycles late, one of them on table 3. That job must keep the old
@@ -264,7 +267,7 @@ Jobs and results
        job is rejected with TABLE_INVALID.
      - X1
      -
-   * - test_last_row_at_top (``test_gaps_a.py``)
+   * - test_last_row_at_top (``test_descriptors.py``)
      - An FP32 (D = 8) and an INT8 (D = 128, three sectors) table of 2^32
        rows at the widest stride (65,532 bytes), each with its last row ending
        at 2^48. The same table 4 bytes higher must commit invalid. int64
@@ -274,7 +277,7 @@ Jobs and results
        (sum) and skip (max).
      - X1, X5, E8
      -
-   * - test_largest_batch (``test_gaps_a.py``)
+   * - test_largest_batch (``test_descriptors.py``)
      - One job of 65,535 bags to the stream, 7 of 8 bags empty and the rest of
        one or three rows, the last bag poisoned by an out-of-range index.
        Every packet, the completion record (BAGS_OUT 65,535, BAG 65,534) and
@@ -440,7 +443,7 @@ Row errors and timeouts
        channel).
      - E7, I2
      -
-   * - test_default_watchdog (``test_gaps_a.py``)
+   * - test_default_watchdog (``test_resources_and_recovery.py``)
      - The read-port limits at their reset value of 4,096 cycles, never
        written. In one job six row reads are answered about 4,094 to 4,099
        cycles after their AR handshake, one 3,640 cycles after and one never.
@@ -742,10 +745,10 @@ adds) and [1000, 5, 1001] under SKIP (the check pass reads it). It is never
 read, with no count and no record, for [30] alone and for [5, 1000] without
 SKIP, whose bags are poisoned at their close.
 
-Three tests in ``test_gaps_a.py`` go further than the matrix for the
-descriptor and buffer RAMs. Like every test of that module, each ends by
-requiring every bench-top resource probe at its idle value once the ports
-are idle.
+Three tests go further than the matrix for the descriptor and buffer RAMs,
+the first two in ``test_descriptors.py`` and the third in
+``test_offsets_and_indices.py``. Each ends by requiring every bench-top
+resource probe at its idle value once the ports are idle.
 
 .. list-table::
    :header-rows: 1
