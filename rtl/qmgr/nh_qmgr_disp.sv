@@ -146,12 +146,14 @@ module nh_qmgr_disp
     check_reject = 1'b1;
     if (disp_ring_reason_r != ERR_NONE) begin
       check_reason = disp_ring_reason_r;
-    end else if (field_bad_r || size_bad) begin
+    end else if (field_bad_r) begin
       check_reason = ERR_BAD_FIELD;
     end else if (no_weights_r) begin
       check_reason = ERR_NO_WEIGHTS;
     end else if (!tdesc_rsp_r.ok) begin
       check_reason = tdesc_rsp_r.reason;
+    end else if (size_bad) begin
+      check_reason = ERR_BAD_FIELD;
     end else begin
       check_reject = 1'b0;
       check_reason = ERR_NONE;
