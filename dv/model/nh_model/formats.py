@@ -18,6 +18,8 @@ class Fmt(IntEnum):
     BF16 = 2
     INT8 = 3
     INT4 = 4
+    FP8_E4M3 = 5
+    FP8_E5M2 = 6
 
 
 class Pool(IntEnum):
@@ -109,6 +111,8 @@ def row_bytes(fmt, dim):
         return 2 * dim
     if fmt == Fmt.INT8:
         return ceil4(dim) + 8
+    if fmt in (Fmt.FP8_E4M3, Fmt.FP8_E5M2):
+        return dim
     return ceil4(dim // 2) + 8
 
 
@@ -179,6 +183,10 @@ def decode_row(fmt, dim, data):
         return [fp.widen_fp16(int.from_bytes(data[2 * k:2 * k + 2], "little")) for k in range(dim)]
     if fmt == Fmt.BF16:
         return [fp.widen_bf16(int.from_bytes(data[2 * k:2 * k + 2], "little")) for k in range(dim)]
+    if fmt == Fmt.FP8_E4M3:
+        return [fp.widen_e4m3(code) for code in data[:dim]]
+    if fmt == Fmt.FP8_E5M2:
+        return [fp.widen_e5m2(code) for code in data[:dim]]
 
     if fmt == Fmt.INT8:
         values = list(data[:dim])

@@ -84,6 +84,16 @@ def widen_bf16(bits):
     return canonical(int(value.view(np.uint32)[0]))
 
 
+def widen_e4m3(code):
+    value = np.array([code], dtype=np.uint8).view(ml_dtypes.float8_e4m3fn).astype(np.float32)
+    return canonical(int(value.view(np.uint32)[0]))
+
+
+def widen_e5m2(code):
+    value = np.array([code], dtype=np.uint8).view(ml_dtypes.float8_e5m2).astype(np.float32)
+    return canonical(int(value.view(np.uint32)[0]))
+
+
 def narrow_fp16(bits):
     if is_nan32(bits):
         return QNAN16

@@ -99,6 +99,38 @@ def test_fp16_and_bf16_rows_and_outputs():
         0x3F800000, 0x7FC00000, 0, 0)
 
 
+def test_fp8_rows():
+    # E4M3: 1, -2, 448, 2^-9 and E5M2: 1, -2, 57344, 2^-16; row size D, no scale or bias
+    e4m3 = bytes([0x38, 0xC0, 0x7E, 0x01])
+    memory, table = setup([e4m3, e4m3], fmt=Fmt.FP8_E4M3, offsets=(0, 2), indices=(0, 1))
+    assert table.row_size == 4
+    model = JobModel(memory)
+    assert model.run(job(bags=1), 0, table).bags[0].data == words(0x40000000, 0xC0800000, 0x44600000, 0x3B800000)
+    assert model.run(job(bags=1, pool=Pool.MAX), 0, table).bags[0].data == words(0x3F800000, 0xC0000000,
+                                                                                0x43E00000, 0x3B000000)
+
+    e5m2 = bytes([0x3C, 0xC0, 0x7B, 0x01])
+    memory, table = setup([e5m2, e5m2], fmt=Fmt.FP8_E5M2, offsets=(0, 2), indices=(0, 1))
+    assert JobModel(memory).run(job(bags=1), 0, table).bags[0].data == words(0x40000000, 0xC0800000, 0x47E00000,
+                                                                               0x38000000)
+
+
+def test_fp8_specials():
+    # NaN, infinities and -0 under sum and max. The sum starts at +0, which absorbs -0.
+    e5m2 = [bytes([0x7C, 0x7D, 0x80, 0xFC]), bytes([0xFC, 0x3C, 0x80, 0x00])]
+    memory, table = setup(e5m2, fmt=Fmt.FP8_E5M2, offsets=(0, 2), indices=(0, 1))
+    model = JobModel(memory)
+    assert model.run(job(bags=1), 0, table).bags[0].data == words(0x7FC00000, 0x7FC00000, 0x00000000, 0xFF800000)
+    assert model.run(job(bags=1, pool=Pool.MAX), 0, table).bags[0].data == words(0x7F800000, 0x3F800000,
+                                                                                0x80000000, 0x00000000)
+    e4m3 = [bytes([0x7F, 0xFF, 0x80, 0x7E])]
+    memory, table = setup(e4m3, fmt=Fmt.FP8_E4M3, offsets=(0, 1), indices=(0,))
+    model = JobModel(memory)
+    assert model.run(job(bags=1), 0, table).bags[0].data == words(0x7FC00000, 0x7FC00000, 0x00000000, 0x43E00000)
+    assert model.run(job(bags=1, pool=Pool.MAX), 0, table).bags[0].data == words(0x7FC00000, 0x7FC00000,
+                                                                                0x80000000, 0x43E00000)
+
+
 def test_weighted_sum_and_mean_and_max():
     rows = [f32s(1.0, 2.0, 3.0, 4.0), f32s(3.0, -6.0, 0.0, 8.0), f32s(5.0, 1.0, 3.0, -4.0)]
     memory, table = setup(rows, offsets=(0, 3), indices=(0, 1, 2), weights=(2.0, 0.5, -1.0))

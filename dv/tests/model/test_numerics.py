@@ -161,6 +161,43 @@ def test_widen_bf16_exhaustive():
             assert got == bits << 16, hex(bits)
 
 
+def fp8_expected(code, exp_bits, man_bits, nan_codes, inf_codes):
+    if code & 0x7F in nan_codes:
+        return fp.QNAN32
+    if code & 0x7F in inf_codes:
+        return 0xFF800000 if code >> 7 else 0x7F800000
+    # E4M3 keeps exponent 15 for numbers, so decode it as a wider field would
+    sign = -1 if code >> 7 else 1
+    exponent = (code >> man_bits) & ((1 << exp_bits) - 1)
+    mantissa = code & ((1 << man_bits) - 1)
+    bias = (1 << (exp_bits - 1)) - 1
+    if exponent == 0:
+        value = Fraction(mantissa, 1 << man_bits) * Fraction(2) ** (1 - bias)
+    else:
+        value = Fraction((1 << man_bits) | mantissa, 1 << man_bits) * Fraction(2) ** (exponent - bias)
+    return to_f32(sign * value, negative_zero=bool(code >> 7))
+
+
+def test_widen_e4m3_exhaustive():
+    for code in range(256):
+        assert fp.widen_e4m3(code) == fp8_expected(code, 4, 3, {0x7F}, set()), hex(code)
+
+
+def test_widen_e5m2_exhaustive():
+    for code in range(256):
+        assert fp.widen_e5m2(code) == fp8_expected(code, 5, 2, {0x7D, 0x7E, 0x7F}, {0x7C}), hex(code)
+
+
+@pytest.mark.parametrize("widen, code, bits", [
+    (fp.widen_e4m3, 0x01, 0x3B000000), (fp.widen_e4m3, 0x7E, 0x43E00000), (fp.widen_e4m3, 0x80, 0x80000000),
+    (fp.widen_e4m3, 0x7F, 0x7FC00000), (fp.widen_e4m3, 0xFF, 0x7FC00000), (fp.widen_e5m2, 0x01, 0x37800000),
+    (fp.widen_e5m2, 0x7B, 0x47600000), (fp.widen_e5m2, 0x7C, 0x7F800000), (fp.widen_e5m2, 0xFC, 0xFF800000),
+    (fp.widen_e5m2, 0x7D, 0x7FC00000), (fp.widen_e5m2, 0xFF, 0x7FC00000), (fp.widen_e5m2, 0xFD, 0x7FC00000),
+])
+def test_widen_fp8_examples(widen, code, bits):
+    assert widen(code) == bits
+
+
 def narrow_cases():
     rng = random.Random(4)
     cases = list(SPECIAL32)

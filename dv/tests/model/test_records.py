@@ -101,8 +101,10 @@ def test_table_validity():
     good = TableDesc(base=0x1000, last_row=99, stride=64, dim=16, fmt=0)
     assert good.is_valid()
     bad = [
-        TableDesc(base=0x1000, last_row=99, stride=64, dim=16, fmt=5),
         TableDesc(base=0x1000, last_row=99, stride=64, dim=16, fmt=7),
+        TableDesc(base=0x1000, last_row=99, stride=60, dim=64, fmt=5),
+        TableDesc(base=0x1000, last_row=99, stride=124, dim=128, fmt=6),
+        TableDesc(base=(1 << 48) - 64 * 99 - 60, last_row=99, stride=64, dim=64, fmt=5),
         TableDesc(base=0x1000, last_row=99, stride=64, dim=0, fmt=0),
         TableDesc(base=0x1000, last_row=99, stride=64, dim=6, fmt=0),
         TableDesc(base=0x1000, last_row=99, stride=2048, dim=516, fmt=0),
@@ -120,6 +122,12 @@ def test_table_validity():
     assert not TableDesc(base=0, last_row=0, stride=132, dim=128, fmt=3).is_valid()
     assert TableDesc(base=0, last_row=0, stride=12, dim=4, fmt=4).is_valid()
     assert TableDesc(base=0, last_row=0, stride=2048, dim=512, fmt=0).is_valid()
+    # FP8 rows are D bytes
+    assert TableDesc(base=0x1000, last_row=99, stride=64, dim=16, fmt=5).is_valid()
+    assert TableDesc(base=0, last_row=0, stride=4, dim=4, fmt=5).is_valid()
+    assert TableDesc(base=0, last_row=0, stride=512, dim=512, fmt=6).is_valid()
+    assert not TableDesc(base=0, last_row=0, stride=508, dim=512, fmt=6).is_valid()
+    assert TableDesc(base=(1 << 48) - 64 * 99 - 64, last_row=99, stride=64, dim=64, fmt=6).is_valid()
     assert TableDesc(base=0, last_row=0, stride=4, dim=4, fmt=2).is_valid() is False
 
 
