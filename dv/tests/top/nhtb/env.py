@@ -325,6 +325,10 @@ class Env:
             words = [((rng.getrandbits(1) << 15) | (rng.randint(low, high) << shift) | rng.getrandbits(shift))
                      for _ in range(dim)]
             return b"".join(w.to_bytes(2, "little") for w in words)
+        if fmt in (5, 6):
+            # Finite codes only. NaN and infinity rows are written by the tests that want them.
+            top = 0x7E if fmt == 5 else 0x7B
+            return bytes((rng.getrandbits(1) << 7) | rng.randint(0, top) for _ in range(dim))
         size = TableDesc(fmt=fmt, dim=dim).row_size
         body = bytes(rng.getrandbits(8) for _ in range(size - 8))
         scale = ((rng.randint(115, 125) << 23) | rng.getrandbits(23)).to_bytes(4, "little")
