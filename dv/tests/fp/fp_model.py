@@ -3,6 +3,8 @@
 import math
 import struct
 
+import ml_dtypes
+import numpy as np
 import softfloatpy as sf
 
 FP32_QNAN = 0x7FC00000
@@ -73,6 +75,12 @@ def fp16_to_fp32(bits):
 
 def bf16_to_fp32(bits):
     return canonical32(_bits(sf.bf16_to_f32(_bf16(bits))))
+
+
+def fp8_to_fp32(code, e5m2):
+    kind = ml_dtypes.float8_e5m2 if e5m2 else ml_dtypes.float8_e4m3fn
+    value = np.array([code], dtype=np.uint8).view(kind).astype(np.float32)
+    return canonical32(int(value.view(np.uint32)[0]))
 
 
 def fp32_to_fp16(bits):

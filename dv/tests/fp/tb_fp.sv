@@ -48,6 +48,9 @@ module tb_fp
     output logic [LANES*FP32_W-1:0] o_half_wide,
     input  logic [LANES*BF16_W-1:0] i_brain,
     output logic [LANES*FP32_W-1:0] o_brain_wide,
+    input  logic [     LANES*8-1:0] i_fp8,
+    input  logic [       LANES-1:0] i_fp8_e5m2,
+    output logic [LANES*FP32_W-1:0] o_fp8_wide,
     input  logic [LANES*FP32_W-1:0] i_narrow,
     output logic [LANES*FP16_W-1:0] o_narrow_half,
     output logic [LANES*BF16_W-1:0] o_narrow_brain
@@ -121,6 +124,12 @@ module tb_fp
     nh_bf16_to_fp32 u_brain_wide (
         .i_value(i_brain[lane*BF16_W+:BF16_W]),
         .o_value(o_brain_wide[lane*FP32_W+:FP32_W])
+    );
+
+    nh_fp8_to_fp32 u_fp8_wide (
+        .i_value(i_fp8[lane*8+:8]),
+        .i_e5m2 (i_fp8_e5m2[lane]),
+        .o_value(o_fp8_wide[lane*FP32_W+:FP32_W])
     );
 
     nh_fp32_to_fp16 u_narrow_half (

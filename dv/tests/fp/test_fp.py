@@ -426,6 +426,20 @@ async def widen_every_value(dut):
 
 
 @cocotb.test()
+async def widen_fp8_every_code(dut):
+    """Every E4M3 and every E5M2 code widened to FP32, the two formats mixed across lanes."""
+    await start(dut)
+    vectors = [(code, e5m2) for e5m2 in (0, 1) for code in range(256)]
+    random.Random(SEED + 8).shuffle(vectors)
+    codes = lanes_of(code for code, _ in vectors)
+    formats = lanes_of(e5m2 for _, e5m2 in vectors)
+    await check_combinational(
+        dut, "widen_fp8", [("i_fp8", 8, codes), ("i_fp8_e5m2", 1, formats)], [("o_fp8_wide", 32)],
+        lambda code, e5m2: (model.fp8_to_fp32(code, e5m2),),
+    )
+
+
+@cocotb.test()
 async def narrow_cases(dut):
     """FP32 to FP16 and BF16 on edges, every exponent near the FP16 range, ties and random values."""
     await start(dut)
