@@ -199,6 +199,30 @@ def decode_row(fmt, dim, data):
     return [fp.fma(scale, fp.f32_bits(q), bias) for q in values]
 
 
+FP8_CLASSES = {
+    Fmt.FP8_E4M3: ("zero", "subnormal", "normal", "largest", "nan"),
+    Fmt.FP8_E5M2: ("zero", "subnormal", "normal", "largest", "nan", "infinity"),
+}
+
+
+def fp8_class(fmt, code):
+    """Class of an FP8 code, one of FP8_CLASSES[fmt]."""
+    magnitude = code & 0x7F
+    man_bits = 3 if Fmt(fmt) == Fmt.FP8_E4M3 else 2
+    largest = 0x7E if man_bits == 3 else 0x7B
+    if magnitude == 0:
+        return "zero"
+    if magnitude >> man_bits == 0:
+        return "subnormal"
+    if magnitude == largest:
+        return "largest"
+    if magnitude < largest:
+        return "normal"
+    if man_bits == 2 and magnitude == 0x7C:
+        return "infinity"
+    return "nan"
+
+
 def encode_output(out_fmt, values):
     """Bytes of one output row from FP32 bit patterns."""
     out_fmt = OutFmt(out_fmt)

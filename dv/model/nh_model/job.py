@@ -19,6 +19,8 @@ class BagResult:
     poisoned: bool = False
     rows: int = 0
     skipped: int = 0
+    # Indices of the rows pooled, in order
+    pooled: list = field(default_factory=list)
     # (reason, index) of every cause in index order; the first one poisons the bag
     causes: list = field(default_factory=list)
     errors: list = field(default_factory=list)
@@ -294,6 +296,7 @@ class JobModel:
                 continue
 
             row = self.row(table, index)
+            result.pooled.append(index)
             if pool in (Pool.SUM, Pool.MEAN):
                 acc = [fp.add(a, x) for a, x in zip(acc or [fp.POS_ZERO] * table.dim, row)]
             elif pool == Pool.WSUM:
