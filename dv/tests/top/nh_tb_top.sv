@@ -124,6 +124,10 @@ module nh_tb_top
     // {count, address} of the last output write response
     output logic [   32+ADDR_W-1:0] out_b_ended,
 
+    // FP8 element classes of the rows pooled by jobs that matched the model,
+    // held for one edge by the scoreboard (bit order of FP8_COVER in nhtb/env.py)
+    input logic [10:0] fp8_checked,
+
     // Protocol violations seen by the checks below
     output int protocol_errors
 );
@@ -783,6 +787,41 @@ module nh_tb_top
   assign probe_out_writes_busy = OUT_WRITES_W'($countones(u_top.u_out.txn_busy_r));
   assign probe_job_slots_busy = JOB_SLOTS_W'($countones(u_top.u_qmgr.u_slots.busy_r));
 `endif
+
+  // FP8 element classes. Only the model knows which elements a job read, so
+  // these points count the scoreboard's reports rather than port activity.
+  cp_fp8_e4m3_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) fp8_checked[0]);
+
+  cp_fp8_e4m3_subnormal :
+  cover property (@(posedge clk) disable iff (!rst_n) fp8_checked[1]);
+
+  cp_fp8_e4m3_normal :
+  cover property (@(posedge clk) disable iff (!rst_n) fp8_checked[2]);
+
+  cp_fp8_e4m3_largest :
+  cover property (@(posedge clk) disable iff (!rst_n) fp8_checked[3]);
+
+  cp_fp8_e4m3_nan :
+  cover property (@(posedge clk) disable iff (!rst_n) fp8_checked[4]);
+
+  cp_fp8_e5m2_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) fp8_checked[5]);
+
+  cp_fp8_e5m2_subnormal :
+  cover property (@(posedge clk) disable iff (!rst_n) fp8_checked[6]);
+
+  cp_fp8_e5m2_normal :
+  cover property (@(posedge clk) disable iff (!rst_n) fp8_checked[7]);
+
+  cp_fp8_e5m2_largest :
+  cover property (@(posedge clk) disable iff (!rst_n) fp8_checked[8]);
+
+  cp_fp8_e5m2_nan :
+  cover property (@(posedge clk) disable iff (!rst_n) fp8_checked[9]);
+
+  cp_fp8_e5m2_infinity :
+  cover property (@(posedge clk) disable iff (!rst_n) fp8_checked[10]);
 
   always_comb begin
     protocol_errors = format_errors + read_port_errors[0] + read_port_errors[1];

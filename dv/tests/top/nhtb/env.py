@@ -10,7 +10,8 @@ from cocotb.triggers import ClockCycles, RisingEdge, Timer, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiWriteBus
 
-from nh_model import ErrorRecord, JobDesc, JobModel, Reason, SparseMemory, TableDesc, check_log_groups, log_group
+from nh_model import (FP8_CLASSES, ErrorRecord, Fmt, JobDesc, JobModel, Reason, SparseMemory, TableDesc,
+                      check_log_groups, fp8_class, log_group)
 
 from . import regs
 from .ctrl import CtrlReadSlave, FaultList, LoggedTarget, WriteSlave
@@ -29,6 +30,8 @@ IDLE_INPUTS = [
     "m_ctrl_awready", "m_ctrl_wready", "m_ctrl_bvalid", "m_ctrl_arready", "m_ctrl_rvalid",
     "m_out_awready", "m_out_wready", "m_out_bvalid", "m_axis_tready",
 ]
+# Bits of the bench's fp8_checked input, one per cover point cp_fp8_<format>_<class>
+FP8_COVER = [(fmt, name) for fmt in (Fmt.FP8_E4M3, Fmt.FP8_E5M2) for name in FP8_CLASSES[fmt]]
 LOGGED_REASONS = [r for r in Reason if r not in (Reason.NONE, Reason.LATE_RESPONSE)]
 LOG_ENTRIES = 32
 
@@ -81,6 +84,9 @@ class Env:
         dut.rst_n.value = 0
         for name in IDLE_INPUTS:
             getattr(dut, name).value = 0
+        dut.fp8_checked.value = 0
+        # Element classes seen in each FP8 format, for the test's log
+        self.fp8_seen = Counter()
         # The bench counts cycles from the first edge after this
         dut.cycle_start.value = 1
         dut.watchdog_at.value = max_cycles
@@ -549,6 +555,7 @@ class Env:
         checked = [job for jobs in self.scoreboard.jobs.values() for job in jobs
                    if job.checked and id(job) not in before]
         required, optional, groups = self._expected_records(checked)
+        await self.cover_fp8(checked)
 
         whole = records is None
         if whole:
@@ -593,6 +600,27 @@ class Env:
             for problem in problems[:40]:
                 self.dut._log.error(problem)
             self.fail(f"{len(problems)} problems, first: {problems[0]}")
+
+    async def cover_fp8(self, jobs):
+        """Report the FP8 element classes pooled by jobs that matched the model, for one edge."""
+        mask = 0
+        for job in jobs:
+            result = job.matched
+            if result is None or job.ended_early or result.table is None or result.table.fmt not in FP8_CLASSES:
+                continue
+            table = result.table
+            for bag in result.bags:
+                if bag.poisoned:
+                    continue
+                for index in bag.pooled:
+                    for code in self.mem.read(table.row_address(index), table.dim):
+                        key = (Fmt(table.fmt), fp8_class(table.fmt, code))
+                        self.fp8_seen[key] += 1
+                        mask |= 1 << FP8_COVER.index(key)
+        if mask:
+            self.dut.fp8_checked.value = mask
+            await RisingEdge(self.dut.clk)
+            self.dut.fp8_checked.value = 0
 
     async def finish(self, **kwargs):
         await self.check(final=True, **kwargs)

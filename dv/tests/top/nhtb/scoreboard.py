@@ -31,6 +31,8 @@ class Expect:
     checked: bool = False
     dropped: bool = False
     ended_early: bool = False
+    # The model result the outputs and record matched, if one did
+    matched: object = None
 
     @property
     def desc(self):
@@ -205,6 +207,7 @@ class Scoreboard:
         for result in job.results:
             attempt = self._compare(job, result, record, observed)
             if not attempt:
+                job.matched = result
                 break
             attempts.append(attempt)
         else:
