@@ -901,10 +901,14 @@ async def ecc_cache_case(env, ram, double, bit, tags, table_number):
         env.fail(f"RAM {ram.name} {'double' if double else 'single'}: " + "; ".join(problems))
 
 
-@cocotb.test(timeout_time=40, timeout_unit="ms")
+# RAMs whose words hold a row's format, its bytes or what the bag makes of them
+FP8_ECC_RAMS = (Ram.DESC, Ram.TAG, Ram.DATA, Ram.ROB, Ram.ACC, Ram.META)
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
 async def test_ecc_matrix(dut):
-    """A single and a double error injected into every RAM, one at a time."""
-    env = await Env.create(dut, seed=22, max_cycles=400_000)
+    """A single and a double error injected into every RAM, one at a time, then the row RAMs with FP8 rows."""
+    env = await Env.create(dut, seed=22, max_cycles=800_000)
     await setup_queues(env, range(1))
     await env.write_table(0, env.new_table(64, 16, Fmt.FP32))
     tags = tag_counter()
@@ -915,6 +919,19 @@ async def test_ecc_matrix(dut):
                 await ecc_case(env, ram, double, tags, 0)
             except AssertionError as error:
                 failures.append(f"{ram.name} {'double' if double else 'single'}: {error}")
+                env.failures.clear()
+
+    # The FP8 tables come after the FP32 cases, so those draw as before
+    await env.write_table(1, env.new_table(64, 64, Fmt.FP8_E4M3, stride=68))
+    await env.write_table(2, env.new_table(64, 128, Fmt.FP8_E5M2))
+    for number, ram in enumerate(FP8_ECC_RAMS):
+        for double in (False, True):
+            table_number = 1 + (number + double) % 2
+            try:
+                await ecc_case(env, ram, double, tags, table_number)
+            except AssertionError as error:
+                failures.append(f"{ram.name} {'double' if double else 'single'} "
+                                f"{Fmt(env.tables[table_number].fmt).name}: {error}")
                 env.failures.clear()
     await env.finish()
     if failures:
@@ -929,31 +946,8 @@ async def test_perf_lane_occupancy(dut):
     table = env.new_table(400, 128, Fmt.INT8, stride=192, base=env.alloc(400 * 192, 64))
     await env.write_table(0, table)
     bags = [[env.rng.randrange(400) for _ in range(40)] for _ in range(200)]
-    tags = tag_counter()
-
-    # Warm the cache, then measure the same job from its doorbell to its completion record
-    await env.submit(0, env.make_job(0, bags, next(tags), dest=1))
-    await env.check(max_cycles=200_000)
-    reads = len(env.hbm.log)
-    env.doorbell_cycles.clear()
-    start = perf.Snapshot(env)
-    job = await env.submit(0, env.make_job(0, bags, next(tags), dest=1))
-    await env.wait_jobs(max_cycles=200_000)
-    end = perf.Snapshot(env)
-    cycles = job.record_cycle - env.doorbell_cycles[0]
-
-    # Each row of 128 elements takes four beats of all 32 lanes
-    beats = sum(len(bag) for bag in bags) * 128 // 32
-    occupancy = beats / cycles
-    counted = (end.lanes_busy - start.lanes_busy) / 32 / cycles
-    dut._log.info(perf.perf_line(
-        "lane_occupancy", occupancy, 0.85,
-        f"{beats} beats of 32 lanes in {cycles} cycles from the first doorbell to the last completion, "
-        f"{100 * counted:.1f}% counted at the reducer input, test_perf_lane_occupancy"))
-    perf.report(env, start, end)
-    await env.finish()
-    if len(env.hbm.log) != reads:
-        env.fail(f"the measured run was not all hits: {len(env.hbm.log) - reads} reads")
+    occupancy = await perf.lane_occupancy(env, 0, bags, 128, tag_counter(), "lane_occupancy",
+                                          "test_perf_lane_occupancy")
     if occupancy < 0.85:
         env.fail(f"lane occupancy {100 * occupancy:.1f}% is below the 85% target")
 

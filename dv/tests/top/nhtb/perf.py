@@ -38,3 +38,34 @@ def report(env, start, end):
 def perf_line(name, value, target, detail):
     """The fixed line a throughput test logs: PERF <name> <value>% target <target>% (<detail>)."""
     return f"PERF {name} {100 * value:.1f}% target {100 * target:.0f}% ({detail})"
+
+
+async def lane_occupancy(env, table_number, bags, dim, tags, name, test):
+    """Lane occupancy of one stream job over bags that all hit, from its doorbell to its completion record.
+
+    A first run of the same bags warms the cache. Returns the occupancy and fails the test if the measured
+    run read memory.
+    """
+    await env.submit(0, env.make_job(table_number, bags, next(tags), dest=1))
+    await env.check(max_cycles=200_000)
+    reads = len(env.hbm.log)
+    env.doorbell_cycles.clear()
+    start = Snapshot(env)
+    job = await env.submit(0, env.make_job(table_number, bags, next(tags), dest=1))
+    await env.wait_jobs(max_cycles=200_000)
+    end = Snapshot(env)
+    cycles = job.record_cycle - env.doorbell_cycles[0]
+
+    # Each row takes dim / 32 beats of all 32 lanes
+    beats = sum(len(bag) for bag in bags) * dim // 32
+    occupancy = beats / cycles
+    counted = (end.lanes_busy - start.lanes_busy) / 32 / cycles
+    env.dut._log.info(perf_line(
+        name, occupancy, 0.85,
+        f"{beats} beats of 32 lanes in {cycles} cycles from the first doorbell to the last completion, "
+        f"{100 * counted:.1f}% counted at the reducer input, {test}"))
+    report(env, start, end)
+    await env.finish()
+    if len(env.hbm.log) != reads:
+        env.fail(f"the measured run was not all hits: {len(env.hbm.log) - reads} reads")
+    return occupancy
