@@ -15,7 +15,6 @@ ROW_WATCHDOG = 1024
 SLOWEST_ANSWER = 900
 
 LATENCY = (10, 100)
-TABLES = 10
 BATCHES = 3
 # Error records per batch, below the 32 the log holds, so none is dropped
 RECORD_BUDGET = 28
@@ -24,6 +23,10 @@ FP32_SPECIALS = [0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xF
                  0x7F7FFFFF, 0x3F800000]
 HALF_SPECIALS = {Fmt.FP16: [0x0000, 0x8000, 0x7C00, 0xFC00, 0x7E01, 0x0001, 0x83FF, 0x7BFF],
                  Fmt.BF16: [0x0000, 0x8000, 0x7F80, 0xFF80, 0x7FC1, 0x0001, 0x807F, 0x7F7F]}
+FP8_SPECIALS = {Fmt.FP8_E4M3: [0x00, 0x80, 0x7F, 0xFF, 0x01, 0x87, 0x7E, 0xFE],
+                Fmt.FP8_E5M2: [0x00, 0x80, 0x7C, 0xFC, 0x7D, 0xFF, 0x01, 0x83, 0x7B, 0xFB]}
+# Seeds that draw the FP8 formats with the others; seeds 1 to 3 keep the draws they had before FP8
+FP8_SEEDS = (4, 5)
 WEIGHT_SPECIALS = [0x00000000, 0x80000000, 0x3F800000, 0xBF800000, 0x00000001]
 
 
@@ -39,6 +42,10 @@ def special_row(env, fmt, dim):
         for k in range(dim):
             if rng.random() < 0.02:
                 data[2 * k:2 * k + 2] = rng.choice(HALF_SPECIALS[fmt]).to_bytes(2, "little")
+    elif fmt in FP8_SPECIALS:
+        for k in range(dim):
+            if rng.random() < 0.02:
+                data[k] = rng.choice(FP8_SPECIALS[fmt])
     return bytes(data)
 
 
@@ -50,12 +57,12 @@ def deck(rng, values):
         yield from order
 
 
-async def random_tables(env):
+async def random_tables(env, kinds):
     """Two tables of each row format, one with D = 4 and one with D = 512; returns their faulty rows by reason."""
     rng = env.rng
-    formats = [Fmt.FP32, Fmt.FP16, Fmt.BF16, Fmt.INT8, Fmt.INT4] * 2
+    formats = list(kinds) * 2
     rng.shuffle(formats)
-    dims = [4, 512] + [4 * rng.randint(1, 128) for _ in range(TABLES - 2)]
+    dims = [4, 512] + [4 * rng.randint(1, 128) for _ in range(len(formats) - 2)]
     faulty = {}
     for number, (fmt, dim) in enumerate(zip(formats, dims)):
         size = TableDesc(fmt=fmt, dim=dim).row_size
@@ -131,7 +138,7 @@ class JobMaker:
         self.env = env
         self.faulty = faulty
         rng = env.rng
-        self.tables = deck(rng, range(TABLES))
+        self.tables = deck(rng, range(len(faulty)))
         self.pools = deck(rng, list(Pool))
         self.outs = deck(rng, list(OutFmt))
         self.dests = deck(rng, [0, 1])
@@ -148,7 +155,7 @@ class JobMaker:
             skip = int(forced == "skip")
         number = next(self.tables)
         if forced not in (None, "poison", "skip"):
-            number = rng.choice([n for n in range(TABLES) if forced in self.faulty[n]])
+            number = rng.choice([n for n in range(len(self.faulty)) if forced in self.faulty[n]])
         table = env.tables[number]
         bags = random_bags(env, table, self.faulty[number], idx64, fault_rate, forced)
         weights = None
@@ -172,7 +179,10 @@ async def run_seed(dut, seed, backpressure):
     logs = [rng.choice([1, 2, 3, 5]) for _ in range(8)]
     for queue in range(8):
         await env.setup_queue(queue, logs[queue], weight=rng.choice([0, 1, 2, 3, 8]))
-    maker = JobMaker(env, await random_tables(env))
+    kinds = [Fmt.FP32, Fmt.FP16, Fmt.BF16, Fmt.INT8, Fmt.INT4]
+    if seed in FP8_SEEDS:
+        kinds += [Fmt.FP8_E4M3, Fmt.FP8_E5M2]
+    maker = JobMaker(env, await random_tables(env, kinds))
 
     tag = rng.randrange(1 << 16)
     seen = {name: set() for name in ("pool", "fmt", "out_fmt", "dest", "idx64", "skip", "has_weights", "dim")}
@@ -209,7 +219,7 @@ async def run_seed(dut, seed, backpressure):
     dut._log.info(f"seed {seed}: {jobs} jobs, {len(env.hbm.log)} row reads (slowest answer {slowest} cycles), "
                   f"{env.cycle} cycles, events "
                   + ", ".join(f"{reason.name} {counts[reason]}" for reason in Reason if counts[reason]))
-    wanted = {"pool": 4, "fmt": 5, "out_fmt": 3, "dest": 2, "idx64": 2, "skip": 2, "has_weights": 2}
+    wanted = {"pool": 4, "fmt": len(kinds), "out_fmt": 3, "dest": 2, "idx64": 2, "skip": 2, "has_weights": 2}
     missing = [name for name, count in wanted.items() if len(seen[name]) < count]
     if not {4, 512} <= seen["dim"]:
         missing.append("dimensions 4 and 512")
@@ -222,7 +232,7 @@ async def run_seed(dut, seed, backpressure):
 
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")
-@cocotb.parametrize(seed=[1, 2, 3])
+@cocotb.parametrize(seed=[1, 2, 3, 4, 5])
 async def test_random(dut, seed):
     """Random jobs of every format, mode, output and destination on eight queues, with faults and stalls."""
-    await run_seed(dut, seed, backpressure={1: 0.1, 2: 0.2, 3: 0.3}[seed])
+    await run_seed(dut, seed, backpressure={1: 0.1, 2: 0.2, 3: 0.3, 4: 0.1, 5: 0.3}[seed])
