@@ -7,6 +7,7 @@ rtl/fp/nh_fp32_dequant.sv
 rtl/fp/nh_fp32_max.sv
 rtl/fp/nh_fp16_to_fp32.sv
 rtl/fp/nh_bf16_to_fp32.sv
+rtl/fp/nh_fp8_to_fp32.sv
 rtl/fp/nh_fp32_to_fp16.sv
 rtl/fp/nh_fp32_to_bf16.sv
 rtl/fp/nh_recip_table.sv

@@ -17,6 +17,15 @@ package nh_fp_pkg;
   localparam int BF16_EXP_W = 8;
   localparam int BF16_FRAC_W = 7;
 
+  // FP8 fields, E4M3 and E5M2 of OFP8
+  localparam int FP8_W = 8;
+  localparam int E4M3_EXP_W = 4;
+  localparam int E4M3_FRAC_W = 3;
+  localparam int E4M3_BIAS = 7;
+  localparam int E5M2_EXP_W = 5;
+  localparam int E5M2_FRAC_W = 2;
+  localparam int E5M2_BIAS = 15;
+
   // Canonical quiet NaNs and infinities
   localparam logic [FP32_W-1:0] FP32_QNAN = 32'h7FC0_0000;
   localparam logic [FP16_W-1:0] FP16_QNAN = 16'h7E00;
