@@ -1,8 +1,8 @@
 // Turns 128 bytes of row data into 32 FP32 lanes. The beat arrives with the row
 // bytes in its data field from its first element on, except that INT4 nibbles
-// come spread to one byte each. FP32, FP16 and BF16 are converted at once and
-// wait beside the dequantizer, whose latency sets the depth, so every format
-// leaves in order. Everything holds while i_hold is set.
+// come spread to one byte each. FP32, FP16, BF16 and FP8 are converted at once
+// and wait beside the dequantizer, whose latency sets the depth, so every
+// format leaves in order. Everything holds while i_hold is set.
 module nh_deq_lanes
   import nh_pkg::*;
   import nh_deq_pkg::*;
@@ -39,6 +39,7 @@ module nh_deq_lanes
     logic [BYTE_W-1:0] byte_value;
     logic [  FP_W-1:0] fp16_value;
     logic [  FP_W-1:0] bf16_value;
+    logic [  FP_W-1:0] fp8_value;
 
     assign word = i_beat.data[lane];
     assign half = i_beat.data[lane>>1][(lane&1)*HALF_W+:HALF_W];
@@ -54,12 +55,19 @@ module nh_deq_lanes
         .o_value(bf16_value)
     );
 
+    nh_fp8_to_fp32 u_fp8 (
+        .i_value(byte_value),
+        .i_e5m2 (i_fmt == FMT_FP8_E5M2),
+        .o_value(fp8_value)
+    );
+
     always_comb begin
       unique case (i_fmt)
         FMT_FP32: exact[lane] = (word[30:23] == '1 && word[22:0] != '0) ? CANONICAL_NAN : word;
         FMT_FP16: exact[lane] = fp16_value;
         FMT_BF16: exact[lane] = bf16_value;
-        default:  exact[lane] = '0;
+        FMT_FP8_E4M3, FMT_FP8_E5M2: exact[lane] = fp8_value;
+        default: exact[lane] = '0;
       endcase
     end
 

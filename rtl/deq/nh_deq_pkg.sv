@@ -97,7 +97,7 @@ package nh_deq_pkg;
     unique case (fmt)
       FMT_FP32: return BEAT_BYTES_W'(LANES * 4);
       FMT_FP16, FMT_BF16: return BEAT_BYTES_W'(LANES * 2);
-      FMT_INT8: return BEAT_BYTES_W'(LANES);
+      FMT_INT8, FMT_FP8_E4M3, FMT_FP8_E5M2: return BEAT_BYTES_W'(LANES);
       FMT_INT4: return BEAT_BYTES_W'(LANES / 2);
       default: return '0;
     endcase
@@ -117,7 +117,7 @@ package nh_deq_pkg;
     unique case (fmt)
       FMT_FP32: shape.last_bytes = BEAT_BYTES_W'(last_lanes) << 2;
       FMT_FP16, FMT_BF16: shape.last_bytes = BEAT_BYTES_W'(last_lanes) << 1;
-      FMT_INT8: shape.last_bytes = BEAT_BYTES_W'(last_lanes);
+      FMT_INT8, FMT_FP8_E4M3, FMT_FP8_E5M2: shape.last_bytes = BEAT_BYTES_W'(last_lanes);
       FMT_INT4: shape.last_bytes = BEAT_BYTES_W'(last_lanes) >> 1;
       default: shape.last_bytes = '0;
     endcase
