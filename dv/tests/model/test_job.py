@@ -5,7 +5,8 @@ import struct
 import pytest
 
 from nh_model import (CompletionRecord, EarlyEnd, ErrorRecord, Fmt, JobDesc, JobModel, OutFmt, Pool, Reason,
-                      SparseMemory, Status, TableDesc, check_early_end, invalidated_sectors, poison_row, tuser_pack)
+                      SparseMemory, Status, TableDesc, check_early_end, fp8_class, invalidated_sectors, poison_row,
+                      tuser_pack)
 
 TABLE = 0x10_0000
 OFFSETS = 0x20_0000
@@ -113,6 +114,16 @@ def test_fp8_rows():
     memory, table = setup([e5m2, e5m2], fmt=Fmt.FP8_E5M2, offsets=(0, 2), indices=(0, 1))
     assert JobModel(memory).run(job(bags=1), 0, table).bags[0].data == words(0x40000000, 0xC0800000, 0x47E00000,
                                                                                0x38000000)
+
+
+def test_fp8_classes_and_pooled_rows():
+    assert [fp8_class(Fmt.FP8_E4M3, c) for c in (0x80, 0x07, 0x08, 0x7E, 0xFF)] == [
+        "zero", "subnormal", "normal", "largest", "nan"]
+    assert [fp8_class(Fmt.FP8_E5M2, c) for c in (0x00, 0x83, 0x04, 0xFB, 0x7C, 0x7D)] == [
+        "zero", "subnormal", "normal", "largest", "infinity", "nan"]
+    memory, table = setup([bytes(4)] * 3, fmt=Fmt.FP8_E5M2, offsets=(0, 3), indices=(2, 9, 0))
+    result = JobModel(memory).run(job(bags=1, skip=1), 0, table)
+    assert result.bags[0].pooled == [2, 0]
 
 
 def test_fp8_specials():
