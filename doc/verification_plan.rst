@@ -100,7 +100,8 @@ Benches
      - ``tb_fp``: eight copies of each FP32 datapath module
      - softfloatpy and exact integer arithmetic (``fp_model.py``)
      - FMA, max mode, dequantization, reciprocal, mean scaling,
-       maximumNumber, widening and narrowing, with input gaps and holds
+       maximumNumber, widening (every FP16, BF16, E4M3 and E5M2 code) and
+       narrowing, with input gaps and holds
    * - model
      - ``nh_model`` itself (pytest)
      - exact rational arithmetic with its own rounding (``exact.py``), float64
@@ -136,8 +137,8 @@ Benches
      - ``nh_model``, an HBM model of our own on the read ports and
        cocotbext-axi on the other ports
      - everything seen at the ports, in ``test_top.py``,
-       ``test_recovery.py``, ``test_random.py``, ``test_numerics.py`` and
-       ``test_gaps_b.py`` (see `Top-level test cases`_)
+       ``test_recovery.py``, ``test_random.py``, ``test_numerics.py``,
+       ``test_fp8.py`` and ``test_gaps_b.py`` (see `Top-level test cases`_)
 
 The HBM model answers one sector per read after a random or fixed latency,
 reorders responses across IDs, returns SLVERR or DECERR by sector, delays or
@@ -192,11 +193,13 @@ Jobs and results
        cycles with reordering.
      - X1, X3, X7, E1, I1, I2
      -
-   * - test_random (seeds 1, 2 and 3)
+   * - test_random (seeds 1 to 5)
      - Three batches of random jobs, one or two per queue on all eight queues
        (about 37 in all), on ten tables: two of each row format, one with
        D = 4, one with D = 512 and the rest random, with padded strides and
-       special values. Pooling mode, output format, destination, int32 or
+       special values. Seeds 4 and 5 draw from the seven formats, FP8 E4M3
+       and E5M2 included, on fourteen tables, and seeds 1 to 3 leave FP8 out
+       so that they draw what they drew before FP8. Pooling mode, output format, destination, int32 or
        int64, SKIP and weights each come round within a few jobs. Each table
        has a sector that answers SLVERR or DECERR, every other table a row
        that is never answered (ROW_TIMEOUT at a 1,024-cycle limit), and bags
@@ -314,6 +317,70 @@ Jobs and results
        in its slot.
      - X1
      -
+
+FP8 rows
+~~~~~~~~
+
+The FP8 tests are in ``test_fp8.py``. Random FP8 rows hold finite codes only,
+and the NaN, infinity, -0, subnormal and largest codes are placed by the tests
+that want them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_fp8_pool_modes_and_formats
+     - Both FP8 formats at D = 4, 12, 128 and 512 with padded strides, each
+       under every pooling mode and output format (96 jobs), both
+       destinations, int32 and int64, on eight queues with 10% stalls and
+       read latency of 10 to 120 cycles.
+     - X3, X5
+     -
+   * - test_fp8_special_values
+     - Rows that mix +-0, subnormals, the largest values, NaN and (E5M2)
+       infinities, at D = 16 and 128, under sum and max with every output
+       format, and under weighted sum (special weights) and mean. Then rows
+       of one code each, pooled into bags such as -0 alone and with +0,
+       40 x 448 or 40 x 57,344 (FP16 overflow), NaN before and after the
+       largest value, +inf with -inf and -inf with NaN. The test fails if a
+       checked job pooled no element of one of the classes of the cover
+       points below.
+     - X3, X9
+     -
+   * - test_fp8_rows_across_sectors_and_4k
+     - Tables of D = 4, 12, 128 and 512 in both formats whose row 1 starts 4
+       to 20 bytes before a 4 KiB boundary, with strides that keep every
+       later row unaligned, and a table of D = 60 at stride 68 from a base 36
+       bytes into a sector, so row starts go round every multiple of 4. Sum
+       and max, half the jobs writing output rows across a page boundary.
+       The last sector of a page must be read.
+     - C1
+     -
+   * - test_fp8_mixed_with_other_formats
+     - Eight tables of FP8 E4M3, E5M2, INT8, INT4 and FP32. Sixteen jobs
+       that alternate the formats in one queue behind one doorbell, then
+       three rounds of two random jobs on each of the eight queues.
+     - X4, I1
+     -
+   * - test_fp8_table_commit
+     - Formats 5 and 6 commit with STRIDE equal to D (4, 12, 64 and 512) and
+       fail with STRIDE below D. Tables of 100 rows, of one row at D = 512
+       and of 2^32 rows at the widest stride commit when their last row ends
+       at 2^48 and fail 4 bytes higher. Format 7 still fails. TD_COMMIT, the
+       valid bit and FORMAT in TD_CFG are read back, and each table then
+       runs a job that reads its first and last rows or is rejected with
+       TABLE_INVALID.
+     - X1, X5
+     -
+
+``test_ecc_matrix`` runs the descriptor, tag, data, gather-buffer,
+accumulator and metadata cases a second time on an E4M3 table (D = 64 at
+stride 68) and an E5M2 table (D = 128), so each of those RAMs takes a single
+and a double error with each format once.
 
 Rejections
 ~~~~~~~~~~
@@ -684,6 +751,11 @@ Performance
      - INT8, D = 128, 200 bags of 40 to the stream. The same bags run twice
        and the second run must read nothing. Lane beats (200 x 40 x 4) over
        the cycles of the second run must be at least 85%.
+     - T1
+     -
+   * - test_perf_lane_occupancy_fp8 (``test_fp8.py``)
+     - The same with FP8 E4M3 rows of 128 bytes back to back, through the
+       same measurement.
      - T1
      -
    * - test_perf_read_bandwidth
@@ -1316,6 +1388,34 @@ as late.
    * - cp_reset_access_first_cycle
      - a register access presented in the first cycle after reset
      - test_reset_mid_traffic
+   * - cp_fp8_e4m3_zero, cp_fp8_e5m2_zero
+     - a checked job pooled an FP8 +0 or -0 element
+     - test_fp8_special_values, test_fp8_pool_modes_and_formats
+   * - cp_fp8_e4m3_subnormal, cp_fp8_e5m2_subnormal
+     - the same for a subnormal element
+     - test_fp8_special_values, test_fp8_pool_modes_and_formats
+   * - cp_fp8_e4m3_normal, cp_fp8_e5m2_normal
+     - the same for a normal element below the largest
+     - every FP8 test
+   * - cp_fp8_e4m3_largest, cp_fp8_e5m2_largest
+     - the same for +-448 (E4M3) or +-57,344 (E5M2)
+     - test_fp8_special_values, test_fp8_pool_modes_and_formats
+   * - cp_fp8_e4m3_nan, cp_fp8_e5m2_nan
+     - the same for a NaN element
+     - test_fp8_special_values, test_random seeds 4 and 5
+   * - cp_fp8_e5m2_infinity
+     - the same for an E5M2 infinity
+     - test_fp8_special_values, test_random seeds 4 and 5
+
+Which elements a job read is known to the model, not to the ports, so the
+eleven FP8 points are the bench's own and sit in ``nh_tb_top`` rather than in
+``nh_tb_cover.sv``. After each check the scoreboard takes every job whose
+outputs and record matched the model (a job that ended early is left out),
+reads the codes of the rows its unpoisoned bags pooled and sets one bit of the
+bench input ``fp8_checked`` per class it found, for one clock edge. Each bit
+is a labelled ``cover property``, so ``make coverage`` counts and checks these
+points as it does the others. A hit is one check that found the class, not
+one element.
 
 The module was compiled against the port list of ``nh_top`` with Verilator
 (``--assert --coverage-user``) and slang, and run on a stub with scripted
@@ -1409,8 +1509,8 @@ reset does not set starts random. ``SEED`` also sets ``COCOTB_RANDOM_SEED``.
 The fp, red and fin benches draw their stimulus from that seed plus a fixed
 offset per test, and the common bench from ``$urandom`` under the Verilator
 seed, so a new seed gives new stimulus. The cache and top benches draw each
-test's stimulus from a fixed seed of its own (test_random takes seeds 1, 2
-and 3), so their stimulus is the same in every run and ``SEED`` changes only
+test's stimulus from a fixed seed of its own (test_random takes seeds 1 to
+5), so their stimulus is the same in every run and ``SEED`` changes only
 the initial state. The model tests use fixed seeds. A failure is repeated
 with the same ``SEED`` and ``COCOTB_TEST_FILTER``.
 
