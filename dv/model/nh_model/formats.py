@@ -18,6 +18,8 @@ class Fmt(IntEnum):
     BF16 = 2
     INT8 = 3
     INT4 = 4
+    FP8_E4M3 = 5
+    FP8_E5M2 = 6
 
 
 class Pool(IntEnum):
@@ -109,6 +111,8 @@ def row_bytes(fmt, dim):
         return 2 * dim
     if fmt == Fmt.INT8:
         return ceil4(dim) + 8
+    if fmt in (Fmt.FP8_E4M3, Fmt.FP8_E5M2):
+        return dim
     return ceil4(dim // 2) + 8
 
 
@@ -179,6 +183,10 @@ def decode_row(fmt, dim, data):
         return [fp.widen_fp16(int.from_bytes(data[2 * k:2 * k + 2], "little")) for k in range(dim)]
     if fmt == Fmt.BF16:
         return [fp.widen_bf16(int.from_bytes(data[2 * k:2 * k + 2], "little")) for k in range(dim)]
+    if fmt == Fmt.FP8_E4M3:
+        return [fp.widen_e4m3(code) for code in data[:dim]]
+    if fmt == Fmt.FP8_E5M2:
+        return [fp.widen_e5m2(code) for code in data[:dim]]
 
     if fmt == Fmt.INT8:
         values = list(data[:dim])
@@ -189,6 +197,30 @@ def decode_row(fmt, dim, data):
     scale = int.from_bytes(data[tail:tail + 4], "little")
     bias = int.from_bytes(data[tail + 4:tail + 8], "little")
     return [fp.fma(scale, fp.f32_bits(q), bias) for q in values]
+
+
+FP8_CLASSES = {
+    Fmt.FP8_E4M3: ("zero", "subnormal", "normal", "largest", "nan"),
+    Fmt.FP8_E5M2: ("zero", "subnormal", "normal", "largest", "nan", "infinity"),
+}
+
+
+def fp8_class(fmt, code):
+    """Class of an FP8 code, one of FP8_CLASSES[fmt]."""
+    magnitude = code & 0x7F
+    man_bits = 3 if Fmt(fmt) == Fmt.FP8_E4M3 else 2
+    largest = 0x7E if man_bits == 3 else 0x7B
+    if magnitude == 0:
+        return "zero"
+    if magnitude >> man_bits == 0:
+        return "subnormal"
+    if magnitude == largest:
+        return "largest"
+    if magnitude < largest:
+        return "normal"
+    if man_bits == 2 and magnitude == 0x7C:
+        return "infinity"
+    return "nan"
 
 
 def encode_output(out_fmt, values):

@@ -5,7 +5,8 @@ import struct
 import pytest
 
 from nh_model import (CompletionRecord, EarlyEnd, ErrorRecord, Fmt, JobDesc, JobModel, OutFmt, Pool, Reason,
-                      SparseMemory, Status, TableDesc, check_early_end, invalidated_sectors, poison_row, tuser_pack)
+                      SparseMemory, Status, TableDesc, check_early_end, fp8_class, invalidated_sectors, poison_row,
+                      tuser_pack)
 
 TABLE = 0x10_0000
 OFFSETS = 0x20_0000
@@ -97,6 +98,48 @@ def test_fp16_and_bf16_rows_and_outputs():
     memory, table = setup([bf16], fmt=Fmt.BF16, offsets=(0, 1), indices=(0,))
     assert JobModel(memory).run(job(bags=1), 0, table).bags[0].data == words(
         0x3F800000, 0x7FC00000, 0, 0)
+
+
+def test_fp8_rows():
+    # E4M3: 1, -2, 448, 2^-9 and E5M2: 1, -2, 57344, 2^-16; row size D, no scale or bias
+    e4m3 = bytes([0x38, 0xC0, 0x7E, 0x01])
+    memory, table = setup([e4m3, e4m3], fmt=Fmt.FP8_E4M3, offsets=(0, 2), indices=(0, 1))
+    assert table.row_size == 4
+    model = JobModel(memory)
+    assert model.run(job(bags=1), 0, table).bags[0].data == words(0x40000000, 0xC0800000, 0x44600000, 0x3B800000)
+    assert model.run(job(bags=1, pool=Pool.MAX), 0, table).bags[0].data == words(0x3F800000, 0xC0000000,
+                                                                                0x43E00000, 0x3B000000)
+
+    e5m2 = bytes([0x3C, 0xC0, 0x7B, 0x01])
+    memory, table = setup([e5m2, e5m2], fmt=Fmt.FP8_E5M2, offsets=(0, 2), indices=(0, 1))
+    assert JobModel(memory).run(job(bags=1), 0, table).bags[0].data == words(0x40000000, 0xC0800000, 0x47E00000,
+                                                                               0x38000000)
+
+
+def test_fp8_classes_and_pooled_rows():
+    assert [fp8_class(Fmt.FP8_E4M3, c) for c in (0x80, 0x07, 0x08, 0x7E, 0xFF)] == [
+        "zero", "subnormal", "normal", "largest", "nan"]
+    assert [fp8_class(Fmt.FP8_E5M2, c) for c in (0x00, 0x83, 0x04, 0xFB, 0x7C, 0x7D)] == [
+        "zero", "subnormal", "normal", "largest", "infinity", "nan"]
+    memory, table = setup([bytes(4)] * 3, fmt=Fmt.FP8_E5M2, offsets=(0, 3), indices=(2, 9, 0))
+    result = JobModel(memory).run(job(bags=1, skip=1), 0, table)
+    assert result.bags[0].pooled == [2, 0]
+
+
+def test_fp8_specials():
+    # NaN, infinities and -0 under sum and max. The sum starts at +0, which absorbs -0.
+    e5m2 = [bytes([0x7C, 0x7D, 0x80, 0xFC]), bytes([0xFC, 0x3C, 0x80, 0x00])]
+    memory, table = setup(e5m2, fmt=Fmt.FP8_E5M2, offsets=(0, 2), indices=(0, 1))
+    model = JobModel(memory)
+    assert model.run(job(bags=1), 0, table).bags[0].data == words(0x7FC00000, 0x7FC00000, 0x00000000, 0xFF800000)
+    assert model.run(job(bags=1, pool=Pool.MAX), 0, table).bags[0].data == words(0x7F800000, 0x3F800000,
+                                                                                0x80000000, 0x00000000)
+    e4m3 = [bytes([0x7F, 0xFF, 0x80, 0x7E])]
+    memory, table = setup(e4m3, fmt=Fmt.FP8_E4M3, offsets=(0, 1), indices=(0,))
+    model = JobModel(memory)
+    assert model.run(job(bags=1), 0, table).bags[0].data == words(0x7FC00000, 0x7FC00000, 0x00000000, 0x43E00000)
+    assert model.run(job(bags=1, pool=Pool.MAX), 0, table).bags[0].data == words(0x7FC00000, 0x7FC00000,
+                                                                                0x80000000, 0x43E00000)
 
 
 def test_weighted_sum_and_mean_and_max():
