@@ -2,7 +2,7 @@
 
 import cocotb
 
-from nh_model import ADDR_LIMIT, Fmt, OutFmt, Pool, TableDesc
+from nh_model import ADDR_LIMIT, Fmt, OutFmt, Pool, TableDesc, sectors
 from nhtb import perf, regs
 from nhtb.env import Env
 
@@ -167,10 +167,13 @@ async def test_fp8_rows_across_sectors_and_4k(dut):
         await env.write_table(number, env.new_table(48, 60, fmt, stride=68, base=env.alloc(48 * 68, 64, 36)))
         tables.append(number)
     tags = tag_counter(0xA00)
+    touched = set()
     for number in tables:
         table = env.tables[number]
         for pool in (Pool.SUM, Pool.MAX):
             bags = [[1], [1, 0, 2], [3, 1]] + random_bags(env.rng, 3, table.last_row + 1, longest=6, empty=0.0)
+            for index in {index for bag in bags for index in bag}:
+                touched.update(sectors(table.row_address(index), table.row_size))
             desc = env.make_job(number, bags, next(tags), pool=pool, dest=number % 2)
             if number % 2 == 0:
                 # Output rows across a page boundary too
@@ -179,9 +182,14 @@ async def test_fp8_rows_across_sectors_and_4k(dut):
                 env.output_area(desc, table)
             await env.submit(number % 2, desc)
     await env.finish()
-    crossing = [read.address for read in env.hbm.log if read.address % 4096 == 4096 - 64]
-    if not crossing:
-        env.fail("no row read took the last sector of a page")
+
+    # A row of D bytes is read as the sectors it touches and no others
+    read = {read.address // 64 for read in env.hbm.log}
+    if read != touched:
+        env.fail(f"{len(read - touched)} sectors read outside the rows, first "
+                 f"{[hex(s) for s in sorted(read - touched)[:4]]}, and {len(touched - read)} sectors of rows not read")
+    if not any((sector + 1) % 64 == 0 and sector + 1 in read for sector in read):
+        env.fail("no row read took the last sector of a page and the first of the next")
 
 
 # Mixed traffic
