@@ -357,7 +357,8 @@ that want them.
        later row unaligned, and a table of D = 60 at stride 68 from a base 36
        bytes into a sector, so row starts go round every multiple of 4. Sum
        and max, half the jobs writing output rows across a page boundary.
-       The last sector of a page must be read.
+       The sectors read must be exactly those the rows touch, the last of a
+       page and the first of the next among them.
      - C1
      -
    * - test_fp8_mixed_with_other_formats
