@@ -198,9 +198,10 @@ Jobs and results
        (about 37 in all), on ten tables: two of each row format, one with
        D = 4, one with D = 512 and the rest random, with padded strides and
        special values. Seeds 4 and 5 draw from the seven formats, FP8 E4M3
-       and E5M2 included, on fourteen tables, and seeds 1 to 3 leave FP8 out
-       so that they draw what they drew before FP8. Pooling mode, output format, destination, int32 or
-       int64, SKIP and weights each come round within a few jobs. Each table
+       and E5M2 included, on fourteen tables. Seeds 1 to 3 leave FP8 out, so
+       they draw what they drew before FP8. Pooling mode, output format,
+       destination, int32 or int64, SKIP and weights each come round within
+       a few jobs. Each table
        has a sector that answers SLVERR or DECERR, every other table a row
        that is never answered (ROW_TIMEOUT at a 1,024-cycle limit), and bags
        take out-of-range indices and faulty rows at a rate of 15%. Read
@@ -1104,15 +1105,17 @@ Items are numbered in the order of their section of the requirements.
    * - X3
      - pooling mode, output format, destination
      - test_pool_modes_and_formats, test_random, test_fp32_sum_all_queues,
-       fin formats_and_pools
+       test_fp8_pool_modes_and_formats, fin formats_and_pools
    * - X4
      - FP32, FP16, BF16, INT8 and INT4 rows
      - test_pool_modes_and_formats, test_random, test_perf_lane_occupancy,
-       fp widen_every_value
+       fp widen_every_value. The FP8 rows of the interface specification
+       have no item of their own and are tested in ``test_fp8.py``, test_random
+       seeds 4 and 5 and fp widen_fp8_every_code.
    * - X5
      - dimension 4 to 512, up to 2^32 rows
      - test_dimensions_and_index_widths, test_back_to_back_tables,
-       test_random, test_last_row_at_top (2^32 rows)
+       test_random, test_last_row_at_top (2^32 rows), test_fp8_table_commit
    * - X6
      - dequantization with one rounding
      - fp dequant_edges and dequant_random, model test_int8_single_rounding,
@@ -1128,7 +1131,7 @@ Items are numbered in the order of their section of the requirements.
    * - X9
      - max as maximumNumber
      - fp max_cases and fma_max_mode, model test_max_with_nan_rows,
-       test_pool_modes_and_formats
+       test_pool_modes_and_formats, test_fp8_special_values
    * - E1
      - one record and one count per error, one completion per job
      - every top test (log, counters and records are compared at each
@@ -1181,7 +1184,8 @@ Items are numbered in the order of their section of the requirements.
        test_doorbell_after_queue_reset
    * - T1
      - INT8 lanes busy at least 85%
-     - test_perf_lane_occupancy
+     - test_perf_lane_occupancy, test_perf_lane_occupancy_fp8 (the same
+       target for FP8 E4M3 rows)
    * - T2
      - FP32 misses at least 55% of read bandwidth
      - test_perf_read_bandwidth
@@ -1209,7 +1213,7 @@ Items are numbered in the order of their section of the requirements.
        (every MSHR free at the end of a test).
    * - C1
      - row across a 4 KiB boundary
-     - test_row_across_4k
+     - test_row_across_4k, test_fp8_rows_across_sectors_and_4k
    * - C2
      - one hot index 64 times with its miss outstanding
      - test_hot_index, cache test_hot_sector_64
