@@ -186,3 +186,66 @@ say which.
      - Row metadata carries the index, each ROB slot keeps its read outcome,
        and nh_deq writes one record per failed row.
      - top ``test_row_read_errors``
+
+FP8 rows and delta-encoded indices
+----------------------------------
+
+The two later features were reviewed the same way before their RTL was
+written, by a reviewer who had the requirements, the architecture with its
+plan for both features and the release's interface specification. FP8 held up
+under every case worked (subnormals, E4M3 without infinity, E5M2 infinities
+and NaNs under sum and max, rows across sectors, the rate). The four findings
+below are all in delta mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - An int32 delta job with SKIP on a table with LAST_ROW = 0xFFFF_FFFF,
+       base 0x7FFF_FFFF and codes {0, +1}. Row 0x8000_0000 is valid, but a
+       signed int32 range check skips it and the job completes OK with a
+       wrong sum (or poisons the bag without SKIP).
+     - high
+     - The decoded row number is unsigned and travels zero-extended on the
+       token, so it is out of range only above LAST_ROW whatever IDX64 says.
+       Every row record of a delta job carries it in INDEX.
+     - top ``test_delta_full_table`` (rows 0x7FFF_FFFF, 0x8000_0000 and
+       0xFFFF_FFFF, both SKIP settings, a wrap past 2^32 with 8-bit codes),
+       ``test_delta_out_of_range``
+   * - D2
+     - An int64 delta job with bags 0 to 7 open gets SLVERR on the read of
+       bases 8 to 15. Treated as an offsets fault, the record would give
+       INDEX 8 and allow outputs up to bag 7 only, while the engine rightly
+       outputs 8 bags, and the record would name a bag where the rules give
+       zero.
+     - medium
+     - A base fault records the first base position p of the failed read or
+       bad word, gives BAG zero as other control-data records do, and allows
+       at most p bags out. A bad base word counts once.
+     - top ``test_delta_base_read_errors`` (SLVERR, DECERR and a timeout with
+       a late response, in the first base read and in mid-job),
+       ``test_delta_base_double_error``, each followed by a good job in the
+       same queue
+   * - D3
+     - IDX64 set, 32-bit codes, INDICES = 0x1004. Both the element-size rule
+       and the code-size rule would apply, and the RTL would reject what the
+       model accepts.
+     - low
+     - In delta mode INDICES is checked against the code size only.
+     - top ``test_delta_dispatch_checks`` (every code size at aligned and
+       misaligned INDICES and BASES, CODE_W 3, DELTA clear with garbage in
+       CODE_W and BASES)
+   * - D4
+     - A driver sets DELTA on a release 1.0 block, which ignores bit 24 and
+       reads 8-bit codes as int32 indices, possibly completing OK with the
+       wrong rows.
+     - low
+     - VERSION is raised to 0x00010100, and the specification says that
+       unlisted descriptor bits and words are written as zero.
+     - top ``test_delta_version``
