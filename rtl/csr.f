@@ -2,6 +2,8 @@ rtl/csr/nh_csr_pkg.sv
 rtl/csr/nh_csr_stream.sv
 rtl/csr/nh_csr_check.sv
 rtl/csr/nh_csr_open.sv
+rtl/csr/nh_csr_decode.sv
 rtl/csr/nh_csr_token.sv
 rtl/csr/nh_csr_window.sv
+rtl/csr/nh_csr_bases.sv
 rtl/csr/nh_csr.sv

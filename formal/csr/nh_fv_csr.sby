@@ -21,7 +21,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top nh_fv_csr nh_pkg.sv nh_secded_pkg.sv nh_csr_pkg.sv nh_popcount.sv nh_find_first.sv nh_fifo.sv nh_rr_arb.sv nh_secded_enc.sv nh_secded_dec.sv nh_secded_dec_wide.sv nh_ram_1r1w.sv nh_csr_token.sv nh_csr_window.sv nh_fv_csr.sv
+read_slang -D FORMAL -D SYNTHESIS --top nh_fv_csr nh_pkg.sv nh_secded_pkg.sv nh_csr_pkg.sv nh_popcount.sv nh_find_first.sv nh_fifo.sv nh_rr_arb.sv nh_secded_enc.sv nh_secded_dec.sv nh_secded_dec_wide.sv nh_ram_1r1w.sv nh_csr_decode.sv nh_csr_token.sv nh_csr_window.sv nh_fv_csr.sv
 prep -top nh_fv_csr
 # read_slang flattens the design, so the decoders are cut at their output nets
 cutpoint w:u_dut.u_token.idx_word w:u_dut.u_token.idx_single w:u_dut.u_token.idx_double w:u_dut.u_token.wgt_word w:u_dut.u_token.wgt_single w:u_dut.u_token.wgt_double
@@ -38,6 +38,7 @@ cutpoint w:u_dut.u_token.idx_word w:u_dut.u_token.idx_single w:u_dut.u_token.idx
 ../../rtl/common/nh_secded_dec.sv
 ../../rtl/common/nh_secded_dec_wide.sv
 ../common/nh_ram_1r1w.sv
+../../rtl/csr/nh_csr_decode.sv
 ../../rtl/csr/nh_csr_token.sv
 ../../rtl/csr/nh_csr_window.sv
 nh_fv_csr.sv

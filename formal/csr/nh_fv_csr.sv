@@ -141,8 +141,8 @@ module nh_fv_csr
       item_new.bag.idx64 = i_item_raw.bag.idx64;
       item_new.bag.wsum = i_item_raw.bag.wsum;
       item_new.bag.idx_addr = BEAT_ADDR_W'(i_item_raw.bag.idx_addr[SMALL_W-1:0]);
-      item_new.bag.idx_lane = i_item_raw.bag.idx64 ? {1'b0, i_item_raw.bag.idx_lane[1:0]}
-                                                    : i_item_raw.bag.idx_lane;
+      item_new.bag.idx_lane = i_item_raw.bag.idx64 ? IDX_LANE_W'(i_item_raw.bag.idx_lane[1:0])
+                                                    : IDX_LANE_W'(i_item_raw.bag.idx_lane[2:0]);
       item_new.bag.wgt_addr = BEAT_ADDR_W'(i_item_raw.bag.wgt_addr[SMALL_W-1:0]);
       item_new.bag.wgt_lane = i_item_raw.bag.wgt_lane;
       idx_span = (LANE_W + 1)'(item_new.bag.idx_lane) + (LANE_W + 1)'(item_new.bag.len) - 1'b1;

@@ -16,6 +16,7 @@ rtl/common/nh_secded_dec_wide.sv
 rtl/common/nh_ram_macro_1r1w.sv
 rtl/common/nh_ram_read.sv
 rtl/common/nh_ram_1r1w.sv
+rtl/csr/nh_csr_decode.sv
 rtl/csr/nh_csr_token.sv
 rtl/csr/nh_csr_window.sv
 formal/csr/nh_fv_csr.sv

@@ -209,10 +209,10 @@ module nh_fv_csrjob
     end
   end
 
-  logic [4:1] end_legal;
+  logic [5:1] end_legal;
 
   always_comb begin
-    for (int source = 1; source < 5; source++) begin
+    for (int source = 1; source < 6; source++) begin
       end_legal[source] = !u_dut.end_req[source].valid || u_dut.active_r[u_dut.end_req[source].job]
           && u_dut.end_req[source].reason != ERR_NONE
           && u_dut.end_req[source].reason != ERR_ABORTED

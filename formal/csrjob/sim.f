@@ -20,8 +20,10 @@ rtl/common/nh_ram_1r1w.sv
 rtl/csr/nh_csr_stream.sv
 rtl/csr/nh_csr_check.sv
 rtl/csr/nh_csr_open.sv
+rtl/csr/nh_csr_decode.sv
 rtl/csr/nh_csr_token.sv
 rtl/csr/nh_csr_window.sv
+rtl/csr/nh_csr_bases.sv
 rtl/csr/nh_csr.sv
 formal/csrjob/nh_fv_csrjob.sv
 formal/csrjob/nh_fv_csrjob_tb.sv

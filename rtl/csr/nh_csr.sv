@@ -1,10 +1,12 @@
 // Offsets, indices and weights of each job, turned into row tokens. A job's
 // offsets are read twice: the first pass (nh_csr_check) validates all of them
 // while earlier jobs still issue, and the second (nh_csr_open) opens the bags
-// into the 8-bag window (nh_csr_window), which prefetches indices and weights
-// per slot and interleaves the tokens. Here we keep each job's outcome, share
-// the control reads among the three readers by tag, and land every returned
-// beat in its SECDED buffer.
+// into the window (nh_csr_window), which prefetches indices and weights per
+// slot and interleaves the tokens. A delta job also reads its bag bases in
+// the second pass, on a fourth stream (nh_csr_bases) that hands each bag its
+// base on the way to the window. Here we keep each job's outcome, share the
+// control reads among the four readers by tag, and land every returned beat
+// in its SECDED buffer.
 module nh_csr
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -44,11 +46,13 @@ module nh_csr
     output logic        o_ecc_inject_done
 );
 
-  localparam int READERS = 3;
+  localparam int READERS = 4;
   localparam int READER_CHECK = 0;
   localparam int READER_OPEN = 1;
   localparam int READER_WINDOW = 2;
-  localparam int END_SOURCES = 5;
+  localparam int READER_BASES = 3;
+  localparam int END_SOURCES = 6;
+  localparam int ECC_SUM_W = 3;
   localparam int OFF_ADDR_W = $clog2(OFF_DEPTH);
   localparam int INJECT_BIT_W = $clog2(CODE_W);
 
@@ -109,6 +113,18 @@ module nh_csr
   logic                                                          item_valid;
   logic                                                          item_ready;
   open_item_t                                                    item;
+
+  // Bases
+  logic                                                          bases_start;
+  logic                                                          bases_busy;
+  logic                                                          bases_req_valid;
+  read_req_t                                                     bases_req;
+  logic                                                          land_base;
+  logic                                                          based_valid;
+  logic                                                          based_ready;
+  open_item_t                                                    based;
+  logic                                                          bases_single;
+  logic                                                          bases_double;
 
   // Window
   logic                                                          token_valid;
@@ -171,6 +187,10 @@ module nh_csr
   err_event_t                                                    err_event_r;
   logic                                                          err_load;
   ecc_count_t                                                    ecc_count_r;
+  logic         [              ECC_SUM_W-1:0]                    single_sum;
+  logic         [              ECC_SUM_W-1:0]                    double_sum;
+  logic         [                        1:0]                    single_carry_r;
+  logic         [                        1:0]                    double_carry_r;
 
   // A rejected job and a job without bags skip the offsets check
   assign dispatch_ctx = i_job_ctx[i_dispatch.slot];
@@ -221,6 +241,7 @@ module nh_csr
       .o_rd_entry  (check_rd_entry),
       .i_rd_grant  (off_read && !off_read_open),
       .i_rd_data   (off_word),
+      .i_rd_single (off_single),
       .i_rd_double (off_double),
       .o_beat_valid(check_beat_valid),
       .i_beat_ready(check_beat_ready),
@@ -270,6 +291,7 @@ module nh_csr
       .o_rd_entry  (open_rd_entry),
       .i_rd_grant  (off_read && off_read_open),
       .i_rd_data   (off_word),
+      .i_rd_single (off_single),
       .i_rd_double (off_double),
       .o_beat_valid(open_beat_valid),
       .i_beat_ready(open_beat_ready),
@@ -288,7 +310,7 @@ module nh_csr
       .i_job         (checked_job),
       .o_stream_start(open_stream_start),
       .o_stream_job  (open_stream_job),
-      .i_stream_busy (open_stream_busy),
+      .i_stream_busy (open_stream_busy || bases_busy),
       .i_beat_valid  (open_beat_valid),
       .o_beat_ready  (open_beat_ready),
       .i_beat        (open_beat),
@@ -298,6 +320,36 @@ module nh_csr
       .o_item        (item)
   );
 
+  // Bases of a delta job, read beside its offsets
+  assign bases_start = open_stream_start && open_ctx.delta;
+
+  nh_csr_bases u_bases (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (bases_start),
+      .i_job       (open_stream_job),
+      .i_addr      (open_ctx.bases_addr),
+      .i_count     (open_ctx.num_bags),
+      .i_ending    (ending_r),
+      .o_busy      (bases_busy),
+      .o_req_valid (bases_req_valid),
+      .i_req_take  (commit && reader_grant[READER_BASES]),
+      .o_req       (bases_req),
+      .i_land_valid(land_base),
+      .i_land_entry(land_r.entry),
+      .i_land_last (land_r.last),
+      .i_land_code (land_r.code),
+      .i_item_valid(item_valid),
+      .o_item_ready(item_ready),
+      .i_item      (item),
+      .o_item_valid(based_valid),
+      .i_item_ready(based_ready),
+      .o_item      (based),
+      .o_end       (end_req[5]),
+      .o_ecc_single(bases_single),
+      .o_ecc_double(bases_double)
+  );
+
   // Window and tokens
   nh_csr_window u_window (
       .i_clk           (i_clk),
@@ -305,9 +357,9 @@ module nh_csr
       .i_ending        (ending_r),
       .i_end_reason    (end_reason_r),
       .i_job_quiet     (job_quiet),
-      .i_item_valid    (item_valid),
-      .o_item_ready    (item_ready),
-      .i_item          (item),
+      .i_item_valid    (based_valid),
+      .o_item_ready    (based_ready),
+      .i_item          (based),
       .o_req_valid     (window_req_valid),
       .i_req_take      (commit && reader_grant[READER_WINDOW]),
       .o_req           (window_req),
@@ -325,9 +377,9 @@ module nh_csr
       .o_ecc_double    (window_double)
   );
 
-  // One control read a cycle from the three readers, each on a free tag
-  assign reader_want = {window_req_valid, open_req_valid, check_req_valid};
-  assign reader_req  = {window_req, open_req, check_req};
+  // One control read a cycle from the four readers, each on a free tag
+  assign reader_want = {bases_req_valid, window_req_valid, open_req_valid, check_req_valid};
+  assign reader_req  = {bases_req, window_req, open_req, check_req};
 
   nh_rr_arb #(
       .N(READERS)
@@ -467,6 +519,7 @@ module nh_csr
       && (land_r.kind == KIND_CHECK || land_r.kind == KIND_OPEN);
   assign land_window = i_rst_n && land_valid_r
       && (land_r.kind == KIND_INDEX || land_r.kind == KIND_WEIGHT);
+  assign land_base = i_rst_n && land_valid_r && land_r.kind == KIND_BASE;
 
   // A failed or timed-out beat ends the job that asked for it
   always_comb begin
@@ -660,13 +713,23 @@ module nh_csr
     end
   end
 
-  // ECC counts, at most three reads a cycle
+  // ECC counts. Four words can be counted in one cycle but the count takes
+  // three, so the rest is carried into the next cycle.
+  assign single_sum = ECC_SUM_W'(window_single) + ECC_SUM_W'(off_decode_r && off_single)
+      + ECC_SUM_W'(bases_single) + ECC_SUM_W'(single_carry_r);
+  assign double_sum = ECC_SUM_W'(window_double) + ECC_SUM_W'(off_decode_r && off_double)
+      + ECC_SUM_W'(bases_double) + ECC_SUM_W'(double_carry_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ecc_count_r <= '0;
+      single_carry_r <= '0;
+      double_carry_r <= '0;
     end else begin
-      ecc_count_r.single <= window_single + 2'(off_decode_r && off_single);
-      ecc_count_r.double <= window_double + 2'(off_decode_r && off_double);
+      ecc_count_r.single <= (single_sum > ECC_SUM_W'(3)) ? 2'd3 : single_sum[1:0];
+      ecc_count_r.double <= (double_sum > ECC_SUM_W'(3)) ? 2'd3 : double_sum[1:0];
+      single_carry_r <= (single_sum > ECC_SUM_W'(3)) ? 2'(single_sum - ECC_SUM_W'(3)) : '0;
+      double_carry_r <= (double_sum > ECC_SUM_W'(3)) ? 2'(double_sum - ECC_SUM_W'(3)) : '0;
     end
   end
 
@@ -747,6 +810,15 @@ module nh_csr
   a_record_bag_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> o_err_event.bag == '0)
   else $error("nh_csr: job-level error record with a bag number");
+
+  a_ecc_carry_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      single_carry_r != 2'd3 && double_carry_r != 2'd3)
+  else $error("nh_csr: ECC count carry overflow");
+
+  a_bases_one_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bases_start |-> !bases_busy)
+  else $error("nh_csr: bases stream started while busy");
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_dispatch_ready && !o_ctrl_rd_req_valid

@@ -239,6 +239,10 @@ module nh_csr_check
   assign o_done_valid = state_r == CHECK_DONE;
   assign o_done_job = job_r;
 
+  // Corrected offset words are counted where they are decoded
+  logic unused_bits;
+  assign unused_bits = beat_r.corrected;
+
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == CHECK_IDLE)

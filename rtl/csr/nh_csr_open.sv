@@ -78,6 +78,7 @@ module nh_csr_open
   // Address stage
   logic        [    ADDR_W-1:0] idx_byte;
   logic        [    ADDR_W-1:0] wgt_byte;
+  logic        [           1:0] idx_size;
   logic        [     END_W-1:0] idx_end;
   logic        [     END_W-1:0] wgt_end;
   open_item_t                   bag_item;
@@ -174,13 +175,12 @@ module nh_csr_open
     end
   end
 
-  // Beats of the bag's indices and weights
-  assign idx_byte = ctx.indices_addr + (ctx.idx64 ? (ADDR_W'(bag_start_r) << 3)
-                                                  : (ADDR_W'(bag_start_r) << 2));
+  // Beats of the bag's indices or codes and of its weights
+  assign idx_size = idx_size_log(ctx.idx64, ctx.delta, ctx.code_w);
+  assign idx_byte = ctx.indices_addr + (ADDR_W'(bag_start_r) << idx_size);
   assign wgt_byte = ctx.weights_addr + (ADDR_W'(bag_start_r) << 2);
-  assign idx_end = END_W'(idx_byte[BEAT_BYTES_W-1:0])
-      + (ctx.idx64 ? (END_W'(bag_len_r) << 3) : (END_W'(bag_len_r) << 2)) - 1'b1;
-  assign wgt_end = END_W'(wgt_byte[BEAT_BYTES_W-1:0]) + (END_W'(bag_len_r) << 2) - 1'b1;
+  assign idx_end  = END_W'(idx_byte[BEAT_BYTES_W-1:0]) + (END_W'(bag_len_r) << idx_size) - 1'b1;
+  assign wgt_end  = END_W'(wgt_byte[BEAT_BYTES_W-1:0]) + (END_W'(bag_len_r) << 2) - 1'b1;
 
   always_comb begin
     bag_item = '0;
@@ -189,10 +189,11 @@ module nh_csr_open
     bag_item.bag.len = bag_len_r;
     bag_item.bag.pos = bag_start_r;
     bag_item.bag.idx64 = ctx.idx64;
+    bag_item.bag.delta = ctx.delta;
+    bag_item.bag.code_w = ctx.delta ? ctx.code_w : CODE_8;
     bag_item.bag.wsum = ctx.pool == POOL_WSUM;
     bag_item.bag.idx_addr = idx_byte[ADDR_W-1:BEAT_BYTES_W];
-    bag_item.bag.idx_lane = ctx.idx64 ? LANE_W'(idx_byte[BEAT_BYTES_W-1:3])
-                                      : idx_byte[BEAT_BYTES_W-1:2];
+    bag_item.bag.idx_lane = IDX_LANE_W'(idx_byte[BEAT_BYTES_W-1:0] >> idx_size);
     bag_item.bag.wgt_addr = wgt_byte[ADDR_W-1:BEAT_BYTES_W];
     bag_item.bag.wgt_lane = wgt_byte[BEAT_BYTES_W-1:2];
     if (bag_len_r != '0) begin
@@ -224,7 +225,7 @@ module nh_csr_open
   end
 
   logic unused_bits;
-  assign unused_bits = ^{ctx, i_beat.pos, i_beat.last};
+  assign unused_bits = ^{ctx, i_beat.pos, i_beat.last, i_beat.corrected};
 
   assign o_item_valid = out_valid_r;
   assign o_item = out_r;

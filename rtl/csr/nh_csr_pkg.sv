@@ -8,6 +8,9 @@ package nh_csr_pkg;
   localparam int LANE_W = 3;
   localparam int LANES_32 = 8;
   localparam int LANES_64 = 4;
+
+  // Index lanes go down to single bytes for 8-bit delta codes
+  localparam int IDX_LANE_W = 5;
   localparam int BURST_MAX = 16;
   localparam int BURST_W = 5;
   localparam int BEATS_W = 15;
@@ -44,11 +47,12 @@ package nh_csr_pkg;
   // Largest gap between two offsets
   localparam logic [31:0] BAG_LEN_MAX = 32'd65535;
 
-  typedef enum logic [1:0] {
-    KIND_CHECK  = 2'd0,
-    KIND_OPEN   = 2'd1,
-    KIND_INDEX  = 2'd2,
-    KIND_WEIGHT = 2'd3
+  typedef enum logic [2:0] {
+    KIND_CHECK  = 3'd0,
+    KIND_OPEN   = 3'd1,
+    KIND_INDEX  = 3'd2,
+    KIND_WEIGHT = 3'd3,
+    KIND_BASE   = 3'd4
   } read_kind_e;
 
   // One burst wanted by a reader
@@ -88,6 +92,7 @@ package nh_csr_pkg;
     logic [LANE_W-1:0] lane_hi;
     logic [OFF_POS_W-1:0] pos;
     logic last;
+    logic corrected;
     logic uncorrectable;
   } off_beat_t;
 
@@ -98,10 +103,13 @@ package nh_csr_pkg;
     logic [BAG_LEN_W-1:0] len;
     logic [POS_W-1:0] pos;
     logic idx64;
+    logic delta;
+    code_w_e code_w;
+    logic [ROW_NUM_W-1:0] base;
     logic wsum;
     logic [BEAT_ADDR_W-1:0] idx_addr;
     logic [BEATS_W-1:0] idx_beats;
-    logic [LANE_W-1:0] idx_lane;
+    logic [IDX_LANE_W-1:0] idx_lane;
     logic [BEAT_ADDR_W-1:0] wgt_addr;
     logic [BEATS_W-1:0] wgt_beats;
     logic [LANE_W-1:0] wgt_lane;
@@ -123,15 +131,24 @@ package nh_csr_pkg;
   // A token on its way through the buffer read
   typedef struct packed {
     token_t token;
-    logic [LANE_W-1:0] idx_lane;
+    logic [IDX_LANE_W-1:0] idx_lane;
     logic [LANE_W-1:0] wgt_lane;
     logic idx64;
+    logic delta;
+    code_w_e code_w;
+    logic [ROW_NUM_W-1:0] base;
     logic read_idx;
     logic read_wgt;
     logic idx_first_use;
     logic wgt_first_use;
     logic [POS_W-1:0] pos;
   } pick_t;
+
+  // A bag's base on its way to the window
+  typedef struct packed {
+    logic [ROW_NUM_W-1:0] value;
+    logic [BAG_W-1:0] bag;
+  } base_t;
 
   // A request to end a job early
   typedef struct packed {
@@ -140,5 +157,32 @@ package nh_csr_pkg;
     err_reason_e reason;
     logic [POS_W-1:0] pos;
   } end_req_t;
+
+  // Index lanes in a 32-byte beat, as a power of two: 4 of int64, 8 of int32,
+  // and 32, 16 or 8 delta codes
+  function automatic logic [2:0] idx_lanes_log(input logic idx64, input logic delta,
+                                               input code_w_e code_w);
+    if (delta) begin
+      unique case (code_w)
+        CODE_8:  return 3'd5;
+        CODE_16: return 3'd4;
+        default: return 3'd3;
+      endcase
+    end
+    return idx64 ? 3'd2 : 3'd3;
+  endfunction
+
+  // Bytes of one index or code, as a power of two
+  function automatic logic [1:0] idx_size_log(input logic idx64, input logic delta,
+                                              input code_w_e code_w);
+    if (delta) begin
+      unique case (code_w)
+        CODE_8:  return 2'd0;
+        CODE_16: return 2'd1;
+        default: return 2'd2;
+      endcase
+    end
+    return idx64 ? 2'd3 : 2'd2;
+  endfunction
 
 endpackage

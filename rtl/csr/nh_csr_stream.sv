@@ -36,6 +36,7 @@ module nh_csr_stream
     output logic [OFF_ENTRY_W-1:0] o_rd_entry,
     input  logic                   i_rd_grant,
     input  logic [     WORD_W-1:0] i_rd_data,
+    input  logic                   i_rd_single,
     input  logic                   i_rd_double,
 
     // Beats in order
@@ -290,6 +291,7 @@ module nh_csr_stream
     out_data.lane_hi = pipe_info_r[1].lane_hi;
     out_data.pos = pipe_info_r[1].pos;
     out_data.last = pipe_info_r[1].last;
+    out_data.corrected = i_rd_single;
     out_data.uncorrectable = i_rd_double;
   end
 

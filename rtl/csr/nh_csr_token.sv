@@ -1,8 +1,9 @@
 // Buffer read and decode for picked tokens. The index and weight words are
 // read in the pick cycle, registered, and decoded in the next stage, where
 // the lane is selected and an uncorrectable word turns the token into a
-// poisoned marker. Tokens then wait in a four-entry queue, and the pick is
-// held back while that queue and the two stages could not take one more.
+// poisoned marker. A third stage (nh_csr_decode) turns delta codes into row
+// numbers. Tokens then wait in a five-entry queue, and the pick is held back
+// while that queue and the three stages could not take one more.
 module nh_csr_token
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -35,7 +36,7 @@ module nh_csr_token
     output logic     [1:0] o_ecc_double
 );
 
-  localparam int TOKEN_DEPTH = 4;
+  localparam int TOKEN_DEPTH = 5;
   localparam int TOKEN_COUNT_W = $clog2(TOKEN_DEPTH + 1);
   localparam int KILL_STAGES = 2;
 
@@ -62,6 +63,10 @@ module nh_csr_token
   logic   [  KILL_STAGES-1:0][JOB_SLOT_W-1:0] kill_job_r;
   logic                                       token_killed;
   token_t                                     token_out;
+  logic   [             63:0]                 lane_value;
+  logic                                       decode;
+  logic                                       t3_valid;
+  token_t                                     t3_token;
   logic                                       token_push_ready;
   logic   [TOKEN_COUNT_W-1:0]                 token_count;
   logic                                       unused_token_empty;
@@ -171,11 +176,25 @@ module nh_csr_token
     token_killed = token_killed && t2_valid_r && !t2_r.token.eoj;
   end
 
+  // Index or code of the lane, sign-extended
+  always_comb begin
+    logic [2:0] lane_32;
+    lane_32 = t2_r.idx_lane[2:0];
+    if (t2_r.delta && t2_r.code_w == CODE_8) begin
+      lane_value = 64'(signed'(idx_word[t2_r.idx_lane*8+:8]));
+    end else if (t2_r.delta && t2_r.code_w == CODE_16) begin
+      lane_value = 64'(signed'(idx_word[t2_r.idx_lane[3:0]*16+:16]));
+    end else if (!t2_r.delta && t2_r.idx64) begin
+      lane_value = idx_word[t2_r.idx_lane[1:0]*64+:64];
+    end else begin
+      lane_value = 64'(signed'(idx_word[lane_32*32+:32]));
+    end
+  end
+
   always_comb begin
     token_out = t2_r.token;
     if (t2_r.read_idx) begin
-      token_out.index = t2_r.idx64 ? idx_word[t2_r.idx_lane[1:0]*64+:64]
-          : {{32{idx_word[t2_r.idx_lane*32+31]}}, idx_word[t2_r.idx_lane*32+:32]};
+      token_out.index = lane_value;
     end
     if (t2_r.read_wgt) begin
       token_out.weight = wgt_word[t2_r.wgt_lane*32+:32];
@@ -203,15 +222,29 @@ module nh_csr_token
   assign o_ecc_double = 2'(t2_valid_r && t2_r.read_idx && t2_r.idx_first_use && idx_double)
       + 2'(t2_valid_r && t2_r.read_wgt && t2_r.wgt_first_use && wgt_double);
 
+  // Row numbers of delta tokens
+  assign decode = t2_r.delta && t2_r.read_idx && !token_bad && !token_killed;
+
+  nh_csr_decode u_decode (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (t2_valid_r),
+      .i_token (token_out),
+      .i_decode(decode),
+      .i_base  (t2_r.base),
+      .o_valid (t3_valid),
+      .o_token (t3_token)
+  );
+
   nh_fifo #(
       .WIDTH($bits(token_t)),
       .DEPTH(TOKEN_DEPTH)
   ) u_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(t2_valid_r),
+      .i_push_valid(t3_valid),
       .o_push_ready(token_push_ready),
-      .i_push_data (token_out),
+      .i_push_data (t3_token),
       .o_pop_valid (o_token_valid),
       .i_pop_ready (i_token_ready),
       .o_pop_data  (o_token),
@@ -220,8 +253,8 @@ module nh_csr_token
       .o_full      (unused_token_full)
   );
 
-  assign o_credit = (token_count + TOKEN_COUNT_W'(t1_valid_r) + TOKEN_COUNT_W'(t2_valid_r))
-      < TOKEN_COUNT_W'(TOKEN_DEPTH);
+  assign o_credit = (token_count + TOKEN_COUNT_W'(t1_valid_r) + TOKEN_COUNT_W'(t2_valid_r)
+      + TOKEN_COUNT_W'(t3_valid)) < TOKEN_COUNT_W'(TOKEN_DEPTH);
 
   // Jobs with a token still being read, so that their end waits for a late
   // uncorrectable word
@@ -241,7 +274,7 @@ module nh_csr_token
   else $error("nh_csr_token: token picked without room");
 
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) t2_valid_r |-> token_push_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) t3_valid |-> token_push_ready)
   else $error("nh_csr_token: token queue overflow");
 
   a_token_stable :

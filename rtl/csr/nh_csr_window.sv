@@ -81,8 +81,9 @@ module nh_csr_window
   logic      [ WINDOW_SLOTS-1:0][    BAG_LEN_W-1:0]                   left_nxt;
   logic      [ WINDOW_SLOTS-1:0][        POS_W-1:0]                   pos_r;
   logic      [ WINDOW_SLOTS-1:0][        POS_W-1:0]                   pos_nxt;
-  logic      [ WINDOW_SLOTS-1:0][       LANE_W-1:0]                   idx_lane_r;
-  logic      [ WINDOW_SLOTS-1:0][       LANE_W-1:0]                   idx_lane_nxt;
+  logic      [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                   idx_lane_r;
+  logic      [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                   idx_lane_nxt;
+  logic      [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                   idx_lane_max;
   logic      [ WINDOW_SLOTS-1:0][       LANE_W-1:0]                   wgt_lane_r;
   logic      [ WINDOW_SLOTS-1:0][       LANE_W-1:0]                   wgt_lane_nxt;
   logic      [ WINDOW_SLOTS-1:0]                                      started_r;
@@ -117,7 +118,7 @@ module nh_csr_window
   logic                                                               pf_take;
   logic      [      BURST_W-1:0]                                      take_beats;
   logic      [      BEATS_W-1:0]                                      take_done;
-  logic                                                               take_wide;
+  logic      [              2:0]                                      take_lanes_log;
   bag_t                                                               take_bag;
 
   // Close order
@@ -266,6 +267,9 @@ module nh_csr_window
       pick.idx_lane = idx_lane_r[pick_slot];
       pick.wgt_lane = wgt_lane_r[pick_slot];
       pick.idx64 = pick_bag.idx64;
+      pick.delta = pick_bag.delta;
+      pick.code_w = pick_bag.code_w;
+      pick.base = pick_bag.base;
       pick.read_idx = !pick_empty;
       pick.read_wgt = !pick_empty && pick_bag.wsum;
       pick.idx_first_use = !started_r[pick_slot] || idx_lane_r[pick_slot] == '0;
@@ -284,6 +288,15 @@ module nh_csr_window
     end
     if (pick_row && pick_last) begin
       pop[pick_slot] = 1'b1;
+    end
+  end
+
+  // Last index lane of a beat for each slot's head bag
+  always_comb begin
+    for (int slot = 0; slot < WINDOW_SLOTS; slot++) begin
+      idx_lane_max[slot] =
+          IDX_LANE_W'((6'd1 << idx_lanes_log(queue_r[slot][0].idx64, queue_r[slot][0].delta,
+                                             queue_r[slot][0].code_w)) - 1'b1);
     end
   end
 
@@ -340,10 +353,10 @@ module nh_csr_window
     take_bag = (pf_state_r[kind][slot] == PF_NXT) ? queue_r[slot][1] : queue_r[slot][0];
     if (kind) begin
       take_done = take_bag.wgt_beats - pf_left_r[kind][slot];
-      take_wide = 1'b0;
+      take_lanes_log = 3'd3;
     end else begin
       take_done = take_bag.idx_beats - pf_left_r[kind][slot];
-      take_wide = take_bag.idx64;
+      take_lanes_log = idx_lanes_log(take_bag.idx64, take_bag.delta, take_bag.code_w);
     end
     o_req = '0;
     o_req.addr = pf_addr_r[kind][slot];
@@ -354,8 +367,8 @@ module nh_csr_window
     o_req.entry = OFF_ENTRY_W'(write_ptr_r[kind][slot]);
     o_req.pos = take_bag.pos;
     if (take_done != '0) begin
-      o_req.pos = take_bag.pos + (POS_W'(take_done) << (take_wide ? 2 : 3))
-          - POS_W'(kind ? take_bag.wgt_lane : take_bag.idx_lane);
+      o_req.pos = take_bag.pos + (POS_W'(take_done) << take_lanes_log)
+          - (kind ? POS_W'(take_bag.wgt_lane) : POS_W'(take_bag.idx_lane));
     end
   end
 
@@ -399,8 +412,7 @@ module nh_csr_window
         left_nxt[slot] = left_r[slot] - 1'b1;
         pos_nxt[slot] = pos_r[slot] + 1'b1;
         started_nxt[slot] = 1'b1;
-        if (pick_last || idx_lane_r[slot] == (queue_r[slot][0].idx64 ? LANE_W'(LANES_64 - 1)
-                                                                       : LANE_W'(LANES_32 - 1))) begin
+        if (pick_last || idx_lane_r[slot] == idx_lane_max[slot]) begin
           idx_lane_nxt[slot] = '0;
           landed_nxt[KIND_IDX][slot][read_ptr_r[KIND_IDX][slot]] = 1'b0;
           read_ptr_nxt[KIND_IDX][slot] = read_ptr_r[KIND_IDX][slot] + 1'b1;
