@@ -4,17 +4,17 @@ from . import fp
 from .formats import (ADDR_LIMIT, SECTOR_BYTES, Fmt, Opcode, OutFmt, Pool, Ram, Reason, Status, TableDesc,
                       decode_row, encode_output, out_elem_bytes, poison_row, row_bytes, sectors)
 from .job import (WINDOW_BAGS, BagResult, EarlyEnd, JobModel, JobResult, StreamPacket, bag_of_position,
-                  check_early_end, invalidated_sectors, stream_packet)
+                  check_early_end, decode_delta, invalidated_sectors, stream_packet)
 from .memory import SparseMemory
-from .records import (DISPATCH_REASONS, INDEX_REASONS, ROW_REASONS, CompletionRecord, ErrorRecord, JobDesc,
-                      check_log_groups, log_group, tuser_pack, tuser_unpack)
+from .records import (DISPATCH_REASONS, INDEX_REASONS, ROW_REASONS, VERSION, VERSION_1_0, CompletionRecord,
+                      ErrorRecord, JobDesc, check_log_groups, log_group, tuser_pack, tuser_unpack)
 from .watchdog import row_read_retired, stored_limit
 
 __all__ = [
     "ADDR_LIMIT", "BagResult", "CompletionRecord", "DISPATCH_REASONS", "EarlyEnd", "ErrorRecord", "Fmt",
     "INDEX_REASONS", "JobDesc", "JobModel", "JobResult", "Opcode", "OutFmt", "Pool", "ROW_REASONS", "Ram", "Reason",
-    "SECTOR_BYTES", "SparseMemory", "Status", "StreamPacket", "TableDesc", "WINDOW_BAGS", "bag_of_position",
-    "check_early_end", "check_log_groups", "decode_row", "encode_output", "fp", "invalidated_sectors", "log_group",
-    "out_elem_bytes", "poison_row", "row_bytes", "row_read_retired", "sectors", "stored_limit", "stream_packet",
-    "tuser_pack", "tuser_unpack",
+    "SECTOR_BYTES", "SparseMemory", "Status", "StreamPacket", "TableDesc", "WINDOW_BAGS", "bag_of_position", "VERSION",
+    "VERSION_1_0", "check_early_end", "check_log_groups", "decode_delta", "decode_row", "encode_output", "fp",
+    "invalidated_sectors", "log_group", "out_elem_bytes", "poison_row", "row_bytes", "row_read_retired", "sectors",
+    "stored_limit", "stream_packet", "tuser_pack", "tuser_unpack",
 ]

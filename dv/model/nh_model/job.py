@@ -8,6 +8,8 @@ from .formats import (ADDR_LIMIT, MAX_BAG_LEN, SECTOR_BYTES, Fmt, Opcode, OutFmt
 from .records import CompletionRecord, ErrorRecord, JobDesc, tuser_pack
 
 STREAM_BEAT_BYTES = 64
+# Delta row numbers are unsigned 32-bit
+ROW_NUMBER_LIMIT = 1 << 32
 # Of two failed writes of one bag, the first one here is the job's first error
 WRITE_RANK = (Reason.OUT_WRITE, Reason.OUT_TIMEOUT)
 
@@ -94,6 +96,16 @@ def _signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
+def decode_delta(base, codes):
+    """Row numbers of a delta bag: the base plus the running sum of its signed codes, modulo 2^32."""
+    rows = []
+    row = base
+    for code in codes:
+        row = (row + code) % ROW_NUMBER_LIMIT
+        rows.append(row)
+    return rows
+
+
 class JobModel:
     """Runs jobs against a byte memory (anything with read(address, length))."""
 
@@ -110,30 +122,50 @@ class JobModel:
     # Dispatch checks
 
     def field_check(self, desc, table):
-        """Reason of a descriptor rejected at dispatch, or NONE."""
+        """Reason of a descriptor rejected at dispatch, or NONE.
+
+        The checks that need the table's DIM come after the table check, so
+        they are made here only when table is a valid snapshot.
+        """
+        reason = self.early_field_check(desc)
+        if reason != Reason.NONE or desc.opcode != Opcode.JOB or table is None:
+            return reason
+        return self.output_check(desc, table)
+
+    @staticmethod
+    def early_field_check(desc):
+        """Checks 1 and 2 of dispatch, which come ahead of the table check."""
         if desc.opcode not in (Opcode.JOB, Opcode.INV_RANGE, Opcode.INV_ALL):
             return Reason.BAD_FIELD
         if desc.opcode != Opcode.JOB:
             return Reason.NONE
         if desc.out_fmt == 3:
             return Reason.BAD_FIELD
-        if desc.offsets % desc.elem_bytes or desc.indices % desc.elem_bytes:
+        if desc.offsets % desc.elem_bytes:
+            return Reason.BAD_FIELD
+        if desc.delta:
+            if desc.code_w == 3 or desc.indices % desc.code_bytes or desc.bases % 4:
+                return Reason.BAD_FIELD
+        elif desc.indices % desc.elem_bytes:
             return Reason.BAD_FIELD
         if desc.pool == Pool.WSUM and desc.weights % 4:
             return Reason.BAD_FIELD
-        if desc.dest == 0:
-            if desc.out_base % 4 or desc.out_stride % 4:
-                return Reason.BAD_FIELD
-            # The output row size needs the table's DIM. With no valid table we
-            # skip these two and let the table check reject the job.
-            if table is not None:
-                size = table.dim * out_elem_bytes(desc.out_fmt)
-                if desc.out_stride < size:
-                    return Reason.BAD_FIELD
-                if desc.bags and desc.out_base + (desc.bags - 1) * desc.out_stride + size > ADDR_LIMIT:
-                    return Reason.BAD_FIELD
+        if desc.dest == 0 and (desc.out_base % 4 or desc.out_stride % 4):
+            return Reason.BAD_FIELD
         if desc.pool == Pool.WSUM and not desc.has_weights:
             return Reason.NO_WEIGHTS
+        return Reason.NONE
+
+    @staticmethod
+    def output_check(desc, table):
+        """Check 4 of dispatch: the output rows against the table's DIM."""
+        if desc.dest != 0:
+            return Reason.NONE
+        size = table.dim * out_elem_bytes(desc.out_fmt)
+        if desc.out_stride < size:
+            return Reason.BAD_FIELD
+        if desc.bags and desc.out_base + (desc.bags - 1) * desc.out_stride + size > ADDR_LIMIT:
+            return Reason.BAD_FIELD
         return Reason.NONE
 
     def read_offsets(self, desc):
@@ -185,6 +217,17 @@ class JobModel:
                 return self.row_faults[sector]
         return None
 
+    def bag_rows(self, desc, bag, start, end):
+        """Row numbers of positions start to end - 1: the indices, or the decoded delta codes."""
+        size = desc.index_bytes
+        data = self.memory.read(desc.indices + start * size, (end - start) * size) if end > start else b""
+        values = [_signed(int.from_bytes(data[k * size:(k + 1) * size], "little"), 8 * size)
+                  for k in range(end - start)]
+        if not desc.delta:
+            return values
+        base = int.from_bytes(self.memory.read(desc.bases + 4 * bag, 4), "little")
+        return decode_delta(base, values)
+
     # Jobs
 
     def run(self, desc, queue, table, table_reason=Reason.TABLE_INVALID, offsets_failure=None, write_failures=None):
@@ -206,13 +249,16 @@ class JobModel:
             result.errors.append(ErrorRecord(reason, queue, desc.tag, 0, record_table, index))
             return result
 
-        reason = self.field_check(desc, table)
+        reason = self.early_field_check(desc)
         if reason != Reason.NONE:
             return reject(reason)
         if desc.opcode != Opcode.JOB:
             return result
         if table is None:
             return reject(table_reason)
+        reason = self.output_check(desc, table)
+        if reason != Reason.NONE:
+            return reject(reason)
         result.out_row_bytes = table.dim * out_elem_bytes(desc.out_fmt)
         if desc.bags == 0:
             return result
@@ -258,17 +304,14 @@ class JobModel:
     def run_bag(self, desc, queue, table, bag, start, end):
         result = BagResult(bag=bag, data=b"")
         pool = Pool(desc.pool)
-        indices = b""
-        if end > start:
-            indices = self.memory.read(desc.indices + start * desc.elem_bytes, (end - start) * desc.elem_bytes)
+        rows = self.bag_rows(desc, bag, start, end)
         weights = b""
         if pool == Pool.WSUM and end > start:
             weights = self.memory.read(desc.weights + 4 * start, 4 * (end - start))
 
         acc = None
         for k in range(end - start):
-            index = _signed(int.from_bytes(indices[k * desc.elem_bytes:(k + 1) * desc.elem_bytes], "little"),
-                            8 * desc.elem_bytes)
+            index = rows[k]
             record_index = index & ((1 << 64) - 1)
 
             if index < 0 or index > table.last_row:
@@ -327,7 +370,8 @@ class EarlyEnd:
     """An early end a job may take: its status, its reason and where the failure was.
 
     cause is "abort", "bag" (an index or weight read or buffer word, made for
-    one bag) or "offsets" (the second offsets pass). first_position, when
+    one bag), "base" (a base read or base buffer word of a delta job) or
+    "offsets" (the second offsets pass). first_position, when
     known, is the array position of the first element of the failed read, so
     that the record's INDEX can be checked against it.
     """
@@ -404,6 +448,16 @@ def check_early_end(result, observed, record, early):
         if failed >= count:
             problems.append(f"bag {failed}, the one the failed read was for, was not output")
         high = min(high, failed)
+    elif early.cause == "base":
+        # p is the first base position of the read or word, and bag p never opened
+        if early.first_position is not None and position != max(early.first_position, 0):
+            problems.append(f"record INDEX {position}, but the failed base read or word starts at position "
+                            f"{early.first_position}")
+        if position >= bags:
+            problems.append(f"record INDEX {position} is no base position of a job of {bags} bags")
+        if count > position:
+            problems.append(f"{count} bags output after the base at position {position} failed")
+        high = min(high, position)
     elif early.cause == "offsets":
         if early.first_position is not None and position != max(early.first_position, 0):
             problems.append(f"record INDEX {position}, but the failed offsets read starts at position "

@@ -4,6 +4,10 @@ from dataclasses import dataclass, field, fields
 
 from .formats import ADDR_LIMIT, Reason
 
+# VERSION register: major 1, minor 1, which adds FP8 rows and delta codes
+VERSION = 0x00010100
+VERSION_1_0 = 0x00010000
+
 
 def _word(data, index):
     return int.from_bytes(data[4 * index:4 * index + 4], "little")
@@ -23,6 +27,8 @@ class JobDesc:
     idx64: int = 0
     skip: int = 0
     has_weights: int = 0
+    delta: int = 0
+    code_w: int = 0
     tag: int = 0
     bags: int = 0
     offsets: int = 0
@@ -30,6 +36,7 @@ class JobDesc:
     weights: int = 0
     out_base: int = 0
     out_stride: int = 0
+    bases: int = 0
     # Invalidate range, in words 2 to 5
     inv_start: int = 0
     inv_end: int = 0
@@ -40,7 +47,8 @@ class JobDesc:
         words = [0] * 16
         words[0] = ((self.opcode & 0xF) | ((self.table & 0x3F) << 8) | ((self.pool & 3) << 16)
                     | ((self.out_fmt & 3) << 18) | ((self.dest & 1) << 20) | ((self.idx64 & 1) << 21)
-                    | ((self.skip & 1) << 22) | ((self.has_weights & 1) << 23))
+                    | ((self.skip & 1) << 22) | ((self.has_weights & 1) << 23) | ((self.delta & 1) << 24)
+                    | ((self.code_w & 3) << 25))
         words[1] = (self.tag & 0xFFFF) | ((self.bags & 0xFFFF) << 16)
         if self.opcode == 2:
             pairs = [(2, self.inv_start), (4, self.inv_end)]
@@ -50,7 +58,10 @@ class JobDesc:
             words[index] = value & 0xFFFFFFFF
             words[index + 1] = (value >> 32) & 0xFFFF
         words[10] = self.out_stride & 0xFFFFFFFF
+        words[12] = self.bases & 0xFFFFFFFF
+        words[13] = (self.bases >> 32) & 0xFFFF
         data = bytearray(b"".join(w.to_bytes(4, "little") for w in words))
+        # Reserved bits land over BASES too, which only a delta job reads
         data[44:44 + len(self.reserved)] = self.reserved[:20]
         return bytes(data)
 
@@ -67,6 +78,8 @@ class JobDesc:
             idx64=(w0 >> 21) & 1,
             skip=(w0 >> 22) & 1,
             has_weights=(w0 >> 23) & 1,
+            delta=(w0 >> 24) & 1,
+            code_w=(w0 >> 25) & 3,
             tag=w1 & 0xFFFF,
             bags=(w1 >> 16) & 0xFFFF,
             offsets=_addr(data, 2),
@@ -74,6 +87,7 @@ class JobDesc:
             weights=_addr(data, 6),
             out_base=_addr(data, 8),
             out_stride=_word(data, 10),
+            bases=_addr(data, 12),
         )
         desc.inv_start = desc.offsets
         desc.inv_end = desc.indices
@@ -82,6 +96,16 @@ class JobDesc:
     @property
     def elem_bytes(self):
         return 8 if self.idx64 else 4
+
+    @property
+    def code_bytes(self):
+        """Size of one delta code; CODE_W 3 has none and fails the dispatch checks."""
+        return {0: 1, 1: 2, 2: 4}.get(self.code_w, 0)
+
+    @property
+    def index_bytes(self):
+        """Size of one element of the index array."""
+        return self.code_bytes if self.delta else self.elem_bytes
 
 
 @dataclass
