@@ -350,17 +350,23 @@ class Env:
 
     # Jobs
 
-    def job_arrays(self, bags, idx64=False, weights=False):
-        """Write offsets, indices and weights for a list of bags of indices; returns their addresses."""
+    def job_arrays(self, bags, idx64=False, weights=False, code_bytes=0):
+        """Write offsets, indices and weights for a list of bags of indices; returns their addresses.
+
+        With code_bytes the bags hold delta codes of that size instead of indices.
+        """
         size = 8 if idx64 else 4
+        index_size = code_bytes or size
         offsets = [0]
         for bag in bags:
             offsets.append(offsets[-1] + len(bag))
         indices = [i for bag in bags for i in bag]
         offsets_at = self.alloc(size * len(offsets), 64, self.rng.choice([0, size, 32]))
-        indices_at = self.alloc(size * max(len(indices), 1), 64, self.rng.choice([0, size, 32]))
+        indices_at = self.alloc(index_size * max(len(indices), 1), 64,
+                                self.rng.choice([0, index_size, 3 * index_size, 32]))
         self.mem.write(offsets_at, b"".join((o & ((1 << 8 * size) - 1)).to_bytes(size, "little") for o in offsets))
-        self.mem.write(indices_at, b"".join((i & ((1 << 8 * size) - 1)).to_bytes(size, "little") for i in indices))
+        self.mem.write(indices_at, b"".join((i & ((1 << 8 * index_size) - 1)).to_bytes(index_size, "little")
+                                            for i in indices))
         weights_at = 0
         if weights:
             weights_at = self.alloc(4 * max(len(indices), 1), 64, self.rng.choice([0, 4, 32]))
@@ -381,13 +387,22 @@ class Env:
         self.mem.write(desc.out_base, bytes([0xA5]) * (max(desc.bags, 1) * desc.out_stride))
 
     def make_job(self, table_number, bags, tag, pool=0, out_fmt=0, dest=0, idx64=0, skip=0, weights=None,
-                 **fields):
+                 bases=None, code_w=0, **fields):
+        """A job descriptor with its arrays in memory. With bases (one unsigned 32-bit base per bag) the
+        job is a delta job and bags holds its codes of size CODE_W."""
         table = self.tables.get(table_number)
         has_weights = weights is not None
-        offsets, indices, weights_at = self.job_arrays(bags, idx64, weights if has_weights else False)
+        delta = bases is not None
+        code_bytes = {0: 1, 1: 2}.get(code_w, 4) if delta else 0
+        offsets, indices, weights_at = self.job_arrays(bags, idx64, weights if has_weights else False, code_bytes)
         desc = JobDesc(opcode=1, table=table_number, pool=pool, out_fmt=out_fmt, dest=dest, idx64=idx64, skip=skip,
                        has_weights=int(has_weights), tag=tag, bags=len(bags), offsets=offsets, indices=indices,
                        weights=weights_at)
+        if delta:
+            desc.delta = 1
+            desc.code_w = code_w
+            desc.bases = self.alloc(4 * max(len(bases), 1), 64, self.rng.choice([0, 4, 28, 32]))
+            self.mem.write(desc.bases, b"".join((b & 0xFFFF_FFFF).to_bytes(4, "little") for b in bases))
         for name, value in fields.items():
             setattr(desc, name, value)
         if dest == 0 and table is not None:
