@@ -123,6 +123,8 @@ module nh_tb_top
     input  logic [32+CTRL_ID_W-1:0] ctrl_ar_release,
     // {count, address} of the last output write response
     output logic [   32+ADDR_W-1:0] out_b_ended,
+    // Delta cover points, one cycle each once the bench has checked the job
+    input  logic [            15:0] delta_cover,
 
     // Protocol violations seen by the checks below
     output int protocol_errors
@@ -624,6 +626,11 @@ module nh_tb_top
   int id_errors[3];
   logic [32+ADDR_W-1:0] ctrl_ar_ended;
   logic [32+ADDR_W-1:0] ctrl_aw_ended;
+
+  nh_tb_delta_cover u_delta_cover (
+      .i_clk   (clk),
+      .i_events(delta_cover)
+  );
 
   nh_tb_id_check #(
       .ID_W  (CTRL_ID_W),

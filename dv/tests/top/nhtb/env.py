@@ -12,7 +12,7 @@ from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiWr
 
 from nh_model import ErrorRecord, JobDesc, JobModel, Reason, SparseMemory, TableDesc, check_log_groups, log_group
 
-from . import regs
+from . import cover, regs
 from .ctrl import CtrlReadSlave, FaultList, LoggedTarget, WriteSlave
 from .hbm import Hbm, held_number
 from .scoreboard import Scoreboard
@@ -81,6 +81,7 @@ class Env:
         dut.rst_n.value = 0
         for name in IDLE_INPUTS:
             getattr(dut, name).value = 0
+        dut.delta_cover.value = 0
         # The bench counts cycles from the first edge after this
         dut.cycle_start.value = 1
         dut.watchdog_at.value = max_cycles
@@ -604,6 +605,7 @@ class Env:
             for problem in problems[:40]:
                 self.dut._log.error(problem)
             self.fail(f"{len(problems)} problems, first: {problems[0]}")
+        await cover.raise_points(self, checked)
 
     async def finish(self, **kwargs):
         await self.check(final=True, **kwargs)
