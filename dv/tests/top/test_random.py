@@ -118,6 +118,26 @@ def random_bags(env, table, faulty, idx64, fault_rate, forced):
     return bags
 
 
+def as_delta(rng, bags, code_w):
+    """Bases and codes that decode to the bags' indices modulo 2^32, in codes of CODE_W or wider."""
+    rows = [[index % (1 << 32) for index in bag] for bag in bags]
+    for width in range(code_w, 3):
+        half = 1 << (8 << width) - 1
+        bases, codes = [], []
+        for bag in rows:
+            previous = (bag[0] - rng.randint(-half, half - 1)) % (1 << 32) if bag else rng.getrandbits(32)
+            bases.append(previous)
+            steps = []
+            for row in bag:
+                step = (row - previous) % (1 << 32)
+                steps.append(step - (1 << 32) if step >= 1 << 31 else step)
+                previous = row
+            codes.append(steps)
+        if all(-half <= step < half for steps in codes for step in steps):
+            return bases, codes, width
+    raise AssertionError("32-bit codes reach every row")
+
+
 def random_weights(rng, count):
     return [rng.choice(WEIGHT_SPECIALS) if rng.random() < 0.05 else
             ((rng.getrandbits(1) << 31) | (rng.randint(118, 130) << 23) | rng.getrandbits(23))
@@ -137,6 +157,8 @@ class JobMaker:
         self.dests = deck(rng, [0, 1])
         self.widths = deck(rng, [0, 1, 0, 1, 1])
         self.skips = deck(rng, [0, 1])
+        # Half the jobs without a forced fault carry delta codes of each width
+        self.codes = deck(rng, [None, None, None, 0, 1, 2])
         # Faults every run must see, placed in the first jobs
         self.forced = ["poison", Reason.ROW_SLVERR, "skip", Reason.ROW_DECERR, Reason.ROW_TIMEOUT]
 
@@ -154,8 +176,13 @@ class JobMaker:
         weights = None
         if pool == Pool.WSUM or rng.random() < 0.25:
             weights = random_weights(rng, sum(len(bag) for bag in bags))
+        delta = {}
+        code_w = next(self.codes)
+        if code_w is not None and forced is None:
+            bases, bags, code_w = as_delta(rng, bags, code_w)
+            delta = dict(bases=bases, code_w=code_w)
         desc = env.make_job(number, bags, tag, pool=pool, out_fmt=next(self.outs), dest=next(self.dests),
-                            idx64=idx64, skip=skip, weights=weights)
+                            idx64=idx64, skip=skip, weights=weights, **delta)
         return desc, forced
 
     def used(self, forced):
@@ -176,6 +203,7 @@ async def run_seed(dut, seed, backpressure):
 
     tag = rng.randrange(1 << 16)
     seen = {name: set() for name in ("pool", "fmt", "out_fmt", "dest", "idx64", "skip", "has_weights", "dim")}
+    code_widths = set()
     jobs = 0
     for _ in range(BATCHES):
         records = 0
@@ -194,6 +222,8 @@ async def run_seed(dut, seed, backpressure):
                 table = env.tables[desc.table]
                 for name in seen:
                     seen[name].add(int(getattr(table if name in ("fmt", "dim") else desc, name)))
+                if desc.delta:
+                    code_widths.add(desc.code_w)
                 jobs += 1
         await env.ring_doorbells()
         await env.check(max_cycles=20_000)
@@ -213,6 +243,8 @@ async def run_seed(dut, seed, backpressure):
     missing = [name for name, count in wanted.items() if len(seen[name]) < count]
     if not {4, 512} <= seen["dim"]:
         missing.append("dimensions 4 and 512")
+    if code_widths != {0, 1, 2}:
+        missing.append(f"delta codes of every width (seen {sorted(code_widths)})")
     missing += [reason.name for reason in (Reason.INDEX_OOR, Reason.INDEX_SKIPPED, Reason.ROW_SLVERR,
                                            Reason.ROW_DECERR, Reason.ROW_TIMEOUT) if not counts[reason]]
     if missing:
