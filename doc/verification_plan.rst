@@ -136,8 +136,8 @@ Benches
      - ``nh_model``, an HBM model of our own on the read ports and
        cocotbext-axi on the other ports
      - everything seen at the ports, in ``test_top.py``,
-       ``test_recovery.py``, ``test_random.py``, ``test_numerics.py`` and
-       ``test_gaps_b.py`` (see `Top-level test cases`_)
+       ``test_recovery.py``, ``test_random.py``, ``test_numerics.py``,
+       ``test_delta.py`` and ``test_gaps_b.py`` (see `Top-level test cases`_)
 
 The HBM model answers one sector per read after a random or fixed latency,
 reorders responses across IDs, returns SLVERR or DECERR by sector, delays or
@@ -157,7 +157,8 @@ and the tests of timeouts, late responses and control and output write
 errors (test_dropped_and_late_response, test_port_blocks_ar,
 test_generation_wrap, test_row_read_timeout_at_reset_limit,
 test_control_read_errors, test_control_late_response,
-test_completion_write_errors and test_output_write_timeout).
+test_completion_write_errors and test_output_write_timeout), and the delta
+tests of base faults, abort and queue reset.
 
 Top-level test cases
 --------------------
@@ -669,6 +670,111 @@ Registers and interrupts
      - E1
      -
 
+Delta-encoded indices
+~~~~~~~~~~~~~~~~~~~~~
+
+These tests are in ``test_delta.py``. Each job is written by the bench's job
+writer with DELTA, CODE_W and BASES in the descriptor and its codes and bases
+in memory, and every output, completion record, error record and counter is
+compared with the model, which decodes the rows modulo 2^32 from the
+sign-extended codes. Every job that fails is followed by a good job in the
+same queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_delta_full_table
+     - An FP32 table of 2^32 rows (LAST_ROW 0xFFFF_FFFF) at base 2^47 with a
+       stride of 64, of which only the rows used are written. 32-bit codes
+       reach rows 0x7FFF_FFFF, 0x8000_0000 and 0xFFFF_FFFF from bases 0,
+       0x7FFF_FFFF, 0x8000_0000 and 0xFFFF_FFFF, and 8-bit codes wrap past
+       2^32 (the example of the specification). Every job runs with SKIP on
+       and off and int32 and int64 offsets, on that table and on the same
+       rows with LAST_ROW 0x7FFF_FFFF, where the upper half is out of range
+       and the records carry the row number zero-extended.
+     -
+     -
+   * - test_delta_code_widths
+     - 8-, 16- and 32-bit codes with int32 and int64 offsets, each with every
+       pooling mode on FP32, INT8 and BF16 tables. Bags walk the table with
+       negative and positive codes, a fifth of them are empty, and 15% step
+       below row 0, so that the decoded row wraps to the top and the rest of
+       the bag stays out of range. SKIP, destination and output format are
+       random.
+     -
+     -
+   * - test_delta_out_of_range
+     - Rows past LAST_ROW 99 from the example of the specification, from
+       walks below row 0 and above row 99, and from 32-bit codes of
+       0x7FFF_FFFF and -0x7FFF_FFFF, under poison and under skip, with
+       INDEX_OOR and INDEX_SKIPPED records of the decoded row.
+     -
+     -
+   * - test_delta_mean_long_bag
+     - One bag of 65,535 8-bit codes on a table of 16 rows under mean, and a
+       bag of one code.
+     -
+     -
+   * - test_delta_mixed_with_absolute
+     - Three rounds of sixteen jobs on four queues, half delta (every code
+       width) and half absolute, on an FP32 and an INT4 table with every
+       pooling mode, both destinations and both index widths, rung together.
+     -
+     -
+   * - test_delta_base_read_errors
+     - SLVERR, DECERR and a response 900 cycles late (the control limit is
+       300) on the read of bases 8 to 15 of a job of 40 bags, for each code
+       width and both index widths. The job must end early with CSR_READ or
+       CSR_TIMEOUT, record INDEX p the first base position of the failed
+       read, BAG zero and at most p bags output, and the late response must
+       be counted as LATE_RESPONSE.
+     -
+     -
+   * - test_delta_base_double_error
+     - The read of base 0, 8 or 16 of a job of 24 bags is held, ECC_INJECT
+       arms a double error in RAM 2 once every other read of the job has
+       landed, and the read is released, so the error lands in that base
+       beat. The job must end early with CSR_ECC, INDEX the first base
+       position of the beat and at most that many bags output, and
+       ECC_DOUBLE of RAM 2 must count once.
+     -
+     -
+   * - test_delta_dispatch_checks
+     - INDICES 0 to 4 bytes past an aligned address and BASES 1 to 4 bytes
+       past one for every code size, CODE_W 3 with DELTA on a valid, a
+       disabled and an unwritten table and with weighted sum and no weights,
+       a short output stride with and without weights (NO_WEIGHTS before the
+       output check), and DELTA clear with CODE_W 1 to 3 and BASES odd or all
+       ones, which must run as an absolute job.
+     -
+     -
+   * - test_delta_version
+     - VERSION reads 0x00010100 before and after a write to it.
+     -
+     -
+   * - test_delta_abort
+     - ABORT of a queue 1,500 cycles into two delta jobs of 40 bags at 300 to
+       500 cycles of latency, while a delta job runs on another queue. Then
+       the queue resumes, and the resource probes must read idle.
+     -
+     -
+   * - test_delta_queue_reset
+     - RESET of one of three queues 800 cycles into three delta jobs each. Its
+       counts must clear, the other two queues must complete OK, the queue
+       must run again from entry 0, and the resource probes must read idle.
+     -
+     -
+
+test_random draws delta jobs too. Half the jobs without a forced fault are
+turned into delta jobs whose rows decode to the drawn indices modulo 2^32, in
+codes of the drawn width or wider where a step does not fit. The run fails
+unless delta jobs of all three code widths were drawn.
+
 Performance
 ~~~~~~~~~~~
 
@@ -684,6 +790,13 @@ Performance
      - INT8, D = 128, 200 bags of 40 to the stream. The same bags run twice
        and the second run must read nothing. Lane beats (200 x 40 x 4) over
        the cycles of the second run must be at least 85%.
+     - T1
+     -
+   * - test_perf_lane_occupancy_delta (``test_delta.py``)
+     - As test_perf_lane_occupancy with 8-bit delta codes: INT8, D = 128,
+       200 bags of 40 rows of a 400-row table, each bag a walk of codes from
+       -127 to 127. The second run must read nothing and keep the lanes busy
+       at least 85% of its cycles.
      - T1
      -
    * - test_perf_read_bandwidth
@@ -1316,6 +1429,40 @@ as late.
    * - cp_reset_access_first_cycle
      - a register access presented in the first cycle after reset
      - test_reset_mid_traffic
+   * - cp_delta_code8_idx32, cp_delta_code8_idx64, cp_delta_code16_idx32,
+       cp_delta_code16_idx64, cp_delta_code32_idx32, cp_delta_code32_idx64
+     - a delta job of that code width and index width ran to its end (OK or
+       ERROR) and matched the model
+     - test_delta_code_widths
+   * - cp_delta_row_skipped
+     - a delta job that matched the model skipped a decoded row
+     - test_delta_out_of_range, test_delta_code_widths
+   * - cp_delta_row_poisoned
+     - a bag of a delta job that matched the model was poisoned by a decoded
+       row past LAST_ROW
+     - test_delta_out_of_range, test_delta_code_widths
+   * - cp_delta_wrap
+     - a bag of a delta job that matched the model had a running sum that
+       left 0 to 2^32 - 1 before it was taken modulo 2^32
+     - test_delta_full_table
+   * - cp_delta_base_slverr, cp_delta_base_decerr, cp_delta_base_timeout
+     - a job ended early on a base read answered SLVERR or DECERR or retired,
+       within the bounds of the specification
+     - test_delta_base_read_errors
+   * - cp_delta_base_double
+     - a job ended early on a base word with a double error, within the
+       bounds of the specification
+     - test_delta_base_double_error
+
+The delta points need the descriptor, the codes and the bases, which the
+ports show only as control read data, so they are not seen on the ports. They
+sit in ``nh_tb_delta_cover``, which ``nh_tb_top`` instantiates, on a bench
+input that the bench raises for one cycle after a check in which the job's
+outputs, completion record and error records matched the model
+(``nhtb/cover.py``). The code width, skip, poison and wrap points are taken
+from the job's descriptor and arrays, and each base fault point from the test
+that placed the fault, once the job has ended early within the bounds. A
+point is therefore hit only by a job that passed its check.
 
 The module was compiled against the port list of ``nh_top`` with Verilator
 (``--assert --coverage-user``) and slang, and run on a stub with scripted
@@ -1486,6 +1633,13 @@ Not verified yet
   does. A refill of a sector that lands with a new bad word while its scrub
   slot is still held would not be counted, which the memory round trip
   should rule out but nothing shows.
+* The delta cover points are raised by the bench once a job has passed its
+  check, not seen at the ports, so they show that a checked job had the
+  property and not what the engine did inside. The base double error lands
+  in a base beat only because the bench holds that read until every other
+  read of the job has landed. A base read that the engine makes in one
+  burst with offsets, codes or weights would put the error elsewhere, and
+  the test would then fail on the record's INDEX.
 * A double error in a bag's last write to an accumulator chunk is not read,
   and so neither counted nor logged, when the bag is already poisoned at its
   close. This is the specified rule, and no test injects such an error into

@@ -256,6 +256,7 @@ async def test_delta_base_read_errors(dut):
             early = EarlyEnd(Status.REJECTED, Reason.CSR_READ, "base")
         reads_before = len(env.ctrl_reads)
         job = await env.submit(queue, desc, early=early)
+        job.cover_points = {f"cp_delta_base_{'timeout' if action == 'late' else action}"}
         await env.submit(queue, delta_job(env, 0, many_bags(env, 3), next(tags), 0, dest=1))
         await env.wait_jobs()
         address, beats = first_read(env, start, start + 4, reads_before)
@@ -291,6 +292,7 @@ async def test_delta_base_double_error(dut):
         early = EarlyEnd(Status.REJECTED, Reason.CSR_ECC, "base")
         delayed = len(env.ctrl_delayed)
         job = await env.submit(0, desc, early=early)
+        job.cover_points = {"cp_delta_base_double"}
         for _ in range(200):
             if len(env.ctrl_delayed) > delayed:
                 break
