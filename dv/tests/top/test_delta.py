@@ -337,11 +337,12 @@ async def test_delta_dispatch_checks(dut):
     cases += [
         dict(code_w=3), dict(code_w=3, pool=Pool.WSUM), dict(code_w=3, table=2), dict(code_w=3, idx64=1),
         dict(bases_shift=2, table=2), dict(bases_shift=1, pool=Pool.WSUM), dict(indices_shift=1, code_w=1, table=9),
-        dict(pool=Pool.WSUM), dict(table=2), dict(out_stride=16), dict(out_stride=16, pool=Pool.WSUM),
-        dict(offsets_shift=2, bases_shift=2),
+        dict(pool=Pool.WSUM), dict(table=2), dict(out_stride=16), dict(offsets_shift=2, bases_shift=2),
         # Without DELTA the other two fields are not looked at
         dict(delta=0, code_w=3, bases_shift=1), dict(delta=0, code_w=1, bases_shift=3, idx64=1),
         dict(delta=0, code_w=2, bases=0xFFFF_FFFF_FFFF),
+        # NO_WEIGHTS (check 2) comes before the output stride (check 4)
+        dict(out_stride=16, pool=Pool.WSUM), dict(out_stride=16, pool=Pool.WSUM, code_w=3),
     ]
     rejected = 0
     for number, fields in enumerate(cases):
