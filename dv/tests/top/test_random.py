@@ -204,6 +204,7 @@ async def run_seed(dut, seed, backpressure):
     tag = rng.randrange(1 << 16)
     seen = {name: set() for name in ("pool", "fmt", "out_fmt", "dest", "idx64", "skip", "has_weights", "dim")}
     code_widths = set()
+    deltas = 0
     jobs = 0
     for _ in range(BATCHES):
         records = 0
@@ -224,6 +225,7 @@ async def run_seed(dut, seed, backpressure):
                     seen[name].add(int(getattr(table if name in ("fmt", "dim") else desc, name)))
                 if desc.delta:
                     code_widths.add(desc.code_w)
+                    deltas += 1
                 jobs += 1
         await env.ring_doorbells()
         await env.check(max_cycles=20_000)
@@ -236,7 +238,7 @@ async def run_seed(dut, seed, backpressure):
     await check_idle_resources(env)
 
     counts = env.counters
-    dut._log.info(f"seed {seed}: {jobs} jobs, {len(env.hbm.log)} row reads (slowest answer {slowest} cycles), "
+    dut._log.info(f"seed {seed}: {jobs} jobs ({deltas} delta), {len(env.hbm.log)} row reads (slowest answer {slowest} cycles), "
                   f"{env.cycle} cycles, events "
                   + ", ".join(f"{reason.name} {counts[reason]}" for reason in Reason if counts[reason]))
     wanted = {"pool": 4, "fmt": 5, "out_fmt": 3, "dest": 2, "idx64": 2, "skip": 2, "has_weights": 2}
