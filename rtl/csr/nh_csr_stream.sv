@@ -1,8 +1,9 @@
-// One pass over a job's offsets array. We request 32-byte aligned bursts of up
-// to 16 beats into a ring of 32 buffer entries, reserving every entry of a
-// burst before it is requested, and read the ring back in order once each
-// beat has landed. A job that ends early stops the requests, and the ring is
-// cleared once every burst still in flight has come back.
+// One pass over a job's offsets array, or over the bases of a delta job. We
+// request 32-byte aligned bursts of up to 16 beats into a ring of 32 buffer
+// entries, reserving every entry of a burst before it is requested, and read
+// the ring back in order once each beat has landed. A job that ends early
+// stops the requests, and the ring is cleared once every burst still in
+// flight has come back.
 module nh_csr_stream
   import nh_pkg::*;
   import nh_csr_pkg::*;

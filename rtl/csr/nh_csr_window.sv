@@ -4,7 +4,8 @@
 // leaves, taken round-robin from the slots whose next index has landed, and
 // a bag's last token waits until every earlier bag has closed. The close
 // queue also orders the poisoned closes and the end-of-job token of a job
-// that ends early.
+// that ends early. A beat holds 4 or 8 indices, or 8 to 32 delta codes, and
+// a delta bag keeps its base with it for the token stage.
 module nh_csr_window
   import nh_pkg::*;
   import nh_csr_pkg::*;
