@@ -654,6 +654,22 @@ module nh_csr_window
     end
   end
 
+  // Index lanes stay inside the beat for the head bag's index or code width,
+  // and an open bag keeps its base until it closes
+  for (genvar slot = 0; slot < WINDOW_SLOTS; slot++) begin : g_lane_checks
+    a_idx_lane_in_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_count_r[slot] != '0 |-> idx_lane_r[slot] <= idx_lane_max[slot])
+    else $error("nh_csr_window: index lane of slot %0d past the end of its beat", slot);
+
+    a_delta_base_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_count_r[slot] != '0 && !pop[slot] |=> $stable(
+        queue_r[slot][0].base
+    ))
+    else $error("nh_csr_window: base of the bag in slot %0d changed while it was open", slot);
+  end
+
   a_one_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {pick_eoj, pick_poison, pick_row}
