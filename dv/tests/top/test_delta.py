@@ -231,23 +231,41 @@ def many_bags(env, count=40, length=4, rows=64, code_w=0):
     return [walk_bag(env.rng, length, rows, code_w) for _ in range(count)]
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def wait_control_quiet(env, quiet=300, limit=40_000):
+    """Wait until no control read has been issued for quiet cycles and only held reads are unanswered."""
+    start = env.cycle
+    while env.cycle - start < limit:
+        issued = len(env.ctrl_reads)
+        await env.idle(quiet)
+        if len(env.ctrl_reads) == issued and env.ctrl_read.responder.waiting == len(env.ctrl_read.responder.held) \
+                and env.ctrl_read.r_channel.idle():
+            return
+    env.fail(f"control reads still under way {limit} cycles on")
+
+
+# The first base read of a job covers at most 16 beats (128 bases), so base 300 of a job of 400 bags is read
+# in mid-job, once bags of earlier reads have opened. Base 8 is in the job's first base read.
+MID_JOB_BASE = 300
+MID_JOB_BAGS = 400
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_delta_base_read_errors(dut):
-    """SLVERR, DECERR and a late response on a mid-job base read: CSR_READ or CSR_TIMEOUT with k <= p."""
-    env = await Env.create(dut, seed=306, max_cycles=300_000)
+    """SLVERR, DECERR and a late response on a base read, in the first base read and in mid-job: k <= p."""
+    env = await Env.create(dut, seed=306, max_cycles=600_000)
     await setup_queues(env, range(2))
     watchdog = 300
     await env.write(regs.WDOG_CTRL, watchdog)
     await env.write_table(0, env.new_table(64, 8, Fmt.FP32))
     tags = tag_counter()
     late = 0
-    for number, action in enumerate(("slverr", "decerr", "late", "slverr", "decerr", "late")):
+    cases = [(action, base) for action in ("slverr", "decerr", "late") for base in (8, MID_JOB_BASE)]
+    for number, (action, failed_base) in enumerate(cases):
         queue = number % 2
         code_w = number % 3
-        desc = delta_job(env, 0, many_bags(env, code_w=code_w), next(tags), code_w, dest=number % 2,
-                         skip=1, idx64=number // 3)
-        # Bases 8 to 15: the read of base 8 fails, whatever bases it starts with
-        start = desc.bases + 4 * 8
+        bags = many_bags(env, count=MID_JOB_BAGS, length=2, code_w=code_w)
+        desc = delta_job(env, 0, bags, next(tags), code_w, dest=number % 2, skip=1, idx64=number // 3 % 2)
+        start = desc.bases + 4 * failed_base
         if action == "late":
             env.ctrl_faults.append(Fault(start, start + 4, delay=3 * watchdog))
             early = EarlyEnd(Status.REJECTED, Reason.CSR_TIMEOUT, "base")
@@ -261,11 +279,13 @@ async def test_delta_base_read_errors(dut):
         await env.wait_jobs()
         address, beats = first_read(env, start, start + 4, reads_before)
         early.first_position = (address - desc.bases) // 4
-        dut._log.info(f"{action} on a base read of {beats} beats from position {early.first_position}: record "
-                      f"INDEX {job.record.index}, {job.record.bags_out} bags out, {job.record.bags_poisoned} "
-                      f"poisoned")
+        dut._log.info(f"{action} on the read of base {failed_base}, {beats} beats from position "
+                      f"{early.first_position}: record INDEX {job.record.index}, {job.record.bags_out} bags out, "
+                      f"{job.record.bags_poisoned} poisoned")
         if job.record.status != Status.REJECTED:
             env.fail(f"job with a failed base read completed with status {job.record.status}")
+        if failed_base == MID_JOB_BASE and early.first_position <= 0:
+            env.fail(f"base {failed_base} was read from position {early.first_position}, not in mid-job")
         if action == "late":
             late += 1
             await env.idle(4 * watchdog)
@@ -275,31 +295,35 @@ async def test_delta_base_read_errors(dut):
     await check_idle_resources(env)
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
+@cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_delta_base_double_error(dut):
     """A double error injected into a base beat of the offset, base, index and weight buffer: CSR_ECC, k <= p."""
-    env = await Env.create(dut, seed=307, max_cycles=300_000)
+    env = await Env.create(dut, seed=307, max_cycles=600_000)
     await setup_queues(env, range(1))
+    # The held read waits for the rest of the job, so the control limit is raised well past that
+    await env.write(regs.WDOG_CTRL, 200_000)
     await env.write_table(0, env.new_table(64, 8, Fmt.FP32))
     tags = tag_counter()
     doubles = 0
-    for number, first_base in enumerate((0, 8, 16)):
-        desc = delta_job(env, 0, many_bags(env, count=24), next(tags), number % 3, dest=number % 2)
+    for number, failed_base in enumerate((0, MID_JOB_BASE, 200)):
+        code_w = number % 3
+        bags = many_bags(env, count=MID_JOB_BAGS, length=2, code_w=code_w)
+        desc = delta_job(env, 0, bags, next(tags), code_w, dest=number % 2, idx64=number % 2)
         # Hold the read of this base, and arm the injection once every other read of the job has landed, so
         # the next write into the buffer is the first beat of the held read
-        start = desc.bases + 4 * first_base
+        start = desc.bases + 4 * failed_base
         env.ctrl_faults.append(Fault(start, start + 4, hold=True))
         early = EarlyEnd(Status.REJECTED, Reason.CSR_ECC, "base")
         delayed = len(env.ctrl_delayed)
         job = await env.submit(0, desc, early=early)
         job.cover_points = {"cp_delta_base_double"}
-        for _ in range(200):
+        for _ in range(2000):
             if len(env.ctrl_delayed) > delayed:
                 break
             await env.idle(16)
         else:
-            env.fail(f"the read of base {first_base} was never issued")
-        await env.idle(600)
+            env.fail(f"the read of base {failed_base} was never issued")
+        await wait_control_quiet(env)
         await env.write(regs.ECC_INJECT, Ram.CSRBUF | (1 << 8) | (2 << 16) | (1 << 31))
         _, address, beats = env.ctrl_delayed[-1]
         early.first_position = (address - desc.bases) // 4
@@ -309,9 +333,11 @@ async def test_delta_base_double_error(dut):
         await env.wait_jobs()
         doubles += 1
         env.expected_ecc[Ram.CSRBUF] = (0, doubles, doubles)
-        dut._log.info(f"double error in base beat of position {max(early.first_position, 0)} (read of {beats} "
-                      f"beats): record {Reason(job.record.reason).name} INDEX {job.record.index}, "
+        dut._log.info(f"double error in the first beat of a base read of {beats} beats from position "
+                      f"{early.first_position}: record {Reason(job.record.reason).name} INDEX {job.record.index}, "
                       f"{job.record.bags_out} bags out")
+        if failed_base == MID_JOB_BASE and early.first_position <= 0:
+            env.fail(f"base {failed_base} was read from position {early.first_position}, not in mid-job")
         await env.check()
     await env.finish()
     await check_idle_resources(env)
