@@ -728,20 +728,23 @@ same queue.
      -
    * - test_delta_base_read_errors
      - SLVERR, DECERR and a response 900 cycles late (the control limit is
-       300) on the read of bases 8 to 15 of a job of 40 bags, for each code
-       width and both index widths. The job must end early with CSR_READ or
-       CSR_TIMEOUT, record INDEX p the first base position of the failed
-       read, BAG zero and at most p bags output, and the late response must
-       be counted as LATE_RESPONSE.
+       300) on the read of base 8 and of base 300 of a job of 400 bags, over
+       the three code widths and both index widths. A base read covers at
+       most 128 bases, so base 300 is read in mid-job, and the test fails if
+       its read starts at position 0. The job must end early with CSR_READ
+       or CSR_TIMEOUT, record INDEX p the first base position of the failed
+       read (0 for a read that starts below BASES), BAG zero and at most p
+       bags output, and the late response must be counted as LATE_RESPONSE.
      -
      -
    * - test_delta_base_double_error
-     - The read of base 0, 8 or 16 of a job of 24 bags is held, ECC_INJECT
-       arms a double error in RAM 2 once every other read of the job has
-       landed, and the read is released, so the error lands in that base
-       beat. The job must end early with CSR_ECC, INDEX the first base
-       position of the beat and at most that many bags output, and
-       ECC_DOUBLE of RAM 2 must count once.
+     - The read of base 0, 300 or 200 of a job of 400 bags is held, with the
+       control limit at 200,000 cycles. ECC_INJECT arms a double error in
+       RAM 2 once no control read has been issued for 300 cycles and only
+       the held one is unanswered, and the read is then released, so the
+       error lands in its first beat. The job must end early with CSR_ECC,
+       INDEX the first base position of that beat and at most that many
+       bags output, and ECC_DOUBLE of RAM 2 must count once.
      -
      -
    * - test_delta_dispatch_checks
