@@ -737,6 +737,15 @@ same queue.
        bags output, and the late response must be counted as LATE_RESPONSE.
      -
      -
+   * - test_delta_base_error_in_later_beat
+     - A base read of a job of 400 bags answered OKAY on its first one to
+       three beats and SLVERR or DECERR from the next, right after them or
+       40 or 200 cycles later, for the first base read and one in mid-job.
+       The record's INDEX must still be the first base position of the read,
+       and at most that many bags may be output, although bags of the good
+       beats could have opened.
+     -
+     -
    * - test_delta_base_double_error
      - The read of base 0, 300 or 200 of a job of 400 bags is held, with the
        control limit at 200,000 cycles. ECC_INJECT arms a double error in

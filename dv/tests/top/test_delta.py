@@ -296,6 +296,38 @@ async def test_delta_base_read_errors(dut):
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_delta_base_error_in_later_beat(dut):
+    """A base read whose first beats are OKAY and a later beat SLVERR or DECERR: INDEX the read's first base, k <= p."""
+    env = await Env.create(dut, seed=312, max_cycles=600_000)
+    await setup_queues(env, range(2))
+    await env.write_table(0, env.new_table(64, 8, Fmt.FP32))
+    tags = tag_counter()
+    cases = [("slverr", 0, 1, 40), ("decerr", 0, 2, 0), ("slverr", MID_JOB_BASE, 3, 40), ("decerr", 8, 1, 200)]
+    for number, (action, failed_base, from_beat, gap) in enumerate(cases):
+        queue = number % 2
+        code_w = number % 3
+        bags = many_bags(env, count=MID_JOB_BAGS, length=2, code_w=code_w)
+        desc = delta_job(env, 0, bags, next(tags), code_w, dest=number % 2, idx64=number % 2)
+        start = desc.bases + 4 * failed_base
+        env.ctrl_faults.append(Fault(start, start + 4, response=action, from_beat=from_beat, beat_gap=gap))
+        early = EarlyEnd(Status.REJECTED, Reason.CSR_READ, "base")
+        reads_before = len(env.ctrl_reads)
+        job = await env.submit(queue, desc, early=early)
+        await env.submit(queue, delta_job(env, 0, many_bags(env, 3), next(tags), 0, dest=1))
+        await env.wait_jobs()
+        address, beats = first_read(env, start, start + 4, reads_before)
+        early.first_position = (address - desc.bases) // 4
+        dut._log.info(f"{action} from beat {from_beat} of {beats} ({gap} cycles after the beats before it) on the "
+                      f"read of base {failed_base} from position {early.first_position}: record INDEX "
+                      f"{job.record.index}, {job.record.bags_out} bags out, {job.record.bags_poisoned} poisoned")
+        if beats <= from_beat:
+            env.fail(f"the read of base {failed_base} has {beats} beats, so no beat failed after an OKAY one")
+        await env.check()
+    await env.finish()
+    await check_idle_resources(env)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_delta_base_double_error(dut):
     """A double error injected into a base beat of the offset, base, index and weight buffer: CSR_ECC, k <= p."""
     env = await Env.create(dut, seed=307, max_cycles=600_000)
@@ -324,9 +356,12 @@ async def test_delta_base_double_error(dut):
         else:
             env.fail(f"the read of base {failed_base} was never issued")
         await wait_control_quiet(env)
+        issued = len(env.ctrl_reads)
         await env.write(regs.ECC_INJECT, Ram.CSRBUF | (1 << 8) | (2 << 16) | (1 << 31))
         _, address, beats = env.ctrl_delayed[-1]
         early.first_position = (address - desc.bases) // 4
+        if len(env.ctrl_reads) != issued:
+            env.fail("a control read came while the error was armed, so it may have taken it")
         if env.ctrl_read.responder.release() != 1:
             env.fail("the held base read was not waiting")
         await env.submit(0, delta_job(env, 0, many_bags(env, 3), next(tags), 0, dest=1))

@@ -23,7 +23,9 @@ class Fault:
     A fault picks its transaction by byte range (start, end) or by its
     number on the port, counted from zero after the environment was made.
     The response waits delay cycles, or with hold until the test releases
-    it. A dropped read is never answered.
+    it. A dropped read is never answered. With from_beat, the beats of a
+    burst before that one are answered OKAY and the response applies from
+    it on, after a pause of beat_gap cycles.
     """
 
     start: int = 0
@@ -34,6 +36,8 @@ class Fault:
     drop: bool = False
     number: int = None
     uses: int = 1
+    from_beat: int = 0
+    beat_gap: int = 0
 
     def matches(self, number, address, length):
         if self.number is not None:
@@ -181,17 +185,20 @@ class CtrlReadSlave(AxiSlaveRead):
             low, high = env.ctrl_latency
             latency = env.rng.randint(low, high) if high else 0
             response = RESPONSES[fault.response if fault else None]
-            self.responder.add((rid, address, beats, response), latency, fault)
+            split = (fault.from_beat, fault.beat_gap) if fault else (0, 0)
+            self.responder.add((rid, address, beats, response, split), latency, fault)
             self.most_waiting = max(self.most_waiting, self.responder.waiting)
 
     async def _respond(self, item):
-        rid, address, beats, response = item
+        rid, address, beats, response, (from_beat, gap) = item
         # Data is read from memory as the response goes out
         for beat in range(beats):
+            if beat == from_beat and beat and gap:
+                await Timer(gap * self.responder.period_ps, "ps")
             r = self.r_channel._transaction_obj()
             r.rid = rid
             r.rlast = beat == beats - 1
-            r.rresp = response
+            r.rresp = response if beat >= from_beat else OKAY
             r.rdata = int.from_bytes(self.env.mem.read(address + 32 * beat, 32), "little")
             await self.r_channel.send(r)
 
