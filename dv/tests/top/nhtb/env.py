@@ -363,8 +363,8 @@ class Env:
             offsets.append(offsets[-1] + len(bag))
         indices = [i for bag in bags for i in bag]
         offsets_at = self.alloc(size * len(offsets), 64, self.rng.choice([0, size, 32]))
-        indices_at = self.alloc(index_size * max(len(indices), 1), 64,
-                                self.rng.choice([0, index_size, 3 * index_size, 32]))
+        shifts = [0, index_size, 3 * index_size, 32] if code_bytes else [0, size, 32]
+        indices_at = self.alloc(index_size * max(len(indices), 1), 64, self.rng.choice(shifts))
         self.mem.write(offsets_at, b"".join((o & ((1 << 8 * size) - 1)).to_bytes(size, "little") for o in offsets))
         self.mem.write(indices_at, b"".join((i & ((1 << 8 * index_size) - 1)).to_bytes(index_size, "little")
                                             for i in indices))
