@@ -1,9 +1,11 @@
 // One pass over a job's offsets array, or over the bases of a delta job. We
 // request 32-byte aligned bursts of up to 16 beats into a ring of 32 buffer
 // entries, reserving every entry of a burst before it is requested, and read
-// the ring back in order once each beat has landed. A job that ends early
-// stops the requests, and the ring is cleared once every burst still in
-// flight has come back.
+// the ring back in order. A burst is read only once its last beat has landed,
+// so a burst with a failed beat hands on none of its beats and opens no bag.
+// That costs up to 15 cycles of latency on a burst whose beats come one a
+// cycle. A job that ends early stops the requests, and the ring is cleared
+// once every burst still in flight has come back.
 module nh_csr_stream
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -49,6 +51,8 @@ module nh_csr_stream
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int END_W = BEAT_BYTES_W + OFF_COUNT_W + 4;
+  localparam int BURSTS = 8;
+  localparam int BURST_PTR_W = $clog2(BURSTS);
 
   typedef struct packed {
     logic [LANE_W-1:0] lane_lo;
@@ -57,62 +61,73 @@ module nh_csr_stream
     logic last;
   } beat_info_t;
 
-  logic                           busy_r;
-  logic                           busy_nxt;
-  logic       [   JOB_SLOT_W-1:0] job_r;
-  logic                           idx64_r;
-  logic       [       LANE_W-1:0] first_lane_r;
-  logic       [       LANE_W-1:0] last_lane_r;
+  logic                                            busy_r;
+  logic                                            busy_nxt;
+  logic       [   JOB_SLOT_W-1:0]                  job_r;
+  logic                                            idx64_r;
+  logic       [       LANE_W-1:0]                  first_lane_r;
+  logic       [       LANE_W-1:0]                  last_lane_r;
 
-  logic       [  BEAT_ADDR_W-1:0] req_addr_r;
-  logic       [  BEAT_ADDR_W-1:0] req_addr_nxt;
-  logic       [      BEATS_W-1:0] req_left_r;
-  logic       [      BEATS_W-1:0] req_left_nxt;
-  logic       [    OFF_POS_W-1:0] req_pos_r;
-  logic       [    OFF_POS_W-1:0] req_pos_nxt;
-  logic                           req_first_r;
-  logic                           req_first_nxt;
+  logic       [  BEAT_ADDR_W-1:0]                  req_addr_r;
+  logic       [  BEAT_ADDR_W-1:0]                  req_addr_nxt;
+  logic       [      BEATS_W-1:0]                  req_left_r;
+  logic       [      BEATS_W-1:0]                  req_left_nxt;
+  logic       [    OFF_POS_W-1:0]                  req_pos_r;
+  logic       [    OFF_POS_W-1:0]                  req_pos_nxt;
+  logic                                            req_first_r;
+  logic                                            req_first_nxt;
 
-  logic       [  OFF_ENTRY_W-1:0] write_ptr_r;
-  logic       [  OFF_ENTRY_W-1:0] write_ptr_nxt;
-  logic       [  OFF_ENTRY_W-1:0] read_ptr_r;
-  logic       [  OFF_ENTRY_W-1:0] read_ptr_nxt;
-  logic       [   OFF_USED_W-1:0] used_r;
-  logic       [   OFF_USED_W-1:0] used_nxt;
-  logic       [    OFF_BEATS-1:0] landed_r;
-  logic       [    OFF_BEATS-1:0] landed_nxt;
-  logic       [OUTSTANDING_W-1:0] outstanding_r;
-  logic       [OUTSTANDING_W-1:0] outstanding_nxt;
+  logic       [  OFF_ENTRY_W-1:0]                  write_ptr_r;
+  logic       [  OFF_ENTRY_W-1:0]                  write_ptr_nxt;
+  logic       [  OFF_ENTRY_W-1:0]                  read_ptr_r;
+  logic       [  OFF_ENTRY_W-1:0]                  read_ptr_nxt;
+  logic       [   OFF_USED_W-1:0]                  used_r;
+  logic       [   OFF_USED_W-1:0]                  used_nxt;
+  logic       [    OFF_BEATS-1:0]                  landed_r;
+  logic       [    OFF_BEATS-1:0]                  landed_nxt;
+  logic       [OUTSTANDING_W-1:0]                  outstanding_r;
+  logic       [OUTSTANDING_W-1:0]                  outstanding_nxt;
 
-  logic       [      BEATS_W-1:0] read_left_r;
-  logic       [      BEATS_W-1:0] read_left_nxt;
-  logic       [    OFF_POS_W-1:0] read_pos_r;
-  logic       [    OFF_POS_W-1:0] read_pos_nxt;
-  logic                           read_first_r;
-  logic                           read_first_nxt;
-  logic       [              1:0] pipe_valid_r;
-  beat_info_t [              1:0] pipe_info_r;
+  // Last entry of each burst in the ring, oldest first
+  logic       [       BURSTS-1:0][OFF_ENTRY_W-1:0] burst_end_r;
+  logic       [  BURST_PTR_W-1:0]                  burst_head_r;
+  logic       [  BURST_PTR_W-1:0]                  burst_head_nxt;
+  logic       [  BURST_PTR_W-1:0]                  burst_tail_r;
+  logic       [  BURST_PTR_W-1:0]                  burst_tail_nxt;
+  logic       [    BURST_PTR_W:0]                  burst_count_r;
+  logic       [    BURST_PTR_W:0]                  burst_count_nxt;
+  logic       [  OFF_ENTRY_W-1:0]                  head_end;
+  logic                                            head_complete;
 
-  logic       [        END_W-1:0] array_end;
-  logic       [       LANE_W-1:0] max_lane;
-  logic                           stopping;
-  logic                           finishing;
-  logic       [   OFF_USED_W-1:0] free;
-  logic       [    PAGE_BEAT_W:0] to_page;
-  logic       [      BURST_W-1:0] burst;
-  logic                           req_fire;
-  logic                           read_fire;
-  beat_info_t                     read_info;
-  logic       [    OFF_POS_W-1:0] burst_lanes;
+  logic       [      BEATS_W-1:0]                  read_left_r;
+  logic       [      BEATS_W-1:0]                  read_left_nxt;
+  logic       [    OFF_POS_W-1:0]                  read_pos_r;
+  logic       [    OFF_POS_W-1:0]                  read_pos_nxt;
+  logic                                            read_first_r;
+  logic                                            read_first_nxt;
+  logic       [              1:0]                  pipe_valid_r;
+  beat_info_t [              1:0]                  pipe_info_r;
 
-  logic                           out_push;
-  logic                           out_push_ready;
-  logic                           out_pop;
-  logic                           out_valid;
-  off_beat_t                      out_data;
-  logic       [  OUT_COUNT_W-1:0] out_count;
-  logic                           out_empty;
-  logic                           unused_out_full;
+  logic       [        END_W-1:0]                  array_end;
+  logic       [       LANE_W-1:0]                  max_lane;
+  logic                                            stopping;
+  logic                                            finishing;
+  logic       [   OFF_USED_W-1:0]                  free;
+  logic       [    PAGE_BEAT_W:0]                  to_page;
+  logic       [      BURST_W-1:0]                  burst;
+  logic                                            req_fire;
+  logic                                            read_fire;
+  beat_info_t                                      read_info;
+  logic       [    OFF_POS_W-1:0]                  burst_lanes;
+
+  logic                                            out_push;
+  logic                                            out_push_ready;
+  logic                                            out_pop;
+  logic                                            out_valid;
+  off_beat_t                                       out_data;
+  logic       [  OUT_COUNT_W-1:0]                  out_count;
+  logic                                            out_empty;
+  logic                                            unused_out_full;
 
   // Array shape at start
   assign array_end = END_W'(i_addr[BEAT_BYTES_W-1:0]) + (END_W'(i_count) << (i_idx64 ? 3 : 2)) - 1'b1;
@@ -136,7 +151,8 @@ module nh_csr_stream
     end
   end
 
-  assign o_req_valid = busy_r && !stopping && req_left_r != '0 && free >= OFF_USED_W'(burst);
+  assign o_req_valid = busy_r && !stopping && req_left_r != '0 && free >= OFF_USED_W'(burst)
+      && burst_count_r != (BURST_PTR_W + 1)'(BURSTS);
   assign req_fire = o_req_valid && i_req_take;
 
   always_comb begin
@@ -158,7 +174,9 @@ module nh_csr_stream
   end
 
   // Reads in order
-  assign o_rd_valid = busy_r && !stopping && read_left_r != '0 && landed_r[read_ptr_r]
+  assign head_end = burst_end_r[burst_head_r];
+  assign head_complete = burst_count_r != '0 && landed_r[head_end];
+  assign o_rd_valid = busy_r && !stopping && read_left_r != '0 && landed_r[read_ptr_r] && head_complete
       && (out_count + OUT_COUNT_W'(pipe_valid_r[0]) + OUT_COUNT_W'(pipe_valid_r[1]))
       < OUT_COUNT_W'(OUT_DEPTH);
   assign o_rd_entry = read_ptr_r;
@@ -187,6 +205,9 @@ module nh_csr_stream
     read_left_nxt = read_left_r;
     read_pos_nxt = read_pos_r;
     read_first_nxt = read_first_r;
+    burst_head_nxt = burst_head_r;
+    burst_tail_nxt = burst_tail_r;
+    burst_count_nxt = burst_count_r;
 
     if (req_fire) begin
       req_addr_nxt = req_addr_r + BEAT_ADDR_W'(burst);
@@ -195,6 +216,8 @@ module nh_csr_stream
       req_first_nxt = 1'b0;
       write_ptr_nxt = write_ptr_r + burst;
       used_nxt = used_nxt + OFF_USED_W'(burst);
+      burst_tail_nxt = burst_tail_r + 1'b1;
+      burst_count_nxt = burst_count_nxt + 1'b1;
     end
 
     if (read_fire) begin
@@ -204,6 +227,10 @@ module nh_csr_stream
       read_left_nxt = read_left_r - 1'b1;
       read_pos_nxt = read_pos_r + OFF_POS_W'(read_info.lane_hi - read_info.lane_lo) + 1'b1;
       read_first_nxt = 1'b0;
+      if (read_ptr_r == head_end) begin
+        burst_head_nxt  = burst_head_r + 1'b1;
+        burst_count_nxt = burst_count_nxt - 1'b1;
+      end
     end
 
     if (i_land_valid) begin
@@ -221,6 +248,9 @@ module nh_csr_stream
       landed_nxt = '0;
       req_left_nxt = '0;
       read_left_nxt = '0;
+      burst_head_nxt = '0;
+      burst_tail_nxt = '0;
+      burst_count_nxt = '0;
     end
 
     if (i_start) begin
@@ -256,6 +286,10 @@ module nh_csr_stream
       read_first_r <= 1'b0;
       pipe_valid_r <= '0;
       pipe_info_r <= '0;
+      burst_end_r <= '0;
+      burst_head_r <= '0;
+      burst_tail_r <= '0;
+      burst_count_r <= '0;
     end else begin
       busy_r <= busy_nxt;
       req_addr_r <= req_addr_nxt;
@@ -272,6 +306,12 @@ module nh_csr_stream
       read_first_r <= read_first_nxt;
       pipe_valid_r <= {pipe_valid_r[0], read_fire};
       pipe_info_r <= {pipe_info_r[0], read_info};
+      burst_head_r <= burst_head_nxt;
+      burst_tail_r <= burst_tail_nxt;
+      burst_count_r <= burst_count_nxt;
+      if (req_fire) begin
+        burst_end_r[burst_tail_r] <= write_ptr_r + OFF_ENTRY_W'(burst) - 1'b1;
+      end
       if (i_start) begin
         job_r <= i_job;
         idx64_r <= i_idx64;
@@ -350,6 +390,16 @@ module nh_csr_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !busy_r |-> used_r == '0 && outstanding_r == '0 && landed_r == '0 && out_empty)
   else $error("nh_csr_stream: entries still reserved after the pass");
+
+  a_read_whole_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_fire |-> burst_count_r != '0 && landed_r[head_end]
+      && OFF_ENTRY_W'(head_end - read_ptr_r) < OFF_ENTRY_W'(BURST_MAX))
+  else $error("nh_csr_stream: beat read before its burst had landed");
+
+  a_bursts_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy_r |-> burst_count_r == '0)
+  else $error("nh_csr_stream: burst list not cleared after the pass");
 
   a_drained_on_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stopping && o_beat_valid |-> i_beat_ready)
