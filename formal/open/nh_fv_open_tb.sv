@@ -1,6 +1,8 @@
 // Random offsets for the nh_csr_open harness: mostly well-formed arrays of
 // both widths, with a malformed offset or an uncorrectable word now and then,
-// early ends from other sources and a window that stalls
+// early ends from other sources and a window that stalls. Half the jobs are
+// delta jobs, whose bases are read by the real stream from a memory that
+// flips one or two bits now and then.
 module nh_fv_open_tb;
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -18,6 +20,18 @@ module nh_fv_open_tb;
   logic [        BAG_W-1:0] num_bags = '0;
   logic                     idx64 = 1'b0;
   logic                     wsum = 1'b0;
+  logic                     delta = 1'b0;
+  logic [              1:0] code_w = '0;
+  logic [       ADDR_W-1:0] bases_addr = '0;
+  logic                     base_stop = 1'b0;
+  logic                     base_take = 1'b0;
+  logic                     base_land = 1'b0;
+  logic [       WORD_W-1:0] base_data = '0;
+  logic [              1:0] base_flip = '0;
+  int                       base_ends = 0;
+  int                       based_bags = 0;
+  int                       later_lanes = 0;
+  int                       based_jobs = 0;
   logic [       ADDR_W-1:0] indices_addr = '0;
   logic [       ADDR_W-1:0] weights_addr = '0;
   logic                     offer_ending = 1'b0;
@@ -39,23 +53,31 @@ module nh_fv_open_tb;
   always #1 clk = !clk;
 
   nh_fv_open u_fv (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_job_offer   (job_offer),
-      .i_job         (job),
-      .i_num_bags    (num_bags),
-      .i_idx64       (idx64),
-      .i_wsum        (wsum),
-      .i_indices_addr(indices_addr),
-      .i_weights_addr(weights_addr),
-      .i_offer_ending(offer_ending),
-      .i_other_end   (other_end),
-      .i_first_lane  (first_lane),
-      .i_stream_stop (stream_stop),
-      .i_beat_offer  (beat_valid),
-      .i_beat_data   (beat_data),
-      .i_beat_double (beat_double),
-      .i_item_ready  (item_ready)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_job_offer       (job_offer),
+      .i_job             (job),
+      .i_num_bags        (num_bags),
+      .i_idx64           (idx64),
+      .i_wsum            (wsum),
+      .i_delta           (delta),
+      .i_code_w          (code_w),
+      .i_bases_addr      (bases_addr),
+      .i_indices_addr    (indices_addr),
+      .i_weights_addr    (weights_addr),
+      .i_offer_ending    (offer_ending),
+      .i_other_end       (other_end),
+      .i_first_lane      (first_lane),
+      .i_stream_stop     (stream_stop),
+      .i_beat_offer      (beat_valid),
+      .i_beat_data       (beat_data),
+      .i_beat_double     (beat_double),
+      .i_base_stop       (base_stop),
+      .i_base_take_offer (base_take),
+      .i_base_land_offer (base_land),
+      .i_base_land_data  (base_data),
+      .i_base_land_flip  (base_flip),
+      .i_item_ready      (item_ready)
   );
 
   function automatic logic chance(input int percent);
@@ -113,6 +135,14 @@ module nh_fv_open_tb;
       num_bags <= chance(20) ? BAG_W'($urandom) : BAG_W'($urandom_range(0, 40));
       idx64 <= $urandom_range(0, 1);
       wsum <= $urandom_range(0, 1);
+      delta <= $urandom_range(0, 1);
+      code_w <= 2'($urandom);
+      bases_addr <= ADDR_W'({$urandom, $urandom});
+      base_stop <= chance(300);
+      base_take <= chance(500);
+      base_land <= chance(600);
+      base_data <= {8{$urandom}};
+      base_flip <= chance(fault_chance * 3) ? 2'd2 : chance(20) ? 2'd1 : 2'd0;
       indices_addr <= ADDR_W'({$urandom, $urandom});
       weights_addr <= ADDR_W'({$urandom, $urandom});
       offer_ending <= chance(20);
@@ -171,18 +201,33 @@ module nh_fv_open_tb;
       if (u_fv.eoj_push && u_fv.ending && u_fv.bags_r != '0) begin
         ended_jobs <= ended_jobs + 1;
       end
+      if (u_fv.base_end.valid && u_fv.based_r > 1) begin
+        base_ends <= base_ends + 1;
+      end
+      if (u_fv.live_pass) begin
+        based_bags <= based_bags + 1;
+      end
+      if (u_fv.live_pass && u_fv.base_beat.pos != '0 && u_fv.bag_off != '0) begin
+        later_lanes <= later_lanes + 1;
+      end
+      if (u_fv.eoj_push && !u_fv.ending && u_fv.ctx_r[u_fv.run_job_r].delta && u_fv.based_r > 2) begin
+        based_jobs <= based_jobs + 1;
+      end
     end
   end
 
   final begin
     if (ends[0] == 0 || ends[1] == 0 || ends[2] == 0 || ends[3] == 0 || bags == 0
-        || clean_jobs == 0 || ended_jobs == 0) begin
-      $error("nh_fv_open_tb: a trigger was never hit: %0d %0d %0d %0d ends, %0d bags, %0d full, %0d ended",
-             ends[0], ends[1], ends[2], ends[3], bags, clean_jobs, ended_jobs);
+        || clean_jobs == 0 || ended_jobs == 0 || base_ends == 0 || based_bags == 0
+        || later_lanes == 0 || based_jobs == 0) begin
+      $error("nh_fv_open_tb: a trigger was never hit: %0d %0d %0d %0d ends, %0d bags, %0d full, %0d ended, %0d base word ends, %0d based bags, %0d later lanes, %0d delta jobs",
+             ends[0], ends[1], ends[2], ends[3], bags, clean_jobs, ended_jobs, base_ends,
+             based_bags, later_lanes, based_jobs);
     end else begin
       $display(
-          "nh_fv_open_tb: finished %0d cycles, %0d range, %0d order, %0d too long and %0d uncorrectable ends, %0d bags opened, %0d jobs with all bags, %0d ended early after a bag",
-          CYCLES, ends[0], ends[1], ends[2], ends[3], bags, clean_jobs, ended_jobs);
+          "nh_fv_open_tb: finished %0d cycles, %0d range, %0d order, %0d too long and %0d uncorrectable ends, %0d bags opened, %0d jobs with all bags, %0d ended early after a bag, %0d base word ends, %0d bags with their base, %0d from a later lane, %0d delta jobs with all bases",
+          CYCLES, ends[0], ends[1], ends[2], ends[3], bags, clean_jobs, ended_jobs, base_ends,
+          based_bags, later_lanes, based_jobs);
     end
   end
   initial begin
