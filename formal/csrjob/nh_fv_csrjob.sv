@@ -3,7 +3,8 @@
 // only while a bag of the job has not closed, and the job's outcome at its end
 // of job holds that first cause. The passes, the window, the buffers and the
 // read answers are cut, and their end requests, closes and end-of-job tokens
-// come freely within what the window promises.
+// come freely within what the window promises. Delta jobs add the bases
+// stream and its join as one more cut source of end requests.
 module nh_fv_csrjob
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -14,6 +15,10 @@ module nh_fv_csrjob
     input logic [        BAG_W-1:0] i_num_bags,
     input logic [       ADDR_W-1:0] i_offsets_addr,
     input logic [       ADDR_W-1:0] i_indices_addr,
+    input logic                     i_delta,
+    input logic [              1:0] i_code_w,
+    input logic [       ADDR_W-1:0] i_bases_addr,
+    input ecc_inject_t              i_ecc_inject,
     input logic                     i_dispatch_offer,
     input dispatch_t                i_dispatch,
     input logic                     i_abort_valid,
@@ -64,7 +69,7 @@ module nh_fv_csrjob
       .i_err_ready        (i_err_ready),
       .o_err_event        (err_event),
       .o_ecc_count        (ecc_count),
-      .i_ecc_inject       ('0),
+      .i_ecc_inject       (i_ecc_inject),
       .o_ecc_inject_done  (inject_done)
   );
 
@@ -84,6 +89,9 @@ module nh_fv_csrjob
           ctx_r[slot].offsets_addr <= i_offsets_addr;
           ctx_r[slot].indices_addr <= i_indices_addr;
           ctx_r[slot].queue    <= QUEUE_W'(slot);
+          ctx_r[slot].delta    <= i_delta;
+          ctx_r[slot].code_w   <= (i_delta && i_code_w != 2'd3) ? code_w_e'(i_code_w) : CODE_8;
+          ctx_r[slot].bases_addr <= i_delta ? {i_bases_addr[ADDR_W-1:2], 2'b00} : '0;
         end
       end
       if (dispatch_take) begin
@@ -303,6 +311,16 @@ module nh_fv_csrjob
     c_two_ends : cover (i_rst_n && i_abort_valid && live_r[i_abort_slot] && ended_r[i_abort_slot]
         && !rejected_r[i_abort_slot]);
     c_eoj_record : cover (i_rst_n && eoj_seen_r[2] && recorded_r[2] && !live_r[2]);
+
+    // Base faults: a failed base read and an uncorrectable base word each end
+    // a delta job, and a later fault of the same job changes nothing
+    c_base_read : cover (i_rst_n && u_dut.end_set[1] && u_dut.end_req[1].valid
+        && u_dut.end_req[1].job == JOB_SLOT_W'(1) && u_dut.rsp_tag.kind == KIND_BASE
+        && ctx_r[1].delta);
+    c_base_word : cover (i_rst_n && u_dut.end_set[3] && u_dut.end_req[5].valid
+        && u_dut.end_req[5].job == JOB_SLOT_W'(3) && ctx_r[3].delta);
+    c_base_twice : cover (i_rst_n && u_dut.end_req[5].valid && ended_r[u_dut.end_req[5].job]
+        && first_reason_r[u_dut.end_req[5].job] == ERR_CSR_READ);
   end
 `else
   logic reset_seen;

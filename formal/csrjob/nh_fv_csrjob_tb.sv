@@ -1,7 +1,8 @@
 // Random jobs for the nh_csr job-end harness. The units cut in the proof run
 // here as they are, so the bench answers the control reads from two offsets
-// arrays (one well-formed, one with a negative offset at position 5) and an
-// index array, fails a read now and then, and aborts running jobs.
+// arrays (one well-formed, one with a negative offset at position 5), an
+// index array and the bases of delta jobs, fails a read now and then, makes a
+// base word uncorrectable now and then, and aborts running jobs.
 module nh_fv_csrjob_tb;
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -12,6 +13,7 @@ module nh_fv_csrjob_tb;
   localparam logic [ADDR_W-1:0] GOOD_BASE = ADDR_W'(32'h1000_0000);
   localparam logic [ADDR_W-1:0] BAD_BASE = ADDR_W'(32'h2000_0000);
   localparam logic [ADDR_W-1:0] INDEX_BASE = ADDR_W'(32'h3000_0000);
+  localparam logic [ADDR_W-1:0] BASES_BASE = ADDR_W'(32'h4000_0000);
   localparam int BAG_ROWS = 2;
   localparam int BAD_POSITION = 5;
 
@@ -22,6 +24,10 @@ module nh_fv_csrjob_tb;
   logic         [NUM_JOB_SLOTS-1:0]           ctx_load = '0;
   logic         [        BAG_W-1:0]           num_bags = '0;
   logic         [       ADDR_W-1:0]           offsets_addr = '0;
+  logic                                       delta = 1'b0;
+  logic         [              1:0]           code_w = '0;
+  logic         [       ADDR_W-1:0]           bases_addr = '0;
+  ecc_inject_t                                ecc_inject = '0;
   logic                                       dispatch_offer = 1'b0;
   dispatch_t                                  dispatch = '0;
   logic                                       abort_valid = 1'b0;
@@ -48,6 +54,9 @@ module nh_fv_csrjob_tb;
   int                                         offset_ends = 0;
   int                                         full_jobs = 0;
   int                                         rejected_jobs = 0;
+  int                                         base_read_ends = 0;
+  int                                         base_word_ends = 0;
+  int                                         delta_jobs = 0;
 
   always #1 clk = !clk;
 
@@ -58,6 +67,10 @@ module nh_fv_csrjob_tb;
       .i_num_bags      (num_bags),
       .i_offsets_addr  (offsets_addr),
       .i_indices_addr  (INDEX_BASE),
+      .i_delta         (delta),
+      .i_code_w        (code_w),
+      .i_bases_addr    (bases_addr),
+      .i_ecc_inject    (ecc_inject),
       .i_dispatch_offer(dispatch_offer),
       .i_dispatch      (dispatch),
       .i_abort_valid   (abort_valid),
@@ -98,6 +111,7 @@ module nh_fv_csrjob_tb;
     cycle <= cycle + 1;
     dispatch_offer <= 1'b0;
     abort_valid <= 1'b0;
+    ecc_inject <= '0;
     if (cycle % 5000 == 0) begin
       abort_chance <= $urandom_range(0, 4);
       fail_chance  <= $urandom_range(0, 3);
@@ -116,6 +130,9 @@ module nh_fv_csrjob_tb;
       ctx_load <= '1;
       num_bags <= chance(10) ? BAG_W'($urandom_range(40, 300)) : BAG_W'($urandom_range(0, 20));
       offsets_addr <= (chance(15) ? BAD_BASE : GOOD_BASE) + ADDR_W'($urandom_range(0, 7) * 4);
+      delta <= chance(50);
+      code_w <= 2'($urandom_range(0, 2));
+      bases_addr <= BASES_BASE + ADDR_W'($urandom_range(0, 255) * 4);
       req_ready <= chance(80);
       token_ready <= chance(80);
       err_ready <= chance(80);
@@ -141,6 +158,13 @@ module nh_fv_csrjob_tb;
         read_tag.push_back(req_q.tag);
       end
       rsp_valid <= 1'b0;
+
+      // Now and then the next base beat lands with two bits flipped
+      if (read_addr.size() != 0 && u_fv.u_dut.tag_r[read_tag[0]].kind == KIND_BASE
+          && chance(fail_chance)) begin
+        ecc_inject.arm[RAM_CSRBUF] <= 1'b1;
+        ecc_inject.double <= 1'b1;
+      end
       if (read_addr.size() != 0 && chance(60)) begin
         rsp_valid <= 1'b1;
         rsp.tag <= read_tag[0];
@@ -186,6 +210,17 @@ module nh_fv_csrjob_tb;
           && u_fv.closed_r[u_fv.u_dut.eoj_job] > 2) begin
         full_jobs <= full_jobs + 1;
       end
+      if (u_fv.u_dut.end_req[1].valid && u_fv.u_dut.rsp_tag.kind == KIND_BASE
+          && u_fv.u_dut.end_set[u_fv.u_dut.end_req[1].job]) begin
+        base_read_ends <= base_read_ends + 1;
+      end
+      if (u_fv.u_dut.end_req[5].valid && u_fv.u_dut.end_set[u_fv.u_dut.end_req[5].job]) begin
+        base_word_ends <= base_word_ends + 1;
+      end
+      if (u_fv.u_dut.eoj && !u_fv.u_dut.ending_r[u_fv.u_dut.eoj_job]
+          && u_fv.ctx_r[u_fv.u_dut.eoj_job].delta && u_fv.closed_r[u_fv.u_dut.eoj_job] > 2) begin
+        delta_jobs <= delta_jobs + 1;
+      end
       if (u_fv.u_dut.eoj && u_fv.rejected_r[u_fv.u_dut.eoj_job]) begin
         rejected_jobs <= rejected_jobs + 1;
       end
@@ -194,14 +229,17 @@ module nh_fv_csrjob_tb;
 
   final begin
     if (aborts == 0 || late_aborts == 0 || read_fails == 0 || offset_ends == 0 || full_jobs == 0
-        || rejected_jobs == 0) begin
+        || rejected_jobs == 0 || base_read_ends == 0 || base_word_ends == 0 || delta_jobs == 0)
+        begin
       $error(
-          "nh_fv_csrjob_tb: a trigger was never hit: %0d aborts, %0d after a close, %0d read failures, %0d offset ends, %0d full jobs, %0d rejected",
-          aborts, late_aborts, read_fails, offset_ends, full_jobs, rejected_jobs);
+          "nh_fv_csrjob_tb: a trigger was never hit: %0d aborts, %0d after a close, %0d read failures, %0d offset ends, %0d full jobs, %0d rejected, %0d base read ends, %0d base word ends, %0d delta jobs",
+          aborts, late_aborts, read_fails, offset_ends, full_jobs, rejected_jobs, base_read_ends,
+          base_word_ends, delta_jobs);
     end else begin
       $display(
-          "nh_fv_csrjob_tb: finished %0d cycles, %0d aborts (%0d after a bag closed), %0d failed reads, %0d malformed offsets, %0d jobs run to their end, %0d rejected at dispatch",
-          CYCLES, aborts, late_aborts, read_fails, offset_ends, full_jobs, rejected_jobs);
+          "nh_fv_csrjob_tb: finished %0d cycles, %0d aborts (%0d after a bag closed), %0d failed reads, %0d malformed offsets, %0d jobs run to their end, %0d rejected at dispatch, %0d ended by a base read, %0d by a base word, %0d delta jobs run to their end",
+          CYCLES, aborts, late_aborts, read_fails, offset_ends, full_jobs, rejected_jobs,
+          base_read_ends, base_word_ends, delta_jobs);
     end
   end
 
