@@ -1,6 +1,7 @@
 // Formal harness for the nh_csr bag window (nh_csr_window with its token
 // stage) at SLOTS slots: token order and framing per bag, the beat each token
-// reads, the slot hand-over and the ring release.
+// reads, the slot hand-over and the ring release, and for delta bags the base
+// each bag carries into the row numbers of its tokens.
 module nh_fv_csr
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -129,8 +130,9 @@ module nh_fv_csr
   end
 
   always_comb begin
-    logic [LANE_W:0] idx_span;
+    logic [IDX_LANE_W:0] idx_span;
     logic [LANE_W:0] wgt_span;
+    logic [2:0] lanes_log;
     item_new = '0;
     item_new.eoj = i_item_raw.eoj;
     item_new.bag.job = i_item_raw.bag.job;
@@ -139,16 +141,22 @@ module nh_fv_csr
       item_new.bag.len = BAG_LEN_W'(i_item_raw.bag.len[1:0]);
       item_new.bag.pos = POS_W'(i_item_raw.bag.pos[SMALL_W-1:0]);
       item_new.bag.idx64 = i_item_raw.bag.idx64;
+      item_new.bag.delta = i_item_raw.bag.delta;
+      item_new.bag.code_w = (i_item_raw.bag.delta && i_item_raw.bag.code_w != CODE_INVALID)
+          ? i_item_raw.bag.code_w : CODE_8;
+      item_new.bag.base = i_item_raw.bag.base;
       item_new.bag.wsum = i_item_raw.bag.wsum;
       item_new.bag.idx_addr = BEAT_ADDR_W'(i_item_raw.bag.idx_addr[SMALL_W-1:0]);
-      item_new.bag.idx_lane = i_item_raw.bag.idx64 ? IDX_LANE_W'(i_item_raw.bag.idx_lane[1:0])
-                                                    : IDX_LANE_W'(i_item_raw.bag.idx_lane[2:0]);
+      lanes_log = idx_lanes_log(item_new.bag.idx64, item_new.bag.delta, item_new.bag.code_w);
+      item_new.bag.idx_lane = i_item_raw.bag.idx_lane
+          & IDX_LANE_W'((6'd1 << lanes_log) - 1'b1);
       item_new.bag.wgt_addr = BEAT_ADDR_W'(i_item_raw.bag.wgt_addr[SMALL_W-1:0]);
       item_new.bag.wgt_lane = i_item_raw.bag.wgt_lane;
-      idx_span = (LANE_W + 1)'(item_new.bag.idx_lane) + (LANE_W + 1)'(item_new.bag.len) - 1'b1;
+      idx_span = (IDX_LANE_W + 1)'(item_new.bag.idx_lane) + (IDX_LANE_W + 1)'(item_new.bag.len)
+          - 1'b1;
       wgt_span = (LANE_W + 1)'(item_new.bag.wgt_lane) + (LANE_W + 1)'(item_new.bag.len) - 1'b1;
       if (item_new.bag.len != '0) begin
-        item_new.bag.idx_beats = BEATS_W'(item_new.bag.idx64 ? idx_span >> 2 : idx_span >> 3) + 1'b1;
+        item_new.bag.idx_beats = BEATS_W'(idx_span >> lanes_log) + 1'b1;
         if (item_new.bag.wsum) begin
           item_new.bag.wgt_beats = BEATS_W'(wgt_span >> 3) + 1'b1;
         end
@@ -276,7 +284,7 @@ module nh_fv_csr
   logic  [ SLOTS-1:0]                   hit_last;
   bag_t  [ SLOTS-1:0]                   head;
   logic  [ SLOTS-1:0][ BEAT_ADDR_W-1:0] idx_beat;
-  logic  [ SLOTS-1:0][      LANE_W-1:0] idx_lane;
+  logic  [ SLOTS-1:0][  IDX_LANE_W-1:0] idx_lane;
   logic  [ SLOTS-1:0][ BEAT_ADDR_W-1:0] wgt_beat;
   logic  [ SLOTS-1:0][      LANE_W-1:0] wgt_lane;
   logic  [ SLOTS-1:0][SLOT_ENTRY_W-1:0] idx_entry;
@@ -287,8 +295,9 @@ module nh_fv_csr
   assign pick = u_dut.pick;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    logic [LANE_W+BAG_LEN_W-1:0] idx_at;
-    logic [LANE_W+BAG_LEN_W-1:0] wgt_at;
+    logic [IDX_LANE_W+BAG_LEN_W-1:0] idx_at;
+    logic [    LANE_W+BAG_LEN_W-1:0] wgt_at;
+    logic [                     2:0] lanes_log;
 
     assign head[slot] = rec_r[slot][0];
     assign hit_row[slot] = u_dut.pick_row && u_dut.pick_slot == SLOT_W'(slot);
@@ -296,11 +305,12 @@ module nh_fv_csr
     assign hit_last[slot] = (hit_row[slot] || hit_poison[slot]) && pick.token.last;
 
     // CSR position of the next token, as a beat of the ring and a lane in it
-    assign idx_at = (LANE_W + BAG_LEN_W)'(head[slot].idx_lane) + (LANE_W + BAG_LEN_W)'(done_r[slot]);
+    assign lanes_log = idx_lanes_log(head[slot].idx64, head[slot].delta, head[slot].code_w);
+    assign idx_at = (IDX_LANE_W + BAG_LEN_W)'(head[slot].idx_lane)
+        + (IDX_LANE_W + BAG_LEN_W)'(done_r[slot]);
     assign wgt_at = (LANE_W + BAG_LEN_W)'(head[slot].wgt_lane) + (LANE_W + BAG_LEN_W)'(done_r[slot]);
-    assign idx_beat[slot] = head[slot].idx_addr
-        + BEAT_ADDR_W'(head[slot].idx64 ? idx_at >> 2 : idx_at >> 3);
-    assign idx_lane[slot] = head[slot].idx64 ? LANE_W'(idx_at[1:0]) : LANE_W'(idx_at[2:0]);
+    assign idx_beat[slot] = head[slot].idx_addr + BEAT_ADDR_W'(idx_at >> lanes_log);
+    assign idx_lane[slot] = IDX_LANE_W'(idx_at) & IDX_LANE_W'((6'd1 << lanes_log) - 1'b1);
     assign wgt_beat[slot] = head[slot].wgt_addr + BEAT_ADDR_W'(wgt_at >> 3);
     assign wgt_lane[slot] = LANE_W'(wgt_at[2:0]);
     assign idx_entry[slot] = u_dut.read_ptr_r[0][slot];
@@ -370,6 +380,37 @@ module nh_fv_csr
     end
   end
 
+  // The base of each picked token's bag, from the harness record of its slot,
+  // and the running row number of each slot. A delta token in the decode
+  // stage is the one after the tokens that wait in the token queue.
+  logic   [PICK_DEPTH-1:0][ROW_NUM_W-1:0] picked_base_r;
+  logic   [     SLOTS-1:0][ROW_NUM_W-1:0] row_r;
+  logic                                   decode_valid;
+  token_t                                 decode_in;
+  logic   [    PICK_W-1:0]                decode_at;
+  logic   [ ROW_NUM_W-1:0]                row_expected;
+
+  assign decode_valid = u_dut.u_token.u_decode.valid_r && u_dut.u_token.u_decode.decode_r;
+  assign decode_in = u_dut.u_token.u_decode.token_r;
+  assign decode_at = picked_head_r + PICK_W'(u_dut.u_token.token_count);
+  assign row_expected = (decode_in.first ? picked_base_r[decode_at]
+                                         : row_r[SLOT_W'(decode_in.win_slot)])
+      + decode_in.index[ROW_NUM_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (pick_valid) begin
+      picked_base_r[picked_head_r+PICK_W'(picked_count_r)] <= head[SLOT_W'(pick.token.win_slot)].base;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_r <= '0;
+    end else if (decode_valid) begin
+      row_r[SLOT_W'(decode_in.win_slot)] <= row_expected;
+    end
+  end
+
   // A row token may turn into a poisoned one on an uncorrectable word
   function automatic logic token_match(input token_t seen, input token_t wanted);
     return seen.job_slot == wanted.job_slot && seen.win_slot == wanted.win_slot
@@ -414,6 +455,11 @@ module nh_fv_csr
               && u_dut.idx_lane_r[slot] == idx_lane[slot] && pick.idx_lane == idx_lane[slot]
               && pick.read_idx && pick.read_wgt == head[slot].wsum);
         end
+        if (hit_row[slot]) begin
+          a_pick_base :
+          assert (pick.delta == head[slot].delta && (!head[slot].delta
+              || pick.code_w == head[slot].code_w && pick.base == head[slot].base));
+        end
         if (hit_row[slot] && head[slot].len != '0 && head[slot].wsum) begin
           a_pick_weight :
           assert (entry_addr_r[slot][1][wgt_entry[slot]] == wgt_beat[slot]
@@ -443,6 +489,15 @@ module nh_fv_csr
         a_eoj_last : assert (rec_job_hit == '0 && eoj_sent_r[eoj_job] && pick.token.eoj);
       end
 
+      // A delta token's row is its bag's base plus the codes of the bag so far
+      if (decode_valid) begin
+        a_decode_row :
+        assert (int'(u_dut.u_token.token_count) < int'(picked_count_r)
+            && u_dut.u_token.u_decode.o_token.index == INDEX_W'(row_expected)
+            && picked_r[decode_at].bag == decode_in.bag
+            && picked_r[decode_at].win_slot == decode_in.win_slot);
+      end
+
       // Tokens leave in the order picked
       a_inflight : assert (int'(picked_count_r) <= 6);
       if (token_fire) begin
@@ -455,6 +510,9 @@ module nh_fv_csr
     c_two_bags : cover (i_rst_n && hit_last[0] && hit_row[0] && done_r[0] == 16'd2 && head[0].wsum);
     c_poison : cover (i_rst_n && hit_poison[1] && rec_count_r[1] == 2'd2);
     c_eoj_after_poison : cover (i_rst_n && eoj && u_dut.drain_r != '0);
+    c_delta_second : cover (i_rst_n && decode_valid && !decode_in.first);
+    c_delta_two_bags : cover (i_rst_n && decode_valid && decode_in.first
+        && row_r[SLOT_W'(decode_in.win_slot)] != '0);
   end
 `else
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_check
@@ -487,6 +545,13 @@ module nh_fv_csr
         && pick.read_idx && pick.read_wgt == head[slot].wsum)
     else $error("nh_fv_csr: slot %0d read the wrong index beat or lane", slot);
 
+    a_pick_base :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hit_row[slot] |-> pick.delta == head[slot].delta && (!head[slot].delta
+        || pick.code_w == head[slot].code_w && pick.base == head[slot].base))
+    else $error("nh_fv_csr: slot %0d token of bag %0d picked with another bag's base", slot,
+                pick.token.bag);
+
     a_pick_weight :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         hit_row[slot] && head[slot].len != '0 && head[slot].wsum |->
@@ -513,6 +578,15 @@ module nh_fv_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       eoj |-> rec_job_hit == '0 && eoj_sent_r[eoj_job] && pick.token.eoj)
   else $error("nh_fv_csr: job %0d ended with a bag still open", eoj_job);
+
+  a_decode_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decode_valid |-> int'(u_dut.u_token.token_count) < int'(picked_count_r)
+      && u_dut.u_token.u_decode.o_token.index == INDEX_W'(row_expected)
+      && picked_r[decode_at].bag == decode_in.bag
+      && picked_r[decode_at].win_slot == decode_in.win_slot)
+  else $error("nh_fv_csr: delta token of bag %0d got row %0h, expected %0h", decode_in.bag,
+              u_dut.u_token.u_decode.o_token.index, row_expected);
 
   a_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(picked_count_r) <= 6)

@@ -33,6 +33,8 @@ module nh_fv_csr_tb;
   int                              poisoned = 0;
   int                              job_ends = 0;
   int                              weighted = 0;
+  int                              delta_rows = 0;
+  int                              later_bases = 0;
 
   always #1 clk = !clk;
 
@@ -93,7 +95,10 @@ module nh_fv_csr_tb;
       item_raw.bag.idx64 <= 1'($urandom);
       item_raw.bag.wsum <= 1'($urandom);
       item_raw.bag.idx_addr <= BEAT_ADDR_W'($urandom);
-      item_raw.bag.idx_lane <= LANE_W'($urandom);
+      item_raw.bag.idx_lane <= IDX_LANE_W'($urandom);
+      item_raw.bag.delta <= 1'($urandom);
+      item_raw.bag.code_w <= code_w_e'($urandom);
+      item_raw.bag.base <= $urandom;
       item_raw.bag.wgt_addr <= BEAT_ADDR_W'($urandom);
       item_raw.bag.wgt_lane <= LANE_W'($urandom);
       for (int job = 0; job < NUM_JOB_SLOTS; job++) begin
@@ -132,16 +137,26 @@ module nh_fv_csr_tb;
       if (u_fv.eoj) begin
         job_ends <= job_ends + 1;
       end
+      if (u_fv.decode_valid && !u_fv.decode_in.first) begin
+        delta_rows <= delta_rows + 1;
+      end
+      if (u_fv.decode_valid && u_fv.decode_in.first
+          && u_fv.row_r[u_fv.decode_in.win_slot[u_fv.SLOT_W-1:0]] != '0) begin
+        later_bases <= later_bases + 1;
+      end
     end
   end
 
   final begin
-    if (bags_closed == 0 || poisoned == 0 || job_ends == 0 || weighted == 0) begin
-      $error("nh_fv_csr_tb: %0d bags closed, %0d early, %0d job ends, %0d weighted tokens",
-             bags_closed, poisoned, job_ends, weighted);
+    if (bags_closed == 0 || poisoned == 0 || job_ends == 0 || weighted == 0 || delta_rows == 0
+        || later_bases == 0) begin
+      $error(
+          "nh_fv_csr_tb: %0d bags closed, %0d early, %0d job ends, %0d weighted tokens, %0d delta rows after the first, %0d first rows after another bag",
+          bags_closed, poisoned, job_ends, weighted, delta_rows, later_bases);
     end else begin
-      $display("nh_fv_csr_tb: finished %0d cycles, %0d bags closed, %0d early, %0d job ends",
-               CYCLES, bags_closed, poisoned, job_ends);
+      $display(
+          "nh_fv_csr_tb: finished %0d cycles, %0d bags closed, %0d early, %0d job ends, %0d delta rows after a bag's first, %0d first rows of a bag after another in its slot",
+          CYCLES, bags_closed, poisoned, job_ends, delta_rows, later_bases);
     end
   end
 

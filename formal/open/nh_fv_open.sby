@@ -18,8 +18,8 @@ smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top nh_fv_open nh_pkg.sv nh_secded_pkg.sv nh_csr_pkg.sv nh_popcount.sv nh_fifo.sv nh_secded_enc.sv nh_secded_dec.sv nh_secded_dec_wide.sv nh_ram_1r1w.sv nh_csr_stream.sv nh_csr_bases.sv nh_csr_open.sv nh_fv_open.sv
-# The stream is cut before any optimization, so that no logic of the harness
-# is merged with the logic behind the cut nets
+# The stream is cut before any optimization, which could otherwise merge
+# logic of the harness with the logic behind the cut nets.
 hierarchy -top nh_fv_open
 proc
 cutpoint w:u_bases.beat_valid w:u_bases.beat w:u_bases.o_busy
