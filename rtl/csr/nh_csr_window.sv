@@ -4,7 +4,8 @@
 // leaves, taken round-robin from the slots whose next index has landed, and
 // a bag's last token waits until every earlier bag has closed. The close
 // queue also orders the poisoned closes and the end-of-job token of a job
-// that ends early.
+// that ends early. A beat holds 4 or 8 indices, or 8 to 32 delta codes, and
+// a delta bag keeps its base with it for the token stage.
 module nh_csr_window
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -651,6 +652,22 @@ module nh_csr_window
           o_eoj && queue_count_r[slot] > 2'(entry) |-> queue_r[slot][entry].job != o_eoj_job)
       else $error("nh_csr_window: job ended with a bag still in slot %0d", slot);
     end
+  end
+
+  // Index lanes stay inside the beat for the head bag's index or code width,
+  // and an open bag keeps its base until it closes
+  for (genvar slot = 0; slot < WINDOW_SLOTS; slot++) begin : g_lane_checks
+    a_idx_lane_in_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_count_r[slot] != '0 |-> idx_lane_r[slot] <= idx_lane_max[slot])
+    else $error("nh_csr_window: index lane of slot %0d past the end of its beat", slot);
+
+    a_delta_base_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_count_r[slot] != '0 && !pop[slot] |=> $stable(
+        queue_r[slot][0].base
+    ))
+    else $error("nh_csr_window: base of the bag in slot %0d changed while it was open", slot);
   end
 
   a_one_pick :
