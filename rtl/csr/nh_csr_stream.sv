@@ -176,7 +176,8 @@ module nh_csr_stream
   // Reads in order
   assign head_end = burst_end_r[burst_head_r];
   assign head_complete = burst_count_r != '0 && landed_r[head_end];
-  assign o_rd_valid = busy_r && !stopping && read_left_r != '0 && landed_r[read_ptr_r] && head_complete
+  assign o_rd_valid = busy_r && !stopping && read_left_r != '0 && landed_r[read_ptr_r]
+      && head_complete
       && (out_count + OUT_COUNT_W'(pipe_valid_r[0]) + OUT_COUNT_W'(pipe_valid_r[1]))
       < OUT_COUNT_W'(OUT_DEPTH);
   assign o_rd_entry = read_ptr_r;
