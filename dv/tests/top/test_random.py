@@ -238,8 +238,8 @@ async def run_seed(dut, seed, backpressure):
     await check_idle_resources(env)
 
     counts = env.counters
-    dut._log.info(f"seed {seed}: {jobs} jobs ({deltas} delta), {len(env.hbm.log)} row reads (slowest answer {slowest} cycles), "
-                  f"{env.cycle} cycles, events "
+    dut._log.info(f"seed {seed}: {jobs} jobs ({deltas} delta), {len(env.hbm.log)} row reads (slowest answer "
+                  f"{slowest} cycles), {env.cycle} cycles, events "
                   + ", ".join(f"{reason.name} {counts[reason]}" for reason in Reason if counts[reason]))
     wanted = {"pool": 4, "fmt": 5, "out_fmt": 3, "dest": 2, "idx64": 2, "skip": 2, "has_weights": 2}
     missing = [name for name, count in wanted.items() if len(seen[name]) < count]
