@@ -327,6 +327,60 @@ async def test_delta_base_error_in_later_beat(dut):
     await check_idle_resources(env)
 
 
+class LaterRead(Fault):
+    """A fault on the read that overlaps its range after skip earlier ones did."""
+
+    def __init__(self, start, end, skip, **fields):
+        super().__init__(start, end, **fields)
+        self.skip = skip
+
+    def matches(self, number, address, length):
+        if not super().matches(number, address, length):
+            return False
+        self.skip -= 1
+        return self.skip < 0
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_delta_offsets_error_in_later_beat(dut):
+    """A second-pass offsets read whose first beats are OKAY and a later beat fails: k <= max(p - 1, 0)."""
+    env = await Env.create(dut, seed=313, max_cycles=600_000)
+    await setup_queues(env, range(2))
+    await env.write_table(0, env.new_table(64, 8, Fmt.FP32))
+    tags = tag_counter()
+    cases = [("slverr", 300, 1, 40), ("decerr", 0, 2, 0), ("slverr", 200, 3, 200), ("decerr", 350, 1, 40)]
+    for number, (action, position, from_beat, gap) in enumerate(cases):
+        queue = number % 2
+        code_w = number % 3
+        idx64 = number % 2
+        bags = many_bags(env, count=MID_JOB_BAGS, length=2, code_w=code_w)
+        desc = delta_job(env, 0, bags, next(tags), code_w, dest=number % 2, idx64=idx64)
+        element = 8 if idx64 else 4
+        start = desc.offsets + element * position
+        # The first pass reads the position once, so the second pass makes the second read of it
+        env.ctrl_faults.append(LaterRead(start, start + element, 1, response=action, from_beat=from_beat,
+                                         beat_gap=gap))
+        early = EarlyEnd(Status.REJECTED, Reason.CSR_READ, "offsets")
+        reads_before = len(env.ctrl_reads)
+        job = await env.submit(queue, desc, early=early)
+        await env.submit(queue, delta_job(env, 0, many_bags(env, 3), next(tags), 0, dest=1))
+        await env.wait_jobs()
+        overlapping = [(address, beats) for _, _, address, beats in env.ctrl_reads[reads_before:]
+                       if address < start + element and start < address + 32 * beats]
+        if len(overlapping) < 2:
+            env.fail(f"offset {position} was read {len(overlapping)} times, not in both passes")
+        address, beats = overlapping[1]
+        early.first_position = (address - desc.offsets) // element
+        dut._log.info(f"{action} from beat {from_beat} of {beats} ({gap} cycles after the beats before it) on the "
+                      f"second-pass read of offset {position} from position {early.first_position}: record INDEX "
+                      f"{job.record.index}, {job.record.bags_out} bags out, {job.record.bags_poisoned} poisoned")
+        if beats <= from_beat:
+            env.fail(f"the read of offset {position} has {beats} beats, so no beat failed after an OKAY one")
+        await env.check()
+    await env.finish()
+    await check_idle_resources(env)
+
+
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_delta_base_double_error(dut):
     """A double error injected into a base beat of the offset, base, index and weight buffer: CSR_ECC, k <= p."""
