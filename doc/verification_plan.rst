@@ -746,6 +746,14 @@ same queue.
        beats could have opened.
      -
      -
+   * - test_delta_offsets_error_in_later_beat
+     - The same for the second offsets pass of a delta job of 400 bags: the
+       second read of offset 0, 200, 300 or 350 is answered OKAY on its first
+       one to three beats and SLVERR or DECERR from the next. The record's
+       INDEX must be the first offset of the read and at most
+       max(p - 1, 0) bags may be output.
+     -
+     -
    * - test_delta_base_double_error
      - The read of base 0, 300 or 200 of a job of 400 bags is held, with the
        control limit at 200,000 cycles. ECC_INJECT arms a double error in
