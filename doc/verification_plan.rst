@@ -845,7 +845,8 @@ Both throughput targets are measured by ``make test``, which runs the top
 bench. The lane occupancy came to 94.8% against the target of 85%, and the
 read bandwidth to 60.5% against 55% (Top-level testbench, section Throughput
 targets). With 8-bit delta codes the lane occupancy came to 94.7% (32,000
-lane beats in 33,778 cycles). The cache double-error target is measured by the same ``make
+lane beats in 33,793 cycles, against 33,788 for absolute indices in the same
+run). The cache double-error target is measured by the same ``make
 test`` in test_double_error_round_trip, which passes. At 200 cycles of memory
 latency a double error in a cached data word added 203 cycles to its bag,
 exactly the 203-cycle round trip measured in the same test, and a tag word
