@@ -819,6 +819,14 @@ same queue.
        beats could have opened.
      -
      -
+   * - test_delta_offsets_error_in_later_beat
+     - The same for the second offsets pass of a delta job of 400 bags: the
+       second read of offset 0, 200, 300 or 350 is answered OKAY on its first
+       one to three beats and SLVERR or DECERR from the next. The record's
+       INDEX must be the first offset of the read and at most
+       max(p - 1, 0) bags may be output.
+     -
+     -
    * - test_delta_base_double_error
      - The read of base 0, 300 or 200 of a job of 400 bags is held, with the
        control limit at 200,000 cycles. ECC_INJECT arms a double error in
@@ -914,8 +922,9 @@ bench. The lane occupancy came to 94.8% against the target of 85%, and the
 read bandwidth to 60.5% against 55% (Top-level testbench, section Throughput
 targets). With FP8 E4M3 rows the lane occupancy also came to 94.8% (32,000
 beats in 33,767 cycles), in a run of ``test_fp8.py`` alone on the merged FP8
-design, and with 8-bit delta codes to 94.7% (32,000 lane beats in 33,778
-cycles). The cache double-error target is measured by the same ``make
+design, and with 8-bit delta codes to 94.7% (32,000 lane beats in 33,793
+cycles, against 33,788 for absolute indices in the same run). The cache
+double-error target is measured by the same ``make
 test`` in test_double_error_round_trip, which passes. At 200 cycles of memory
 latency a double error in a cached data word added 203 cycles to its bag,
 exactly the 203-cycle round trip measured in the same test, and a tag word
