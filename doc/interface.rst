@@ -1405,6 +1405,15 @@ first pass is recorded the same way, with p the position of the first offset
 of the failed read, the first offset of the uncorrectable word, or the
 offending position.
 
+Offsets and bases are used one read at a time: no offset or base of a read is
+checked or opens a bag before every beat of that read has arrived. A read that
+fails therefore ends the job with its own error, and none of its offsets or
+bases is used, while the offsets of earlier reads have already been checked in
+position order. For example, when the read of offsets 0 to 15 has malformed
+offsets at position 3 and its second beat returns SLVERR, the job is rejected
+with CSR_READ and p = 0. The same bad offsets in an earlier read that arrived
+whole give OFFSET_ORDER at their own position.
+
 Watchdogs and late responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
