@@ -236,7 +236,9 @@ class JobModel:
         """Model one dispatched job. table is the snapshot taken at dispatch, or None when invalid.
 
         offsets_failure is (reason, position) for a job whose first offsets
-        pass fails on a control read or an offsets buffer word.
+        pass fails on a control read or an offsets buffer word, with position
+        the first offset of that read or word. A malformed offset below that
+        position still decides the outcome.
         write_failures maps a bag to OUT_WRITE or OUT_TIMEOUT for an output
         row whose write failed or was retired, or to a list of them for a row
         written in several bursts of which more than one failed.
@@ -266,7 +268,12 @@ class JobModel:
             return result
 
         if offsets_failure is not None:
-            return reject(*offsets_failure)
+            # Offsets before the failed read or word were checked first, in position order
+            failed_reason, failed_position = offsets_failure
+            reason, position = self.offsets_check(self.read_offsets(desc)[:failed_position])
+            if reason != Reason.NONE:
+                return reject(reason, position)
+            return reject(failed_reason, failed_position)
         offsets = self.read_offsets(desc)
         reason, position = self.offsets_check(offsets)
         if reason != Reason.NONE:

@@ -335,6 +335,23 @@ def test_offsets_failure_rejects_with_no_output():
     assert result.bags == [] and result.errors == [ErrorRecord(Reason.CSR_READ, 2, 9, 0, 3, 0)]
 
 
+def test_offsets_failure_after_malformed_offsets_in_an_earlier_read():
+    # o[3] < o[2]: a failed read from position 0 hides it, one from position 8 does not
+    memory, table = setup([f32s(1, 2, 3, 4)], offsets=(0, 1, 2, 1) + tuple(range(2, 16)), indices=(0,) * 15)
+    model = JobModel(memory)
+    result = model.run(job(bags=17, tag=9), 2, table, offsets_failure=(Reason.CSR_READ, 0))
+    assert (result.completion.status, result.completion.reason, result.completion.index) == \
+        (Status.REJECTED, Reason.CSR_READ, 0)
+    assert result.errors == [ErrorRecord(Reason.CSR_READ, 2, 9, 0, 3, 0)]
+    result = model.run(job(bags=17, tag=9), 2, table, offsets_failure=(Reason.CSR_READ, 8))
+    assert (result.completion.status, result.completion.reason, result.completion.index) == \
+        (Status.REJECTED, Reason.OFFSET_ORDER, 3)
+    assert result.bags == [] and result.errors == [ErrorRecord(Reason.OFFSET_ORDER, 2, 9, 0, 3, 3)]
+    # The check at the failed position itself is not made
+    result = model.run(job(bags=17, tag=9), 2, table, offsets_failure=(Reason.CSR_TIMEOUT, 3))
+    assert (result.completion.reason, result.completion.index) == (Reason.CSR_TIMEOUT, 3)
+
+
 def test_metadata_and_accumulator_errors_carry_index_zero():
     memory, table = setup([f32s(1, 2, 3, 4)] * 4, offsets=(0, 2, 4), indices=(1, 2, 3, 0))
     model = JobModel(memory)
