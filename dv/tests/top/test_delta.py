@@ -432,6 +432,54 @@ async def test_delta_base_double_error(dut):
     await check_idle_resources(env)
 
 
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_delta_base_single_error(dut):
+    """A single-bit error injected into a base beat: the job completes as without it, ECC_SINGLE of RAM 2 counts one."""
+    env = await Env.create(dut, seed=314, max_cycles=600_000)
+    await setup_queues(env, range(1))
+    await env.write(regs.WDOG_CTRL, 200_000)
+    await env.write_table(0, env.new_table(64, 8, Fmt.FP32))
+    env.exact_single.add(Ram.CSRBUF)
+    tags = tag_counter(0xE00)
+    singles = 0
+    # Data bits only (below 28 in every RAM), in lane 0 of the beat and higher up in it
+    for number, (failed_base, bit) in enumerate(((0, 2), (MID_JOB_BASE, 17), (200, 27))):
+        code_w = number % 3
+        bags = many_bags(env, count=MID_JOB_BAGS, length=2, code_w=code_w)
+        desc = delta_job(env, 0, bags, next(tags), code_w, dest=number % 2, idx64=number % 2)
+        # Same way in as the double error: hold the read, arm once the rest of the job is quiet, release
+        start = desc.bases + 4 * failed_base
+        env.ctrl_faults.append(Fault(start, start + 4, hold=True))
+        delayed = len(env.ctrl_delayed)
+        job = await env.submit(0, desc)
+        for _ in range(2000):
+            if len(env.ctrl_delayed) > delayed:
+                break
+            await env.idle(16)
+        else:
+            env.fail(f"the read of base {failed_base} was never issued")
+        await wait_control_quiet(env)
+        issued = len(env.ctrl_reads)
+        await env.write(regs.ECC_INJECT, Ram.CSRBUF | (bit << 16) | (1 << 31))
+        _, address, beats = env.ctrl_delayed[-1]
+        if len(env.ctrl_reads) != issued:
+            env.fail("a control read came while the error was armed, so it may have taken it")
+        if env.ctrl_read.responder.release() != 1:
+            env.fail("the held base read was not waiting")
+        await env.submit(0, delta_job(env, 0, many_bags(env, 3), next(tags), 0, dest=1))
+        await env.wait_jobs()
+        singles += 1
+        env.expected_ecc[Ram.CSRBUF] = (singles, 0, 0)
+        dut._log.info(f"single error at bit {bit} of the first beat of a base read of {beats} beats from position "
+                      f"{(address - desc.bases) // 4}: record status {job.record.status}, "
+                      f"{job.record.bags_out} bags out")
+        if failed_base == MID_JOB_BASE and address <= desc.bases:
+            env.fail(f"base {failed_base} was read from the start of the array, not in mid-job")
+        await env.check()
+    await env.finish()
+    await check_idle_resources(env)
+
+
 # Dispatch checks
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
