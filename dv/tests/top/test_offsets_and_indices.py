@@ -139,3 +139,74 @@ async def test_index_beat_double_error(dut):
     await index_beat_case(env, 0, tags, idx64=0, held="weights")
     await env.finish()
     await check_idle_resources(env)
+
+
+# A failed offsets read and malformed offsets in the first pass
+
+async def failed_read_case(env, queue, tags, offsets, idx64, fault_position, expected, first_delay=0, **fault):
+    """Offsets with a fault on the read of fault_position; expected is the (reason, INDEX) of the rejection."""
+    size = 8 if idx64 else 4
+    desc = offsets_job(env, 0, next(tags), offsets, idx64)
+    start = desc.offsets + size * fault_position
+    failing = Fault(start, start + size, **fault)
+    env.ctrl_faults.append(failing)
+    if first_delay:
+        env.ctrl_faults.append(Fault(desc.offsets, desc.offsets + size, delay=first_delay))
+    reads_before = len(env.ctrl_reads)
+    result = env.model.run(desc, queue, env.tables[0], offsets_failure=(Reason.CSR_READ, fault_position))
+    if (result.completion.reason, result.completion.index) != expected:
+        env.fail(f"the model gives {Reason(result.completion.reason).name} INDEX {result.completion.index}, "
+                 f"expected {Reason(expected[0]).name} INDEX {expected[1]}")
+    job = await env.submit(queue, desc, results=[result])
+    await env.submit(queue, env.make_job(0, [[1, 2], [3]], next(tags), dest=1))
+    await env.wait_jobs()
+    issued = failing not in env.ctrl_faults.faults
+    env.ctrl_faults.clear()
+    reads = [(address, beats) for _, _, address, beats in env.ctrl_reads[reads_before:]
+             if desc.offsets <= address < desc.offsets + size * len(offsets)]
+    failed = [(address, beats) for address, beats in reads if address <= start < address + 32 * beats]
+    env.dut._log.info(f"offsets reads (position, beats) "
+                      f"{[((address - desc.offsets) // size, beats) for address, beats in reads]}, fault on the "
+                      f"read of position {fault_position} {'issued' if issued else 'never issued'}: record "
+                      f"{Reason(job.record.reason).name} INDEX {job.record.index}, {job.record.bags_out} bags out")
+    return desc, issued, reads, failed
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_offsets_read_error_with_bad_offsets(dut):
+    """Malformed offsets in a read whose later beat fails give CSR_READ at the read's start; in a whole earlier read,
+    OFFSET_ORDER at their own position."""
+    env = await Env.create(dut, seed=48, max_cycles=150_000)
+    await env.setup_queue(0)
+    await env.setup_queue(1)
+    await env.write_table(0, env.new_table(8, 8, Fmt.FP32))
+    tags = tag_counter(0x4800)
+
+    # o[3] < o[2] in the first beat of the first read, and a later beat of that read fails
+    for number, (idx64, response, from_beat, gap) in enumerate(((0, "slverr", 1, 0), (0, "decerr", 2, 40),
+                                                                (1, "slverr", 1, 40), (1, "slverr", 3, 0))):
+        offsets = list(range(0, 61, 2))
+        offsets[3] = offsets[2] - 1
+        desc, _, _, failed = await failed_read_case(env, number % 2, tags, offsets, idx64, 0, (Reason.CSR_READ, 0),
+                                              response=response, from_beat=from_beat, beat_gap=gap)
+        if not failed or failed[0][0] != desc.offsets:
+            env.fail("the first offsets read does not start at position 0")
+        if failed[0][1] <= from_beat:
+            env.fail(f"the first offsets read has {failed[0][1]} beats, so no beat failed after beat 0")
+        await env.check()
+
+    # The same offsets with the error on the last read, so the read holding o[3] arrives whole. With
+    # first_delay the first read is answered late, after the failed one.
+    for number, (idx64, first_delay) in enumerate(((0, 0), (0, 300), (1, 0), (1, 300))):
+        bags = 100 if idx64 else 200
+        offsets = list(range(0, 2 * bags + 1, 2))
+        offsets[3] = offsets[2] - 1
+        _, issued, reads, _ = await failed_read_case(env, number % 2, tags, offsets, idx64, bags,
+                                                       (Reason.OFFSET_ORDER, 3), first_delay, response="slverr")
+        if len(reads) < 2 and issued:
+            env.fail(f"the offsets of {bags} bags took {len(reads)} reads")
+        if first_delay and not issued:
+            env.fail("the last offsets read was never issued while the first was held, so the case was not made")
+        await env.check()
+    await env.finish()
+    await check_idle_resources(env)
