@@ -837,6 +837,14 @@ same queue.
        bags output, and ECC_DOUBLE of RAM 2 must count once.
      -
      -
+   * - test_delta_base_single_error
+     - The same held read of base 0, 300 or 200 of a job of 400 bags, with
+       a single-bit error (data bit 2, 17 or 27) armed instead. The job must
+       complete exactly as the model gives it without the error, with no
+       error record, ECC_SINGLE of RAM 2 must grow by exactly one per job and
+       ECC_DOUBLE must stay zero. A good job follows in the same queue.
+     - E2
+     -
    * - test_delta_dispatch_checks
      - INDICES 0 to 4 bytes past an aligned address and BASES 1 to 4 bytes
        past one for every code size, CODE_W 3 with DELTA on a valid, a
@@ -1000,6 +1008,21 @@ resource probe at its idle value once the ports are idle.
        normally. The test fails if any other control read comes while the
        error is armed.
      - E1
+     -
+   * - test_offsets_read_error_with_bad_offsets
+     - The example of the specification's section Early end of a job. A job
+       of 30 bags has o[3] < o[2] in the first beat of its first offsets
+       read, and a later beat of that read (beat 1, 2 or 3, right after the
+       earlier beats or 40 cycles later) answers SLVERR or DECERR. The job
+       must be rejected with CSR_READ, INDEX 0 and nothing output, and the
+       test fails if that read does not start at position 0 or has too few
+       beats. Then the same offsets in a job of 200 bags (int32) or 100 bags
+       (int64), whose last offsets read answers SLVERR, must be rejected with
+       OFFSET_ORDER at position 3, also when the first read is answered 300
+       cycles late, after the failed one. The test fails if the offsets took
+       one read, or if the failed read was never issued while the first was
+       late. Each job is followed by a good one in the same queue.
+     - E6, E9
      -
 
 Unit test cases
@@ -1276,8 +1299,8 @@ Items are numbered in the order of their section of the requirements.
        test_output_writes_fail_in_several_bags
    * - E2
      - single-bit errors corrected and counted in every RAM
-     - test_ecc_matrix, common secded and ecc inject, red
-       ecc_injection, cache test_ecc_single_counted_once
+     - test_ecc_matrix, test_delta_base_single_error, common secded and ecc
+       inject, red ecc_injection, cache test_ecc_single_counted_once
    * - E3
      - a cache tag or data double error drops the line and reads the sector
        again, output unchanged
@@ -1294,7 +1317,8 @@ Items are numbered in the order of their section of the requirements.
    * - E6
      - row read error poisons the bag, control read error rejects the job
      - test_row_read_errors, test_random, test_control_read_errors,
-       test_offsets_second_pass, test_control_late_response.
+       test_offsets_second_pass, test_offsets_read_error_with_bad_offsets,
+       test_control_late_response.
    * - E7
      - per-port watchdog, late responses dropped by generation
      - test_dropped_and_late_response, test_port_blocks_ar,
@@ -1310,7 +1334,8 @@ Items are numbered in the order of their section of the requirements.
    * - E9
      - malformed CSR rejected with its position, next job runs
      - test_malformed_offsets, test_dispatch_rejections,
-       test_offsets_second_pass
+       test_offsets_second_pass, test_offsets_read_error_with_bad_offsets,
+       model test_offsets_failure_after_malformed_offsets_in_an_earlier_read
    * - M1
      - invalidate commands ordered with the jobs of their queue
      - test_invalidate, test_invalidate_top_of_memory, cache
