@@ -442,7 +442,7 @@ async def test_delta_base_single_error(dut):
     env.exact_single.add(Ram.CSRBUF)
     tags = tag_counter(0xE00)
     singles = 0
-    # Data bits only (below 28 in every RAM), in lane 0 of the beat and higher up in it
+    # Data bits only (below 28 in every RAM)
     for number, (failed_base, bit) in enumerate(((0, 2), (MID_JOB_BASE, 17), (200, 27))):
         code_w = number % 3
         bags = many_bags(env, count=MID_JOB_BAGS, length=2, code_w=code_w)
