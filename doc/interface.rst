@@ -1408,11 +1408,14 @@ offending position.
 Offsets and bases are used one read at a time: no offset or base of a read is
 checked or opens a bag before every beat of that read has arrived. A read that
 fails therefore ends the job with its own error, and none of its offsets or
-bases is used, while the offsets of earlier reads have already been checked in
-position order. For example, when the read of offsets 0 to 15 has malformed
+bases is used. For example, when the read of offsets 0 to 15 has malformed
 offsets at position 3 and its second beat returns SLVERR, the job is rejected
-with CSR_READ and p = 0. The same bad offsets in an earlier read that arrived
-whole give OFFSET_ORDER at their own position.
+with CSR_READ and p = 0. When malformed offsets of an earlier read and a
+failed later read of the first pass meet, which of the two rejects the job is
+free, because the check of the earlier read may still be under way when the
+later read fails. With the bad offset at position 3 in a first read of offsets
+0 to 127 and SLVERR on the read of offsets 128 on, the job is rejected either
+with OFFSET_ORDER and p = 3 or with CSR_READ and p = 128.
 
 Watchdogs and late responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
