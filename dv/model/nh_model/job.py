@@ -232,13 +232,15 @@ class JobModel:
 
     # Jobs
 
-    def run(self, desc, queue, table, table_reason=Reason.TABLE_INVALID, offsets_failure=None, write_failures=None):
+    def run(self, desc, queue, table, table_reason=Reason.TABLE_INVALID, offsets_failure=None, write_failures=None,
+            earlier_offsets_first=True):
         """Model one dispatched job. table is the snapshot taken at dispatch, or None when invalid.
 
         offsets_failure is (reason, position) for a job whose first offsets
         pass fails on a control read or an offsets buffer word, with position
         the first offset of that read or word. A malformed offset below that
-        position still decides the outcome.
+        position decides the outcome when earlier_offsets_first is set, and
+        the failure does otherwise (the specification leaves the two free).
         write_failures maps a bag to OUT_WRITE or OUT_TIMEOUT for an output
         row whose write failed or was retired, or to a list of them for a row
         written in several bursts of which more than one failed.
@@ -271,7 +273,7 @@ class JobModel:
             # Offsets before the failed read or word were checked first, in position order
             failed_reason, failed_position = offsets_failure
             reason, position = self.offsets_check(self.read_offsets(desc)[:failed_position])
-            if reason != Reason.NONE:
+            if reason != Reason.NONE and earlier_offsets_first:
                 return reject(reason, position)
             return reject(failed_reason, failed_position)
         offsets = self.read_offsets(desc)

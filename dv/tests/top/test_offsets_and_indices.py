@@ -143,8 +143,10 @@ async def test_index_beat_double_error(dut):
 
 # A failed offsets read and malformed offsets in the first pass
 
-async def failed_read_case(env, queue, tags, offsets, idx64, fault_position, expected, first_delay=0, **fault):
-    """Offsets with a fault on the read of fault_position; expected is the (reason, INDEX) of the rejection."""
+async def failed_read_case(env, queue, tags, offsets, idx64, fault_position, expected, first_delay=0,
+                           read_error_free=False, **fault):
+    """Offsets with a fault on the read of fault_position; expected is the (reason, INDEX) of the rejection.
+    With read_error_free the failed read's own CSR_READ, at the read's first position, is allowed as well."""
     size = 8 if idx64 else 4
     desc = offsets_job(env, 0, next(tags), offsets, idx64)
     start = desc.offsets + size * fault_position
@@ -157,7 +159,15 @@ async def failed_read_case(env, queue, tags, offsets, idx64, fault_position, exp
     if (result.completion.reason, result.completion.index) != expected:
         env.fail(f"the model gives {Reason(result.completion.reason).name} INDEX {result.completion.index}, "
                  f"expected {Reason(expected[0]).name} INDEX {expected[1]}")
-    job = await env.submit(queue, desc, results=[result])
+    results = [result]
+    if read_error_free:
+        # The read starts at a beat at most 16 beats before the fault; the record is checked against it below
+        per_beat = 32 // size
+        first = fault_position - fault_position % per_beat
+        for position in range(first, max(first - 16 * per_beat, -1), -per_beat):
+            results.append(env.model.run(desc, queue, env.tables[0], offsets_failure=(Reason.CSR_READ, position),
+                                         earlier_offsets_first=False))
+    job = await env.submit(queue, desc, results=results)
     await env.submit(queue, env.make_job(0, [[1, 2], [3]], next(tags), dest=1))
     await env.wait_jobs()
     issued = failing not in env.ctrl_faults.faults
@@ -165,6 +175,10 @@ async def failed_read_case(env, queue, tags, offsets, idx64, fault_position, exp
     reads = [(address, beats) for _, _, address, beats in env.ctrl_reads[reads_before:]
              if desc.offsets <= address < desc.offsets + size * len(offsets)]
     failed = [(address, beats) for address, beats in reads if address <= start < address + 32 * beats]
+    if read_error_free and job.record.reason == Reason.CSR_READ:
+        read_start = (failed[0][0] - desc.offsets) // size if failed else None
+        if job.record.index != read_start:
+            env.fail(f"CSR_READ with INDEX {job.record.index}, but the failed read starts at position {read_start}")
     env.dut._log.info(f"offsets reads (position, beats) "
                       f"{[((address - desc.offsets) // size, beats) for address, beats in reads]}, fault on the "
                       f"read of position {fault_position} {'issued' if issued else 'never issued'}: record "
@@ -175,7 +189,7 @@ async def failed_read_case(env, queue, tags, offsets, idx64, fault_position, exp
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_offsets_read_error_with_bad_offsets(dut):
     """Malformed offsets in a read whose later beat fails give CSR_READ at the read's start; in a whole earlier read,
-    OFFSET_ORDER at their own position."""
+    either OFFSET_ORDER at their own position or the failed read's CSR_READ."""
     env = await Env.create(dut, seed=48, max_cycles=150_000)
     await env.setup_queue(0)
     await env.setup_queue(1)
@@ -196,13 +210,15 @@ async def test_offsets_read_error_with_bad_offsets(dut):
         await env.check()
 
     # The same offsets with the error on the last read, so the read holding o[3] arrives whole. With
-    # first_delay the first read is answered late, after the failed one.
+    # first_delay the first read is answered late, after the failed one. Which of the two rejects the job
+    # is free.
     for number, (idx64, first_delay) in enumerate(((0, 0), (0, 300), (1, 0), (1, 300))):
         bags = 100 if idx64 else 200
         offsets = list(range(0, 2 * bags + 1, 2))
         offsets[3] = offsets[2] - 1
         _, issued, reads, _ = await failed_read_case(env, number % 2, tags, offsets, idx64, bags,
-                                                       (Reason.OFFSET_ORDER, 3), first_delay, response="slverr")
+                                                       (Reason.OFFSET_ORDER, 3), first_delay, read_error_free=True,
+                                                       response="slverr")
         if len(reads) < 2 and issued:
             env.fail(f"the offsets of {bags} bags took {len(reads)} reads")
         if first_delay and not issued:

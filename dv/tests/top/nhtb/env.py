@@ -544,9 +544,13 @@ class Env:
                         optional.extend(bag.errors)
                         unsettled.update(log_group(record) for record in bag.errors)
             else:
-                required += job.results[0].errors
-                settled = job.results[0].errors
-                for other in job.results[1:]:
+                # The records of the result that the outputs and completion record matched are required
+                primary = job.matched if job.matched is not None else job.results[0]
+                required += primary.errors
+                settled = primary.errors
+                for other in job.results:
+                    if other is primary:
+                        continue
                     optional += other.errors
                     unsettled.update(log_group(record) for record in other.errors)
             for record in settled:
