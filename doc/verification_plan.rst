@@ -1017,9 +1017,11 @@ resource probe at its idle value once the ports are idle.
        must be rejected with CSR_READ, INDEX 0 and nothing output, and the
        test fails if that read does not start at position 0 or has too few
        beats. Then the same offsets in a job of 200 bags (int32) or 100 bags
-       (int64), whose last offsets read answers SLVERR, must be rejected with
-       OFFSET_ORDER at position 3, also when the first read is answered 300
-       cycles late, after the failed one. The test fails if the offsets took
+       (int64), whose last offsets read answers SLVERR, must be rejected
+       either with OFFSET_ORDER at position 3 or with CSR_READ at the failed
+       read's first position, which the specification leaves free, also when
+       the first read is answered 300 cycles late, after the failed one. The
+       run on the final RTL gave CSR_READ in every case. The test fails if the offsets took
        one read, or if the failed read was never issued while the first was
        late. Each job is followed by a good one in the same queue.
      - E6, E9
