@@ -15,7 +15,7 @@ NUM_TABLES = 64
 ERR_NONE = 0
 ERR_TABLE_INVALID = 4
 ERR_TABLE_ECC = 5
-FMT_FP32, FMT_FP16, FMT_BF16, FMT_INT8, FMT_INT4 = range(5)
+FMT_FP32, FMT_FP16, FMT_BF16, FMT_INT8, FMT_INT4, FMT_FP8_E4M3, FMT_FP8_E5M2 = range(7)
 
 TABLE_DESC = Record("table_desc_t", [("base", 48), ("last_row", 32), ("stride", 16), ("dim", 10), ("fmt", 3)])
 TDESC_RSP = Record("tdesc_rsp_t", [("desc", TABLE_DESC.width), ("ok", 1), ("reason", 5)])
@@ -25,7 +25,7 @@ ECC_COUNT = Record("ecc_count_t", [("single", 2), ("double", 2)])
 def good_desc(rng):
     """A descriptor that passes every commit check: STRIDE 4 KiB holds any row."""
     return dict(base=rng.randrange(0, 1 << 40) & ~63, last_row=rng.randrange(1, 1 << 16), stride=4096,
-                dim=4 * rng.randint(1, 128), fmt=rng.randrange(5))
+                dim=4 * rng.randint(1, 128), fmt=rng.randrange(FMT_FP8_E5M2 + 1))
 
 
 class Bench:
@@ -145,7 +145,7 @@ async def commits_and_lookups(dut):
     for table in tables[:8]:
         expect_desc((await bench.lookup(table))[0], held[table], table)
     # One rule broken at a time
-    bad = [dict(held[tables[0]], fmt=5), dict(held[tables[1]], dim=6), dict(held[tables[2]], dim=516),
+    bad = [dict(held[tables[0]], fmt=FMT_FP8_E5M2 + 1), dict(held[tables[1]], dim=6), dict(held[tables[2]], dim=516),
            dict(held[tables[3]], base=held[tables[3]]["base"] | 2), dict(held[tables[4]], stride=6),
            dict(held[tables[5]], fmt=FMT_FP32, dim=512, stride=1024),
            dict(held[tables[6]], base=(1 << 48) - 4096, last_row=1, stride=4096, fmt=FMT_FP32, dim=4)]
