@@ -926,14 +926,14 @@ Performance
      - R12
 
 Both throughput targets are measured by ``make test``, which runs the top
-bench. The lane occupancy came to 94.8% against the target of 85%, and the
-read bandwidth to 60.5% against 55% (Top-level testbench, section Throughput
-targets). With FP8 E4M3 rows the lane occupancy also came to 94.8% (32,000
-beats in 33,767 cycles), in a run of ``test_fp8.py`` alone on the merged FP8
-design, and with 8-bit delta codes to 94.7% (32,000 lane beats in 33,793
-cycles, against 33,788 for absolute indices in the same run). The cache
-double-error target is measured by the same ``make
-test`` in test_double_error_round_trip, which passes. At 200 cycles of memory
+bench. In the run of ``make test`` on the tree with FP8 rows and delta-encoded
+indices, the lane occupancy came to 94.7% against the target of 85% (32,000
+lane beats in 33,788 cycles, 94.8% before the offsets reads waited for whole
+bursts), and the read bandwidth to 60.5% against 55% (Top-level testbench,
+section Throughput targets). With FP8 E4M3 rows the lane occupancy also came
+to 94.7% (33,789 cycles), and with 8-bit delta codes to 94.7% (33,793
+cycles). The cache double-error target is measured by the same ``make test``
+in test_double_error_round_trip, which passes. At 200 cycles of memory
 latency a double error in a cached data word added 203 cycles to its bag,
 exactly the 203-cycle round trip measured in the same test, and a tag word
 added 201. The data word's refetch waits one cycle in a register, which
