@@ -896,6 +896,8 @@ Performance
    * - test_perf_lane_occupancy_fp8 (``test_fp8.py``)
      - The same with FP8 E4M3 rows of 128 bytes back to back, through the
        same measurement.
+     - T1
+     -
    * - test_perf_lane_occupancy_delta (``test_delta.py``)
      - As test_perf_lane_occupancy with 8-bit delta codes: INT8, D = 128,
        200 bags of 40 rows of a 400-row table, each bag a walk of codes from
