@@ -243,6 +243,27 @@ async def wait_control_quiet(env, quiet=300, limit=40_000):
     env.fail(f"control reads still under way {limit} cycles on")
 
 
+async def inject_into_held_base_read(env, delayed, failed_base, inject):
+    """Arm ECC_INJECT with inject once the held read of base failed_base has been issued and every other
+    control read has landed, then release the read, so that its first beat takes the error. delayed is the
+    count of held reads before the job was submitted. Returns the read's address and beats."""
+    for _ in range(2000):
+        if len(env.ctrl_delayed) > delayed:
+            break
+        await env.idle(16)
+    else:
+        env.fail(f"the read of base {failed_base} was never issued")
+    await wait_control_quiet(env)
+    issued = len(env.ctrl_reads)
+    await env.write(regs.ECC_INJECT, inject)
+    _, address, beats = env.ctrl_delayed[-1]
+    if len(env.ctrl_reads) != issued:
+        env.fail("a control read came while the error was armed, so it may have taken it")
+    if env.ctrl_read.responder.release() != 1:
+        env.fail("the held base read was not waiting")
+    return address, beats
+
+
 # The first base read of a job covers at most 16 beats (128 bases), so base 300 of a job of 400 bags is read
 # in mid-job, once bags of earlier reads have opened. Base 8 is in the job's first base read.
 MID_JOB_BASE = 300
@@ -403,21 +424,9 @@ async def test_delta_base_double_error(dut):
         delayed = len(env.ctrl_delayed)
         job = await env.submit(0, desc, early=early)
         job.cover_points = {"cp_delta_base_double"}
-        for _ in range(2000):
-            if len(env.ctrl_delayed) > delayed:
-                break
-            await env.idle(16)
-        else:
-            env.fail(f"the read of base {failed_base} was never issued")
-        await wait_control_quiet(env)
-        issued = len(env.ctrl_reads)
-        await env.write(regs.ECC_INJECT, Ram.CSRBUF | (1 << 8) | (2 << 16) | (1 << 31))
-        _, address, beats = env.ctrl_delayed[-1]
+        address, beats = await inject_into_held_base_read(env, delayed, failed_base,
+                                                          Ram.CSRBUF | (1 << 8) | (2 << 16) | (1 << 31))
         early.first_position = (address - desc.bases) // 4
-        if len(env.ctrl_reads) != issued:
-            env.fail("a control read came while the error was armed, so it may have taken it")
-        if env.ctrl_read.responder.release() != 1:
-            env.fail("the held base read was not waiting")
         await env.submit(0, delta_job(env, 0, many_bags(env, 3), next(tags), 0, dest=1))
         await env.wait_jobs()
         doubles += 1
@@ -452,20 +461,8 @@ async def test_delta_base_single_error(dut):
         env.ctrl_faults.append(Fault(start, start + 4, hold=True))
         delayed = len(env.ctrl_delayed)
         job = await env.submit(0, desc)
-        for _ in range(2000):
-            if len(env.ctrl_delayed) > delayed:
-                break
-            await env.idle(16)
-        else:
-            env.fail(f"the read of base {failed_base} was never issued")
-        await wait_control_quiet(env)
-        issued = len(env.ctrl_reads)
-        await env.write(regs.ECC_INJECT, Ram.CSRBUF | (bit << 16) | (1 << 31))
-        _, address, beats = env.ctrl_delayed[-1]
-        if len(env.ctrl_reads) != issued:
-            env.fail("a control read came while the error was armed, so it may have taken it")
-        if env.ctrl_read.responder.release() != 1:
-            env.fail("the held base read was not waiting")
+        address, beats = await inject_into_held_base_read(env, delayed, failed_base,
+                                                          Ram.CSRBUF | (bit << 16) | (1 << 31))
         await env.submit(0, delta_job(env, 0, many_bags(env, 3), next(tags), 0, dest=1))
         await env.wait_jobs()
         singles += 1
