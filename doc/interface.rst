@@ -160,10 +160,11 @@ Global registers
    * - 0x0004
      - VERSION
      - RO
-     - 0x00010100
+     - 0x00010200
      - [31:16] major, [15:8] minor, [7:0] zero. Release 1.0 read
-       0x00010000. This release adds the FP8 row formats and delta-encoded
-       indices.
+       0x00010000 and release 1.1, with the FP8 row formats and
+       delta-encoded indices, 0x00010100. This value adds cache partitions
+       by queue.
    * - 0x0008
      - STATUS
      - RO
@@ -286,8 +287,20 @@ Global registers
      - RW
      - 0
      - uncorrectable words of RAM m; a write clears it
+   * - 0x0200 + 8q
+     - CACHE_HIT[q]
+     - RW
+     - 0
+     - demand sector lookups of queue q that hit (q = 0 to 7, see `Hit and
+       miss counters`_); a write clears it
+   * - 0x0204 + 8q
+     - CACHE_MISS[q]
+     - RW
+     - 0
+     - demand sector lookups of queue q that missed; a write clears it
 
-Counters are 32 bits and wrap.
+Counters are 32 bits and wrap. A write that clears a counter in the cycle of
+an increment leaves it at zero.
 
 Table descriptors
 ~~~~~~~~~~~~~~~~~
@@ -406,6 +419,12 @@ Queue q (0 to 7) has its registers at 0x1000 + 0x40 x q.
      - W1C
      - 0
      - [0] a completion record was written
+   * - 0x3C
+     - CACHE_WAYS
+     - RW
+     - 0xFF
+     - [7:0] WAYS: the cache ways in which the queue's jobs may allocate a
+       line, bit w for way w (see `Partitions`_)
 
 The counts in RING_HEAD, RING_TAIL, CPL_HEAD and CPL_TAIL run modulo 2^16. A
 ring of 2^n entries holds descriptor k at RING_BASE + 64 x (k mod 2^n). The
@@ -815,8 +834,9 @@ then the turn moves to the next ready queue in index order. Up to four jobs
 (of any queues) are in flight at once. A job is in flight from dispatch until
 its completion record has been written.
 
-At dispatch the job takes a snapshot of its table descriptor. Jobs of
-different tables, formats and modes follow each other with no drain.
+At dispatch the job takes a snapshot of its table descriptor and of its
+queue's CACHE_WAYS. Jobs of different tables, formats, modes and partitions
+follow each other with no drain.
 
 Bags and rows
 ~~~~~~~~~~~~~
@@ -984,6 +1004,127 @@ the last beat. ``tuser`` is constant over the packet:
      - poison
 
 A job with zero bags outputs nothing.
+
+Row cache
+---------
+
+The row cache holds 64-byte sectors of table rows, read from memory on the
+two read ports. It has 512 sets of 8 ways and two banks. Sector address s
+(the byte address divided by 64) falls in set s mod 512, and the set's lowest
+bit picks the bank. Every set has an age matrix that orders its ways from
+least to most recently used. A line is valid once it has been allocated, and
+it is filling from its allocation until its read has landed in the cache.
+
+Each sector of a row is one demand lookup. A bank takes one lookup per cycle
+and decides it on the set's tags and ages:
+
+* The sector is in a valid way whose fill has landed: a hit. The way becomes
+  the most recently used.
+* The sector is in a way that is still filling: the lookup merges into that
+  line's read and gets its data when the read lands. The way becomes the most
+  recently used.
+* Otherwise a miss. The lookup allocates a victim way (see `Partitions`_),
+  which becomes valid, filling and the most recently used, and its read goes
+  out on a read port.
+* A miss with no victim bypasses the cache: it reads its sector on a read
+  port of its own and its data is not kept.
+
+Hits and merges are served from any way, whatever partition the lookup or
+the line belongs to. A lookup that cannot proceed in its cycle (no free MSHR,
+an MSHR with 16 waiters, no room for hit data) goes round the bank's pipeline
+again and is decided anew. The cache holds clean copies only. Invalidate
+commands, the reset walk and the handling of uncorrectable words (see
+`Errors`_) clear lines whatever partition they belong to.
+
+Partitions
+~~~~~~~~~~
+
+CACHE_WAYS of a queue names the ways in which its jobs may allocate. It is
+snapshotted at dispatch with the table descriptor, so a write takes effect
+for every job dispatched after the write response, and a job dispatched
+before the write keeps the old value to its end, lookups that go round again
+included. A job dispatched between the write and its response takes either
+value, whole. The reset value 0xFF allows every way, which is the behaviour
+of release 1.1.
+
+A way is a candidate for a miss of a job when its bit is set in the job's
+snapshot and the way is not filling. The victim is chosen in this order:
+
+1. the lowest-numbered candidate that is not valid;
+2. else the candidate that is least recently used among the candidates,
+   taken from the set's full age matrix (way i is the victim when the
+   matrix says that it was used before every other candidate).
+
+A miss with no candidate bypasses, as a miss does when every way of its set
+is filling. With WAYS zero every miss of the queue bypasses, which suits a
+queue that streams rows it reads once: its hits are still served from lines
+that other queues allocated. Hits, merges and allocations update the age
+matrix as above whatever the snapshot says, so one queue's use of a way ages
+the ways of every other queue. A line is never moved when a mask changes: a
+line outside its queue's new mask stays, and hits, until a miss of a queue
+that may allocate there evicts it or an invalidate clears it.
+
+For example, queue 0 with WAYS 0xF0 and queue 1 with WAYS 0x0F share the
+cache without evicting each other's lines. With queue 0 at 0xFF and queue 1
+at 0x0F, a miss of queue 0 takes the least recently used of all eight ways,
+and a miss of queue 1 the least recently used of ways 0 to 3.
+
+Hit and miss counters
+~~~~~~~~~~~~~~~~~~~~~
+
+CACHE_HIT[q] and CACHE_MISS[q] count the demand lookups of queue q's jobs.
+Every sector that a job reads is counted exactly once, when the lookup is
+decided for the last time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Outcome of the lookup
+     - Counted in
+   * - hit on a line whose fill has landed
+     - CACHE_HIT
+   * - merge into a line that is filling (whichever queue allocated it)
+     - CACHE_MISS
+   * - allocation of a victim way
+     - CACHE_MISS
+   * - bypass: no candidate, WAYS zero, or a tag word with a double error
+     - CACHE_MISS
+   * - a lookup that goes round again
+     - not counted until it is decided
+   * - a hit whose data word has a double error
+     - CACHE_HIT, and its second read of the sector is not counted
+
+So over jobs that each read every sector of their rows, CACHE_HIT plus
+CACHE_MISS of the queue grows by the number of sectors of the rows read
+(an out-of-range or skipped index reads no row, and an INT8 row of 136 bytes
+reads two or three sectors as it lies). Whether a given lookup hits or misses
+depends on timing, because a line read by one bag may still be filling when
+the next bag looks it up. A lookup is counted before its sector's data leaves
+the cache, so every lookup of a job is counted when its completion record is
+written. A queue reset leaves the counters as they are.
+
+Where lookups meet
+~~~~~~~~~~~~~~~~~~
+
+* Two lookups of one set are never decided in the same cycle, since one bank
+  holds the set and decides one lookup a cycle. Each is decided on the set as
+  the earlier one left it: a way that the earlier lookup allocated is filling
+  and is no candidate for the later one. Lookups enter a bank in the order
+  nh_agen issues them, which follows token order across jobs, but a lookup
+  that goes round again enters behind younger ones, so between two jobs the
+  order of their lookups to one set is free. Queue 0 with WAYS 0xF0 and queue
+  1 with WAYS 0x0F that miss in one set back to back each allocate in their
+  own ways, in either order.
+* A lookup of a sector that another lookup has just allocated, in a way
+  outside the later lookup's own snapshot, merges into that read (or hits, if
+  it has landed) and counts as a miss (or hit) for its own queue. The mask is
+  consulted for victims only.
+* A CACHE_WAYS write while a job of the queue runs leaves that job's lookups
+  on its snapshot to the end. The next job of the queue that is dispatched
+  after the write response uses the new value.
+* A miss of a queue with WAYS zero that meets a line of its sector filling
+  for another queue merges, as any lookup does.
 
 Ordering
 --------
@@ -1570,7 +1711,8 @@ resumes the queue from the next descriptor.
 RESET aborts as above, waits until none of the queue's jobs is in flight
 (QSTATUS RESETTING reads 1 meanwhile), then drops any descriptor fetched but
 not dispatched and clears RING_HEAD, RING_TAIL, CPL_HEAD, CPL_TAIL, PAUSE and
-IRQ_STATUS. Base, size, weight, ENABLE and IRQ_EN keep their values. Records of
+IRQ_STATUS. Base, size, weight, ENABLE, IRQ_EN and CACHE_WAYS keep their
+values, and so do the queue's CACHE_HIT and CACHE_MISS. Records of
 jobs ended by the reset are written before the counts clear. Reads already
 issued are never cancelled: they end with data, an error or a timeout, and
 every resource they hold returns to free.

@@ -31,10 +31,13 @@
 #define NH_REG_ERR_COUNT(r)     (0x0100u + 4u * (r))
 #define NH_REG_ECC_SINGLE(m)    (0x0180u + 8u * (m))
 #define NH_REG_ECC_DOUBLE(m)    (0x0184u + 8u * (m))
+#define NH_REG_CACHE_HIT(q)     (0x0200u + 8u * (q))
+#define NH_REG_CACHE_MISS(q)    (0x0204u + 8u * (q))
 
 #define NH_ID_VALUE             0x4E48534Cu
-#define NH_VERSION_VALUE        0x00010100u
+#define NH_VERSION_VALUE        0x00010200u
 #define NH_VERSION_1_0          0x00010000u
+#define NH_VERSION_1_1          0x00010100u
 #define NH_STATUS_CACHE_READY   (1u << 0)
 #define NH_WDOG_DEFAULT         4096u
 #define NH_WDOG_MIN             64u
@@ -70,6 +73,7 @@
 #define NH_Q_QSTATUS            0x30u
 #define NH_Q_IRQ_EN             0x34u
 #define NH_Q_IRQ_STATUS         0x38u
+#define NH_Q_CACHE_WAYS         0x3Cu
 
 #define NH_QCTRL_ENABLE         (1u << 0)
 #define NH_QCTRL_PAUSE          (1u << 1)
@@ -80,6 +84,7 @@
 #define NH_QSTATUS_RESETTING    (1u << 2)
 #define NH_QSTATUS_BUSY         (1u << 3)
 #define NH_QSTATUS_IN_FLIGHT(v) (((v) >> 4) & 0x7u)
+#define NH_CACHE_WAYS_ALL       0xFFu
 
 /* Row formats, pooling modes, output formats */
 enum nh_row_format {

@@ -241,6 +241,7 @@ package nh_pkg;
     logic [ADDR_W-1:0] bases_addr;
     logic [ADDR_W-1:0] out_base;
     logic [OUT_STRIDE_W-1:0] out_stride;
+    logic [CACHE_WAYS-1:0] cache_ways;
   } job_ctx_t;
 
   // Dispatch to nh_csr; a job rejected at dispatch still flows as one end-of-job token
@@ -289,11 +290,21 @@ package nh_pkg;
     logic eoj;
   } token_t;
 
-  // Sector request from nh_agen to one cache bank
+  // Sector request from nh_agen to one cache bank, with the job's queue and
+  // the ways it may allocate
   typedef struct packed {
     logic [SECTOR_ADDR_W-1:0] sector;
     logic [ROB_SLOT_W-1:0] rob_slot;
+    logic [QUEUE_W-1:0] queue;
+    logic [CACHE_WAYS-1:0] ways;
   } sector_req_t;
+
+  // Demand lookup outcome of one cache bank in one cycle, for the counters
+  typedef struct packed {
+    logic hit;
+    logic miss;
+    logic [QUEUE_W-1:0] queue;
+  } lookup_count_t;
 
   // Row metadata from nh_agen to nh_deq, in token order
   typedef struct packed {
@@ -408,6 +419,7 @@ package nh_pkg;
     logic [WRR_WEIGHT_W-1:0] weight;
     logic enable;
     logic pause;
+    logic [CACHE_WAYS-1:0] cache_ways;
   } queue_cfg_t;
 
   // Queue state to nh_regs
