@@ -63,6 +63,8 @@ class Request:
     queued: int
     issued: int = -1
     min_version: int = 0
+    queue: int = 0
+    ways: int = 0xFF
 
 
 @dataclass
@@ -148,6 +150,10 @@ class CacheBench:
         dut.req_sector1.value = 0
         dut.req_slot0.value = 0
         dut.req_slot1.value = 0
+        dut.req_queue0.value = 0
+        dut.req_queue1.value = 0
+        dut.req_ways0.value = 0xFF
+        dut.req_ways1.value = 0xFF
         dut.rob_ready.value = 0
         dut.arready.value = 0
         dut.rvalid.value = 0
@@ -204,12 +210,12 @@ class CacheBench:
     # ------------------------------------------------------------------
     # Requests
 
-    def request(self, sector, bank=None):
-        """Queue one sector request on its bank; returns the ROB slot."""
+    def request(self, sector, bank=None, queue=0, ways=0xFF):
+        """Queue one sector request on its bank, with its queue and way mask; returns the ROB slot."""
         if not self.free_slots:
             self.fail("bench ran out of ROB slots")
         slot = self.free_slots.popleft()
-        req = Request(slot, sector, self.cycle, min_version=self.min_version.get(sector, 0))
+        req = Request(slot, sector, self.cycle, min_version=self.min_version.get(sector, 0), queue=queue, ways=ways)
         self.outstanding[slot] = req
         self.queues[sector & 1].append(req)
         return slot
@@ -275,6 +281,8 @@ class CacheBench:
                      for i in range(4)]
         req_sector = [dut.req_sector0, dut.req_sector1]
         req_slot = [dut.req_slot0, dut.req_slot1]
+        req_queue = [dut.req_queue0, dut.req_queue1]
+        req_ways = [dut.req_ways0, dut.req_ways1]
         arid = [dut.arid0, dut.arid1]
         araddr = [dut.araddr0, dut.araddr1]
         rid = [dut.rid0, dut.rid1]
@@ -295,6 +303,8 @@ class CacheBench:
                     head = self.queues[bank][0]
                     req_sector[bank].value = head.sector
                     req_slot[bank].value = head.slot
+                    req_queue[bank].value = head.queue
+                    req_ways[bank].value = head.ways
                     valid |= 1 << bank
             dut.req_valid.value = valid
             ready = 0

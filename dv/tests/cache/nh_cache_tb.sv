@@ -13,6 +13,10 @@ module nh_cache_tb
     input  logic [SECTOR_ADDR_W-1:0] req_sector1,
     input  logic [   ROB_SLOT_W-1:0] req_slot0,
     input  logic [   ROB_SLOT_W-1:0] req_slot1,
+    input  logic [      QUEUE_W-1:0] req_queue0,
+    input  logic [      QUEUE_W-1:0] req_queue1,
+    input  logic [   CACHE_WAYS-1:0] req_ways0,
+    input  logic [   CACHE_WAYS-1:0] req_ways1,
 
     // ROB writes: hits of bank 0 and 1, fills of port 0 and 1
     output logic [           3:0] rob_valid,
@@ -119,8 +123,8 @@ module nh_cache_tb
   logic        [CACHE_BANKS*HALVES-1:0]             landed_valid;
   logic        [CACHE_BANKS*HALVES-1:0][MSHR_W-1:0] landed_mshr;
 
-  assign req[0] = '{sector: req_sector0, rob_slot: req_slot0};
-  assign req[1] = '{sector: req_sector1, rob_slot: req_slot1};
+  assign req[0] = '{sector: req_sector0, rob_slot: req_slot0, queue: req_queue0, ways: req_ways0};
+  assign req[1] = '{sector: req_sector1, rob_slot: req_slot1, queue: req_queue1, ways: req_ways1};
   assign inv = '{all: inv_all, start: inv_start, limit: inv_limit};
   assign inject = '{arm: inject_arm, double: inject_double, bit_pos: inject_bit};
 
