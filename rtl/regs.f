@@ -1,3 +1,4 @@
 rtl/regs/nh_regs_tdesc.sv
 rtl/regs/nh_regs_elog.sv
+rtl/regs/nh_regs_cache.sv
 rtl/regs/nh_regs.sv

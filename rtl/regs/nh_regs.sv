@@ -62,6 +62,9 @@ module nh_regs
     // Status
     input logic i_cache_ready,
 
+    // Cache lookup outcomes
+    input lookup_count_t [CACHE_BANKS-1:0] i_lookup_count,
+
     output logic [NUM_QUEUES-1:0] o_irq
 );
 
@@ -91,6 +94,7 @@ module nh_regs
   localparam logic [15:0] REG_ELOG_HEAD3 = 16'h009C;
   localparam logic [15:0] REG_ERR_COUNT = 16'h0100;
   localparam logic [15:0] REG_ECC_COUNT = 16'h0180;
+  localparam logic [15:0] REG_CACHE_COUNT = 16'h0200;
   localparam logic [15:0] REG_QUEUE = 16'h1000;
 
   // Queue register offsets within a queue's 64 bytes
@@ -109,9 +113,10 @@ module nh_regs
   localparam logic [5:0] Q_QSTATUS = 6'h30;
   localparam logic [5:0] Q_IRQ_EN = 6'h34;
   localparam logic [5:0] Q_IRQ_STATUS = 6'h38;
+  localparam logic [5:0] Q_CACHE_WAYS = 6'h3C;
 
   localparam logic [31:0] ID_VALUE = 32'h4E48_534C;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
 
   // Write channel holding
   logic aw_held_r;
@@ -160,6 +165,7 @@ module nh_regs
   logic [NUM_QUEUES-1:0] abort_r;
   logic [NUM_QUEUES-1:0] reset_r;
   logic [NUM_QUEUES-1:0] resetting_prev_r;
+  logic [NUM_QUEUES-1:0][CACHE_WAYS-1:0] cache_ways_r;
 
   // Sub-blocks
   logic commit_start;
@@ -188,6 +194,10 @@ module nh_regs
   ecc_count_t elog_ecc_count;
   logic desc_inject_done;
   logic elog_inject_done;
+  logic [NUM_QUEUES-1:0] clear_cache_hit;
+  logic [NUM_QUEUES-1:0] clear_cache_miss;
+  logic [NUM_QUEUES-1:0][COUNT_W-1:0] cache_hit;
+  logic [NUM_QUEUES-1:0][COUNT_W-1:0] cache_miss;
 
   // Decoded write
   logic [15:0] waddr;
@@ -217,7 +227,7 @@ module nh_regs
     if (w_strb_r != 4'hF) begin
       write_ok = 1'b0;
     end else if (wq_hit) begin
-      write_ok = (wq_offset <= Q_IRQ_STATUS);
+      write_ok = (wq_offset <= Q_CACHE_WAYS);
     end else begin
       unique case (waddr) inside
         REG_ID, REG_VERSION, REG_STATUS, REG_WDOG_CTRL, REG_WDOG_RD0, REG_WDOG_RD1, REG_WDOG_OUT,
@@ -228,6 +238,7 @@ module nh_regs
         write_ok = 1'b1;
         [REG_ERR_COUNT : REG_ERR_COUNT + 16'h007C]: write_ok = 1'b1;
         [REG_ECC_COUNT : REG_ECC_COUNT + 16'(8 * NUM_RAMS - 4)]: write_ok = 1'b1;
+        [REG_CACHE_COUNT : REG_CACHE_COUNT + 16'(8 * NUM_QUEUES - 4)]: write_ok = 1'b1;
         default: write_ok = 1'b0;
       endcase
     end
@@ -346,6 +357,7 @@ module nh_regs
       abort_r <= '0;
       reset_r <= '0;
       resetting_prev_r <= '0;
+      cache_ways_r <= {NUM_QUEUES{CACHE_WAYS'('1)}};
     end else begin
       abort_r <= '0;
       reset_r <= '0;
@@ -380,6 +392,7 @@ module nh_regs
             reset_r[wq]  <= wdata[3];
           end
           Q_IRQ_EN: irq_en_r[wq] <= wdata[0];
+          Q_CACHE_WAYS: cache_ways_r[wq] <= wdata[CACHE_WAYS-1:0];
           Q_IRQ_STATUS: begin
             if (wdata[0] && !i_cpl_event[wq]) begin
               irq_status_r[wq] <= 1'b0;
@@ -402,6 +415,7 @@ module nh_regs
       o_queue_cfg[queue].weight = weight_r[queue];
       o_queue_cfg[queue].enable = enable_r[queue];
       o_queue_cfg[queue].pause = pause_r[queue];
+      o_queue_cfg[queue].cache_ways = cache_ways_r[queue];
     end
   end
 
@@ -509,6 +523,29 @@ module nh_regs
       .o_inject_done(elog_inject_done)
   );
 
+  // Cache hit and miss counters
+  always_comb begin
+    clear_cache_hit  = '0;
+    clear_cache_miss = '0;
+    if (write_fire && write_ok && !wq_hit && waddr[15:6] == REG_CACHE_COUNT[15:6]) begin
+      if (waddr[2]) begin
+        clear_cache_miss[waddr[5:3]] = 1'b1;
+      end else begin
+        clear_cache_hit[waddr[5:3]] = 1'b1;
+      end
+    end
+  end
+
+  nh_regs_cache u_cache_count (
+      .i_clk,
+      .i_rst_n,
+      .i_lookup_count,
+      .i_clear_hit (clear_cache_hit),
+      .i_clear_miss(clear_cache_miss),
+      .o_hit       (cache_hit),
+      .o_miss      (cache_miss)
+  );
+
   // Read decode
   logic [15:0] raddr;
   logic rq_hit;
@@ -563,6 +600,7 @@ module nh_regs
         };
         Q_IRQ_EN: read_value = {31'b0, irq_en_r[rq]};
         Q_IRQ_STATUS: read_value = {31'b0, irq_status_r[rq]};
+        Q_CACHE_WAYS: read_value = 32'(cache_ways_r[rq]);
         default: read_hit = 1'b0;
       endcase
     end else begin
@@ -597,6 +635,8 @@ module nh_regs
         REG_ELOG_HEAD3: read_value = elog_head_valid ? elog_head.index[63:32] : '0;
         [REG_ERR_COUNT : REG_ERR_COUNT + 16'h007C]: read_value = err_count[raddr[6:2]];
         [REG_ECC_COUNT : REG_ECC_COUNT + 16'(8 * NUM_RAMS - 4)]: read_value = ecc_read;
+        [REG_CACHE_COUNT : REG_CACHE_COUNT + 16'(8 * NUM_QUEUES - 4)]:
+        read_value = raddr[2] ? cache_miss[raddr[5:3]] : cache_hit[raddr[5:3]];
         default: read_hit = 1'b0;
       endcase
     end
@@ -643,6 +683,12 @@ module nh_regs
   else $error("register slave ready in reset");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_done |-> commit_wait_r)
   else $error("commit finished without a waiting write");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(write_fire && write_ok && wq_hit && wq_offset == Q_CACHE_WAYS)
+                   |=> $stable(
+      cache_ways_r
+  ))
+  else $error("CACHE_WAYS changed without a write to it");
 `endif
 
 endmodule
