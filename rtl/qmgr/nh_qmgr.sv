@@ -136,6 +136,7 @@ module nh_qmgr
   // Dispatch and job slots
   logic        [   NUM_QUEUES-1:0]                    hold_is_cmd;
   logic        [   NUM_QUEUES-1:0][ WRR_WEIGHT_W-1:0] queue_weight;
+  logic        [   NUM_QUEUES-1:0][   CACHE_WAYS-1:0] queue_ways;
   logic        [   NUM_QUEUES-1:0]                    disp_req;
   logic                                               take_job;
   logic                                               take_cmd;
@@ -190,6 +191,7 @@ module nh_qmgr
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       queue_weight[queue] = i_queue_cfg[queue].weight;
+      queue_ways[queue] = i_queue_cfg[queue].cache_ways;
       pause_eff[queue] = i_queue_cfg[queue].pause || abort_pause_r[queue];
       settling[queue] = settle_r[queue] != '0;
       in_flight[queue] = jobs_r[queue] + JOBS_W'(cmd_busy_r[queue]);
@@ -286,6 +288,7 @@ module nh_qmgr
       .i_hold_desc   (hold_desc),
       .i_hold_reason (hold_reason),
       .i_hold_is_cmd (hold_is_cmd),
+      .i_cache_ways  (queue_ways),
       .i_slot_found  (slot_found),
       .i_free_slot   (free_slot),
       .o_take_job    (take_job),

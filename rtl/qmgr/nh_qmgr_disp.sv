@@ -16,6 +16,7 @@ module nh_qmgr_disp
     input job_desc_t   [NUM_QUEUES-1:0]                   i_hold_desc,
     input err_reason_e [NUM_QUEUES-1:0]                   i_hold_reason,
     input logic        [NUM_QUEUES-1:0]                   i_hold_is_cmd,
+    input logic        [NUM_QUEUES-1:0][  CACHE_WAYS-1:0] i_cache_ways,
 
     // Grant
     input  logic                  i_slot_found,
@@ -58,6 +59,7 @@ module nh_qmgr_disp
   job_desc_t                            disp_desc_r;
   err_reason_e                          disp_ring_reason_r;
   tdesc_rsp_t                           tdesc_rsp_r;
+  logic        [   CACHE_WAYS-1:0]      disp_ways_r;
   logic                                 field_bad_r;
   logic                                 no_weights_r;
   logic        [        BAG_W-1:0]      last_bag;
@@ -208,6 +210,11 @@ module nh_qmgr_disp
         disp_desc_r.tag      <= '0;
       end
     end
+    // CACHE_WAYS is taken in the cycle the descriptor RAM is read, so a job
+    // sees the partition and the table as of one moment
+    if (o_tdesc_req_valid && i_tdesc_req_ready) begin
+      disp_ways_r <= i_cache_ways[disp_queue_r];
+    end
     if (disp_state_r == DISP_WAIT && i_tdesc_rsp_valid) begin
       tdesc_rsp_r <= i_tdesc_rsp;
     end
@@ -218,7 +225,9 @@ module nh_qmgr_disp
       slot_opcode_r[disp_slot_r] <= disp_desc_r.opcode;
       slot_reject_r[disp_slot_r] <= check_reject;
       slot_reason_r[disp_slot_r] <= check_reason;
-      ctx_r[disp_slot_r] <= job_ctx_from_desc(disp_queue_r, disp_desc_r, tdesc_rsp_r.desc);
+      ctx_r[disp_slot_r] <= job_ctx_from_desc(
+          disp_queue_r, disp_ways_r, disp_desc_r, tdesc_rsp_r.desc
+      );
     end
   end
 
@@ -299,6 +308,22 @@ module nh_qmgr_disp
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
       !(o_take_job && o_take_cmd))
   else $error("nh_qmgr_disp: job and command taken together");
+
+  a_ways_snapshot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      disp_state_r == DISP_CHECK |=> o_job_ctx[$past(
+      disp_slot_r
+  )].cache_ways == $past(
+      disp_ways_r
+  ))
+  else $error("nh_qmgr_disp: job context missed its CACHE_WAYS snapshot");
+
+  a_ways_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      disp_state_r == DISP_WAIT || disp_state_r == DISP_CHECK |=> $stable(
+      disp_ways_r
+  ))
+  else $error("nh_qmgr_disp: CACHE_WAYS snapshot changed after the table lookup");
 `endif
 
 endmodule

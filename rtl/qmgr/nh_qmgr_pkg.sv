@@ -128,6 +128,7 @@ package nh_qmgr_pkg;
 
   // Job slot settings at dispatch
   function automatic job_ctx_t job_ctx_from_desc(input logic [QUEUE_W-1:0] queue_index,
+                                                 input logic [CACHE_WAYS-1:0] cache_ways,
                                                  input job_desc_t desc, input table_desc_t tdesc);
     job_ctx_t ctx;
     ctx.queue = queue_index;
@@ -157,6 +158,7 @@ package nh_qmgr_pkg;
     ctx.weights_addr = desc.weights_addr;
     ctx.out_base = desc.out_base;
     ctx.out_stride = desc.out_stride;
+    ctx.cache_ways = cache_ways;
     return ctx;
   endfunction
 
