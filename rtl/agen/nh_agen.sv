@@ -94,6 +94,8 @@ module nh_agen
   logic        [      ROW_SECTORS_W-1:0]                   iss_left_r;
   logic        [      ROW_SECTORS_W-1:0]                   iss_sectors_r;
   logic        [    SECTOR_OFFSET_W-1:0]                   iss_start_r;
+  logic        [            QUEUE_W-1:0]                   iss_queue_r;
+  logic        [         CACHE_WAYS-1:0]                   iss_ways_r;
   logic                                                    iss_started_r;
   logic                                                    iss_row;
   logic                                                    iss_done;
@@ -264,6 +266,8 @@ module nh_agen
       iss_token_r   <= s3_token_r;
       iss_sectors_r <= ROW_SECTORS_W'(s3_span >> SECTOR_OFFSET_W) + 1'b1;
       iss_start_r   <= s3_addr_r[SECTOR_OFFSET_W-1:0];
+      iss_queue_r   <= s3_ctx.queue;
+      iss_ways_r    <= s3_ctx.cache_ways;
     end
   end
 
@@ -288,11 +292,15 @@ module nh_agen
       bank_push[bank_a] = 1'b1;
       bank_req[bank_a].sector = iss_sector_r;
       bank_req[bank_a].rob_slot = i_rob_alloc_slot;
+      bank_req[bank_a].queue = iss_queue_r;
+      bank_req[bank_a].ways = iss_ways_r;
     end
     if (issue_b) begin
       bank_push[!bank_a] = 1'b1;
       bank_req[!bank_a].sector = iss_sector_r + 1'b1;
       bank_req[!bank_a].rob_slot = i_rob_alloc_slot + 1'b1;
+      bank_req[!bank_a].queue = iss_queue_r;
+      bank_req[!bank_a].ways = iss_ways_r;
     end
   end
 
@@ -484,6 +492,14 @@ module nh_agen
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       iss_valid_r && iss_row |-> iss_sectors_r != '0 && int'(iss_sectors_r) <= 33)
   else $error("nh_agen: row of no sectors or more than 33");
+
+  for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_req_check
+    a_req_partition :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        bank_push[bank] |-> bank_req[bank].queue == i_job_ctx[iss_token_r.job_slot].queue
+        && bank_req[bank].ways == i_job_ctx[iss_token_r.job_slot].cache_ways)
+    else $error("nh_agen: bank %0d request without its job's queue and ways", bank);
+  end
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_token_ready && o_rob_alloc_count == '0
