@@ -207,6 +207,7 @@ module nh_top
   logic [CACHE_BANKS-1:0] req_valid;
   logic [CACHE_BANKS-1:0] req_ready;
   sector_req_t [CACHE_BANKS-1:0] req;
+  lookup_count_t [CACHE_BANKS-1:0] lookup_count;
 
   // Read ports as arrays
   logic [NUM_READ_PORTS-1:0] rd_arvalid;
@@ -342,6 +343,7 @@ module nh_top
       .o_ecc_inject(ecc_inject),
       .i_ecc_inject_done(ecc_inject_done),
       .i_cache_ready(cache_init_done),
+      .i_lookup_count(lookup_count),
       .o_irq
   );
 
@@ -482,6 +484,7 @@ module nh_top
       .i_inv(inv),
       .o_inv_done(inv_done),
       .o_init_done(cache_init_done),
+      .o_lookup_count(lookup_count),
       .i_alloc_ok(alloc_ok),
       .i_alloc_idx(alloc_idx),
       .o_alloc_take(alloc_take),
