@@ -1,5 +1,6 @@
 // Row cache and MSHRs, paths from the repository root
 rtl/cache/nh_cache_pkg.sv
+rtl/cache/nh_cache_victim.sv
 rtl/cache/nh_cache_decide.sv
 rtl/cache/nh_cache_data.sv
 rtl/cache/nh_cache_scrub.sv

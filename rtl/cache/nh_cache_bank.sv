@@ -75,6 +75,8 @@ module nh_cache_bank
     logic [SECTOR_ADDR_W-1:0] sector;
     logic [ROB_SLOT_W-1:0] rob_slot;
     logic retry;
+    logic [QUEUE_W-1:0] queue;
+    logic [CACHE_WAYS-1:0] ways;
   } replay_t;
 
   // ---------------------------------------------------------------------------
@@ -269,11 +271,15 @@ module nh_cache_bank
       in_op.sector = replay_head.sector;
       in_op.rob_slot = replay_head.rob_slot;
       in_op.retry = replay_head.retry;
+      in_op.queue = replay_head.queue;
+      in_op.ways = replay_head.ways;
     end else if (take_req) begin
       in_op.kind = OP_LOOKUP;
       in_op.set = i_req.sector[SET_W-1:1];
       in_op.sector = i_req.sector;
       in_op.rob_slot = i_req.rob_slot;
+      in_op.queue = i_req.queue;
+      in_op.ways = i_req.ways;
     end else begin
       in_valid = 1'b0;
     end
@@ -474,6 +480,8 @@ module nh_cache_bank
     logic lru_single;
     logic retry;
     logic last;
+    logic [QUEUE_W-1:0] queue;
+    logic [CACHE_WAYS-1:0] ways;
   } dec_t;
 
   dec_t s4_r;
@@ -504,6 +512,8 @@ module nh_cache_bank
     s4_r.lru_single <= lru_single;
     s4_r.retry <= s3_op_r.retry;
     s4_r.last <= s3_op_r.last;
+    s4_r.queue <= s3_op_r.queue;
+    s4_r.ways <= s3_op_r.ways;
   end
 
   // Encode the forwarded words the write stage commits
@@ -601,6 +611,8 @@ module nh_cache_bank
   assign replay_push_data.sector = s4_r.sector;
   assign replay_push_data.rob_slot = s4_r.rob_slot;
   assign replay_push_data.retry = s4_r.retry;
+  assign replay_push_data.queue = s4_r.queue;
+  assign replay_push_data.ways = s4_r.ways;
 
   // Tag and LRU error events carry the sector of the lookup. A walk or tag op
   // has a zero sector, which gives the set's lowest sector.

@@ -1,8 +1,8 @@
 // Decide stage of a cache bank. The set's contents are the newest of the last
 // four decisions to that set, which the stage keeps, else the decoded RAM
 // words. A lookup hits, merges into the MSHR of a filling line, allocates a
-// victim way, bypasses, or goes round again; error-fill tag updates and
-// invalidate ops rewrite the set.
+// victim way among the ways its queue may use, bypasses, or goes round again.
+// Error-fill tag updates and invalidate ops rewrite the set.
 module nh_cache_decide
   import nh_pkg::*;
   import nh_cache_pkg::*;
@@ -52,8 +52,7 @@ module nh_cache_decide
   logic     [     LRU_W-1:0] base_ages;
   logic     [     TAG_W-1:0] tag;
   logic     [CACHE_WAYS-1:0] match;
-  logic     [CACHE_WAYS-1:0] usable;
-  logic     [CACHE_WAYS-1:0] empty_ways;
+  logic     [CACHE_WAYS-1:0] view_valid;
   logic     [CACHE_WAYS-1:0] victim_onehot;
   logic                      victim_found;
   logic     [     WAY_W-1:0] victim;
@@ -68,7 +67,7 @@ module nh_cache_decide
   fwd_t     [ FWD_DEPTH-1:0] fwd_data_r;
   fwd_t     [ FWD_DEPTH-1:0] fwd;
 
-  assign unused_op = ^{i_op.rob_slot, i_op.last};
+  assign unused_op = ^{i_op.rob_slot, i_op.last, i_op.queue, victim_onehot};
 
   // Newest forwarded decision for this set, else the RAM words
   always_comb begin
@@ -98,8 +97,7 @@ module nh_cache_decide
     for (int way = 0; way < CACHE_WAYS; way++) begin
       match[way] = view_tags[way].valid && view_tags[way].tag == tag
           && !(o_tag_double && i_tag_double[way]);
-      usable[way] = !i_filling[way];
-      empty_ways[way] = !view_tags[way].valid && !i_filling[way];
+      view_valid[way] = view_tags[way].valid;
     end
   end
 
@@ -112,18 +110,17 @@ module nh_cache_decide
       .o_onehot()
   );
 
-  assign hit_settled   = hit_found && !i_filling[hit_way];
+  assign hit_settled = hit_found && !i_filling[hit_way];
 
-  // Victim: invalid and not filling, else least recent valid and not filling
-  assign victim_onehot = (empty_ways != '0) ? empty_ways : lru_oldest(base_ages, usable);
-
-  nh_find_first #(
-      .N(CACHE_WAYS)
-  ) u_victim (
-      .i_vec   (victim_onehot),
-      .o_found (victim_found),
-      .o_idx   (victim),
-      .o_onehot()
+  // Victim among the ways the lookup may allocate
+  nh_cache_victim u_victim (
+      .i_allowed(i_op.ways),
+      .i_valid  (view_valid),
+      .i_filling(i_filling),
+      .i_ages   (base_ages),
+      .o_found  (victim_found),
+      .o_way    (victim),
+      .o_onehot (victim_onehot)
   );
 
   // Invalidate range in sectors from start up to limit, exclusive. A limit
@@ -301,6 +298,43 @@ module nh_cache_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_kind == DEC_TAG |-> i_filling[i_op.way])
   else $error("nh_cache_decide: error-fill tag update of a line not filling");
+
+  // Victim choice
+  logic [CACHE_WAYS-1:0] sva_candidates;
+  logic [CACHE_WAYS-1:0] sva_empty;
+  logic [CACHE_WAYS-1:0] sva_younger;
+
+  assign sva_candidates = i_op.ways & ~i_filling;
+  assign sva_empty = sva_candidates & ~view_valid;
+
+  // Ways used after the chosen victim, the victim itself included
+  always_comb begin
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      sva_younger[way] = way == int'(o_way) || lru_before(base_ages, int'(o_way), way);
+    end
+  end
+
+  a_alloc_allowed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_kind == DEC_ALLOC |-> i_op.ways[o_way] && !i_filling[o_way])
+  else $error("nh_cache_decide: allocated a way outside the mask or filling");
+
+  a_alloc_lowest_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_kind == DEC_ALLOC && sva_empty != '0 |-> sva_empty[o_way]
+      && (sva_empty & ((CACHE_WAYS'(1) << o_way) - 1'b1)) == '0)
+  else $error("nh_cache_decide: victim is not the lowest empty candidate");
+
+  a_alloc_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_kind == DEC_ALLOC && sva_empty == '0 |-> (sva_candidates & ~sva_younger) == '0)
+  else $error("nh_cache_decide: victim is younger than another candidate");
+
+  a_bypass_without_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_kind == DEC_BYPASS && i_op.kind == OP_LOOKUP && !i_op.retry && !o_tag_double
+      |-> sva_candidates == '0)
+  else $error("nh_cache_decide: bypass while a candidate was free");
 
   a_take_needs_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_take |-> i_alloc_ok)

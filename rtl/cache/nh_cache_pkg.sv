@@ -55,6 +55,8 @@ package nh_cache_pkg;
     logic [MSHR_W-1:0] mshr;
     logic [WAY_W-1:0] way;
     logic last;
+    logic [QUEUE_W-1:0] queue;
+    logic [CACHE_WAYS-1:0] ways;  // ways the lookup may allocate
   } op_t;
 
   typedef enum logic [2:0] {
@@ -157,6 +159,15 @@ package nh_cache_pkg;
       end
     end
     return oldest;
+  endfunction
+
+  // Whether way first was used before way second
+  function automatic logic lru_before(input logic [LRU_W-1:0] ages, input int first,
+                                      input int second);
+    if (first < second) begin
+      return !ages[lru_bit(first, second)];
+    end
+    return ages[lru_bit(second, first)];
   endfunction
 
 endpackage
