@@ -54,6 +54,9 @@ module nh_cache
     output logic        [CACHE_BANKS*HALVES-1:0]             o_landed_valid,
     output logic        [CACHE_BANKS*HALVES-1:0][MSHR_W-1:0] o_landed_mshr,
 
+    // Demand lookup outcomes, one per bank, for the hit and miss counters
+    output lookup_count_t [CACHE_BANKS-1:0] o_lookup_count,
+
     // Errors and ECC (tag, LRU, data)
     output logic              o_err_valid,
     input  logic              i_err_ready,
@@ -174,6 +177,7 @@ module nh_cache
         .i_fill           (i_fill_wr),
         .o_landed_valid   (o_landed_valid[bank*HALVES+:HALVES]),
         .o_landed_mshr    (o_landed_mshr[bank*HALVES+:HALVES]),
+        .o_lookup_count   (o_lookup_count[bank]),
         .o_err_valid      (bank_err_valid[bank]),
         .i_err_ready      (bank_err_ready[bank]),
         .o_err_event      (bank_err_event[bank]),

@@ -52,6 +52,9 @@ module nh_cache_bank
     output logic        [        HALVES-1:0]             o_landed_valid,
     output logic        [        HALVES-1:0][MSHR_W-1:0] o_landed_mshr,
 
+    // Demand lookup outcome for the hit and miss counters
+    output lookup_count_t o_lookup_count,
+
     // Errors and ECC
     output logic                         o_err_valid,
     input  logic                         i_err_ready,
@@ -614,6 +617,32 @@ module nh_cache_bank
   assign replay_push_data.queue = s4_r.queue;
   assign replay_push_data.ways = s4_r.ways;
 
+  // Hit and miss counts. A lookup is counted once its outcome is final, so a
+  // merge that nh_mshr refuses waits for its next pass, and the second read
+  // after a data double error is not counted at all.
+  logic          count_lookup;
+  lookup_count_t lookup_count_nxt;
+  lookup_count_t lookup_count_r;
+
+  assign count_lookup = s4_lookup_r && !s4_r.retry;
+
+  always_comb begin
+    lookup_count_nxt.hit = count_lookup && s4_r.kind == DEC_HIT;
+    lookup_count_nxt.miss = count_lookup && (s4_r.kind == DEC_ALLOC || s4_r.kind == DEC_BYPASS
+        || (s4_r.kind == DEC_MERGE && i_merge_ok));
+    lookup_count_nxt.queue = s4_r.queue;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_count_r <= '0;
+    end else begin
+      lookup_count_r <= lookup_count_nxt;
+    end
+  end
+
+  assign o_lookup_count = lookup_count_r;
+
   // Tag and LRU error events carry the sector of the lookup. A walk or tag op
   // has a zero sector, which gives the set's lowest sector.
   assign tag_event_push = s4_valid_r && (s4_r.tag_double || s4_r.lru_double);
@@ -712,6 +741,21 @@ module nh_cache_bank
   a_refetch_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(refetch_take && decide_take))
   else $error("nh_cache_bank: refetch and decide stage took one candidate");
+
+  a_count_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_lookup_count.hit && o_lookup_count.miss))
+  else $error("nh_cache_bank: lookup counted as hit and miss");
+
+  a_count_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      replay_push |-> !lookup_count_nxt.hit && !lookup_count_nxt.miss)
+  else $error("nh_cache_bank: lookup counted and sent round again");
+
+  a_count_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_lookup_r && !s4_r.retry && !replay_push |-> lookup_count_nxt.hit || lookup_count_nxt.miss)
+  else $error("nh_cache_bank: final lookup outcome not counted");
 
   a_no_lookup_during_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
