@@ -23,9 +23,11 @@ module nh_cache_victim
   // Candidates
   assign candidates = i_allowed & ~i_filling;
   assign empty_ways = candidates & ~i_valid;
-  assign oldest = lru_oldest(i_ages, candidates & i_valid);
+  assign oldest = lru_oldest(i_ages, candidates);
 
-  // Empty ways first, then the oldest
+  // Empty ways first, then the oldest. The oldest is taken only when every
+  // candidate is valid, so we leave the valid bits out of its input to keep
+  // them off the age compare.
   assign choice = (empty_ways != '0) ? empty_ways : oldest;
 
   nh_find_first #(
