@@ -147,7 +147,8 @@ module nh_fv_csr
       item_new.bag.base = i_item_raw.bag.base;
       item_new.bag.wsum = i_item_raw.bag.wsum;
       item_new.bag.idx_addr = BEAT_ADDR_W'(i_item_raw.bag.idx_addr[SMALL_W-1:0]);
-      lanes_log = idx_lanes_log(item_new.bag.idx64, item_new.bag.delta, item_new.bag.code_w);
+      lanes_log = 3'(BEAT_BYTES_W) -
+          3'(index_size_log(item_new.bag.idx64, item_new.bag.delta, item_new.bag.code_w));
       item_new.bag.idx_lane = i_item_raw.bag.idx_lane
           & IDX_LANE_W'((6'd1 << lanes_log) - 1'b1);
       item_new.bag.wgt_addr = BEAT_ADDR_W'(i_item_raw.bag.wgt_addr[SMALL_W-1:0]);
@@ -305,7 +306,9 @@ module nh_fv_csr
     assign hit_last[slot] = (hit_row[slot] || hit_poison[slot]) && pick.token.last;
 
     // CSR position of the next token, as a beat of the ring and a lane in it
-    assign lanes_log = idx_lanes_log(head[slot].idx64, head[slot].delta, head[slot].code_w);
+    assign lanes_log = 3'(BEAT_BYTES_W) - 3'(index_size_log(
+        head[slot].idx64, head[slot].delta, head[slot].code_w
+    ));
     assign idx_at = (IDX_LANE_W + BAG_LEN_W)'(head[slot].idx_lane)
         + (IDX_LANE_W + BAG_LEN_W)'(done_r[slot]);
     assign wgt_at = (LANE_W + BAG_LEN_W)'(head[slot].wgt_lane) + (LANE_W + BAG_LEN_W)'(done_r[slot]);

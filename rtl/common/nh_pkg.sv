@@ -473,4 +473,17 @@ package nh_pkg;
     out_elem_bytes = (fmt == OUT_FP32) ? 3'd4 : 3'd2;
   endfunction
 
+  // Bytes of one index or delta code, as a power of two
+  function automatic logic [1:0] index_size_log(input logic idx64, input logic delta,
+                                                input code_w_e code_w);
+    if (delta) begin
+      unique case (code_w)
+        CODE_8:  return 2'd0;
+        CODE_16: return 2'd1;
+        default: return 2'd2;
+      endcase
+    end
+    return idx64 ? 2'd3 : 2'd2;
+  endfunction
+
 endpackage

@@ -176,7 +176,7 @@ module nh_csr_open
   end
 
   // Beats of the bag's indices or codes and of its weights
-  assign idx_size = idx_size_log(ctx.idx64, ctx.delta, ctx.code_w);
+  assign idx_size = index_size_log(ctx.idx64, ctx.delta, ctx.code_w);
   assign idx_byte = ctx.indices_addr + (ADDR_W'(bag_start_r) << idx_size);
   assign wgt_byte = ctx.weights_addr + (ADDR_W'(bag_start_r) << 2);
   assign idx_end  = END_W'(idx_byte[BEAT_BYTES_W-1:0]) + (END_W'(bag_len_r) << idx_size) - 1'b1;

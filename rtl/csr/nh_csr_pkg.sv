@@ -158,31 +158,4 @@ package nh_csr_pkg;
     logic [POS_W-1:0] pos;
   } end_req_t;
 
-  // Index lanes in a 32-byte beat, as a power of two: 4 of int64, 8 of int32,
-  // and 32, 16 or 8 delta codes
-  function automatic logic [2:0] idx_lanes_log(input logic idx64, input logic delta,
-                                               input code_w_e code_w);
-    if (delta) begin
-      unique case (code_w)
-        CODE_8:  return 3'd5;
-        CODE_16: return 3'd4;
-        default: return 3'd3;
-      endcase
-    end
-    return idx64 ? 3'd2 : 3'd3;
-  endfunction
-
-  // Bytes of one index or code, as a power of two
-  function automatic logic [1:0] idx_size_log(input logic idx64, input logic delta,
-                                              input code_w_e code_w);
-    if (delta) begin
-      unique case (code_w)
-        CODE_8:  return 2'd0;
-        CODE_16: return 2'd1;
-        default: return 2'd2;
-      endcase
-    end
-    return idx64 ? 2'd3 : 2'd2;
-  endfunction
-
 endpackage

@@ -296,8 +296,8 @@ module nh_csr_window
   always_comb begin
     for (int slot = 0; slot < WINDOW_SLOTS; slot++) begin
       idx_lane_max[slot] =
-          IDX_LANE_W'((6'd1 << idx_lanes_log(queue_r[slot][0].idx64, queue_r[slot][0].delta,
-                                             queue_r[slot][0].code_w)) - 1'b1);
+          IDX_LANE_W'((6'd32 >> index_size_log(queue_r[slot][0].idx64, queue_r[slot][0].delta,
+                                               queue_r[slot][0].code_w)) - 1'b1);
     end
   end
 
@@ -357,7 +357,8 @@ module nh_csr_window
       take_lanes_log = 3'd3;
     end else begin
       take_done = take_bag.idx_beats - pf_left_r[kind][slot];
-      take_lanes_log = idx_lanes_log(take_bag.idx64, take_bag.delta, take_bag.code_w);
+      take_lanes_log = 3'(BEAT_BYTES_W) -
+          3'(index_size_log(take_bag.idx64, take_bag.delta, take_bag.code_w));
     end
     o_req = '0;
     o_req.addr = pf_addr_r[kind][slot];

@@ -104,16 +104,9 @@ module nh_qmgr_disp
   assign elem_mask = disp_desc_r.idx64 ? 3'b111 : 3'b011;
 
   // A delta job aligns its indices to the code size and its bases to 4 bytes
-  always_comb begin
-    index_mask = elem_mask;
-    if (disp_desc_r.delta) begin
-      unique case (code_w_e'(disp_desc_r.code_w))
-        CODE_8:  index_mask = 3'b000;
-        CODE_16: index_mask = 3'b001;
-        default: index_mask = 3'b011;
-      endcase
-    end
-  end
+  assign index_mask = ~(3'b111 << index_size_log(
+      disp_desc_r.idx64, disp_desc_r.delta, code_w_e'(disp_desc_r.code_w)
+  ));
 
   assign delta_bad = disp_desc_r.delta
       && (code_w_e'(disp_desc_r.code_w) == CODE_INVALID || disp_desc_r.bases_addr[1:0] != '0);
