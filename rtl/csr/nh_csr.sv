@@ -52,7 +52,6 @@ module nh_csr
   localparam int READER_WINDOW = 2;
   localparam int READER_BASES = 3;
   localparam int END_SOURCES = 6;
-  localparam int ECC_SUM_W = 3;
   localparam int OFF_ADDR_W = $clog2(OFF_DEPTH);
   localparam int INJECT_BIT_W = $clog2(CODE_W);
 
@@ -726,10 +725,8 @@ module nh_csr
       single_carry_r <= '0;
       double_carry_r <= '0;
     end else begin
-      ecc_count_r.single <= (single_sum > ECC_SUM_W'(3)) ? 2'd3 : single_sum[1:0];
-      ecc_count_r.double <= (double_sum > ECC_SUM_W'(3)) ? 2'd3 : double_sum[1:0];
-      single_carry_r <= (single_sum > ECC_SUM_W'(3)) ? 2'(single_sum - ECC_SUM_W'(3)) : '0;
-      double_carry_r <= (double_sum > ECC_SUM_W'(3)) ? 2'(double_sum - ECC_SUM_W'(3)) : '0;
+      {ecc_count_r.single, single_carry_r} <= ecc_split(single_sum);
+      {ecc_count_r.double, double_carry_r} <= ecc_split(double_sum);
     end
   end
 

@@ -47,6 +47,9 @@ package nh_csr_pkg;
   // Largest gap between two offsets
   localparam logic [31:0] BAG_LEN_MAX = 32'd65535;
 
+  // ECC words counted in one cycle, with the carry from the cycle before
+  localparam int ECC_SUM_W = 3;
+
   typedef enum logic [2:0] {
     KIND_CHECK  = 3'd0,
     KIND_OPEN   = 3'd1,
@@ -157,5 +160,21 @@ package nh_csr_pkg;
     err_reason_e reason;
     logic [POS_W-1:0] pos;
   } end_req_t;
+
+  // One ECC count, clamped to the three a cycle reports, and the rest
+  typedef struct packed {
+    logic [1:0] count;
+    logic [1:0] carry;
+  } ecc_split_t;
+
+  function automatic ecc_split_t ecc_split(input logic [ECC_SUM_W-1:0] sum);
+    ecc_split = '0;
+    if (sum > ECC_SUM_W'(3)) begin
+      ecc_split.count = 2'd3;
+      ecc_split.carry = 2'(sum - ECC_SUM_W'(3));
+    end else begin
+      ecc_split.count = sum[1:0];
+    end
+  endfunction
 
 endpackage
