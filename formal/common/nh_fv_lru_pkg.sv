@@ -23,12 +23,17 @@ package nh_fv_lru_pkg;
   // strict total order when the relation is transitive
   function automatic logic age_ordered(input logic [LRU_W-1:0] ages);
     logic ordered;
+    logic first_older;
+    logic second_older;
+    logic outer_older;
     ordered = 1'b1;
     for (int a = 0; a < CACHE_WAYS; a++) begin
       for (int b = 0; b < CACHE_WAYS; b++) begin
         for (int c = 0; c < CACHE_WAYS; c++) begin
-          if (a != b && b != c && a != c && age_older(ages, a, b) && age_older(ages, b, c)
-              && !age_older(ages, a, c)) begin
+          first_older  = age_older(ages, a, b);
+          second_older = age_older(ages, b, c);
+          outer_older  = age_older(ages, a, c);
+          if (a != b && b != c && a != c && first_older && second_older && !outer_older) begin
             ordered = 1'b0;
           end
         end

@@ -24,6 +24,8 @@ module nh_fv_lru
 
   // Touched way against every other, and the pairs without it
   always_comb begin
+    logic older_after;
+    logic older_before;
     way_recent  = 1'b1;
     others_kept = 1'b1;
     for (int a = 0; a < CACHE_WAYS; a++) begin
@@ -31,8 +33,9 @@ module nh_fv_lru
         way_recent = 1'b0;
       end
       for (int b = 0; b < CACHE_WAYS; b++) begin
-        if (a != int'(i_way) && b != int'(i_way)
-            && age_older(touched, a, b) != age_older(i_ages, a, b)) begin
+        older_after  = age_older(touched, a, b);
+        older_before = age_older(i_ages, a, b);
+        if (a != int'(i_way) && b != int'(i_way) && older_after != older_before) begin
           others_kept = 1'b0;
         end
       end

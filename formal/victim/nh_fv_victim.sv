@@ -82,10 +82,10 @@ module nh_fv_victim
   end
 
   always_comb begin
-    c_empty_high : cover (found && !i_valid[way] && int'(way) == CACHE_WAYS - 1
-        && i_valid[CACHE_WAYS-2:0] == '0);
-    c_oldest_middle : cover (found && empty_ways == '0 && $countones(full_ways) >= 4
-        && int'(way) == 3);
+    c_empty_high :
+    cover (found && !i_valid[way] && int'(way) == CACHE_WAYS - 1 && i_valid[CACHE_WAYS-2:0] == '0);
+    c_oldest_middle :
+    cover (found && empty_ways == '0 && $countones(full_ways) >= 4 && int'(way) == 3);
     c_partition : cover (found && i_allowed == 8'h30 && i_valid == '1 && way == 3'd5);
   end
 `else

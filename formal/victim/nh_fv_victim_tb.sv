@@ -29,13 +29,18 @@ module nh_fv_victim_tb;
   );
 
   always @(negedge clk) begin
+    int mask_kind;
+    int share;
+    int shift;
     cycle <= cycle + 1;
 
     // Masks as CACHE_WAYS holds them: all ways, a contiguous share or any
-    unique case ($urandom_range(0, 3))
+    mask_kind = $urandom_range(0, 3);
+    share = $urandom_range(1, CACHE_WAYS);
+    shift = $urandom_range(0, CACHE_WAYS - 1);
+    unique case (mask_kind)
       0: allowed <= '1;
-      1: allowed <= CACHE_WAYS'(((1 << $urandom_range(1, CACHE_WAYS)) - 1)
-                                << $urandom_range(0, CACHE_WAYS - 1));
+      1: allowed <= CACHE_WAYS'(((1 << share) - 1) << shift);
       2: allowed <= CACHE_WAYS'($urandom);
       default: allowed <= '0;
     endcase
@@ -81,8 +86,8 @@ module nh_fv_victim_tb;
 
   final begin
     if (empty_picks == 0 || oldest_picks == 0 || no_candidates == 0) begin
-      $error("nh_fv_victim_tb: a case never came (%0d empty, %0d oldest, %0d none)",
-             empty_picks, oldest_picks, no_candidates);
+      $error("nh_fv_victim_tb: a case never came (%0d empty, %0d oldest, %0d none)", empty_picks,
+             oldest_picks, no_candidates);
     end else begin
       $display("nh_fv_victim_tb: finished %0d cycles, %0d empty, %0d oldest, %0d none", CYCLES,
                empty_picks, oldest_picks, no_candidates);
