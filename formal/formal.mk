@@ -9,7 +9,7 @@
 # The slowest folders come first, so that their tasks start first.
 # The nh_rob and nh_mshr tasks took up to 900 s on a loaded machine, so
 # every task has twice that.
-FORMAL_PROOFS ?= mshr rob qmgr csr stream open csrjob disp check elog out ring slots secded fifo rr_arb wrr_arb find_first2
+FORMAL_PROOFS ?= mshr rob qmgr csr stream open csrjob disp check elog out ring slots decode secded victim lru fifo rr_arb wrr_arb find_first2
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 4
 FORMAL_SIM_TIMEOUT ?= 600
