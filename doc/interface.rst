@@ -1044,7 +1044,11 @@ snapshotted at dispatch with the table descriptor, so a write takes effect
 for every job dispatched after the write response, and a job dispatched
 before the write keeps the old value to its end, lookups that go round again
 included. A job dispatched between the write and its response takes either
-value, whole. The reset value 0xFF allows every way, which is the behaviour
+value, whole. The job reads CACHE_WAYS in the same cycle as its table
+descriptor, during its dispatch, so its mask and its descriptor are always
+of one moment, and a job whose dispatch began before a write but read the
+two after the write's response takes the new mask, as it takes a new
+descriptor. The reset value 0xFF allows every way, which is the behaviour
 of release 1.1.
 
 A way is a candidate for a miss of a job when its bit is set in the job's
@@ -1100,9 +1104,11 @@ CACHE_MISS of the queue grows by the number of sectors of the rows read
 (an out-of-range or skipped index reads no row, and an INT8 row of 136 bytes
 reads two or three sectors as it lies). Whether a given lookup hits or misses
 depends on timing, because a line read by one bag may still be filling when
-the next bag looks it up. A lookup is counted before its sector's data leaves
-the cache, so every lookup of a job is counted when its completion record is
-written. A queue reset leaves the counters as they are.
+the next bag looks it up. A lookup reaches the counter two cycles after it
+is decided and before its sector's data leaves the cache, so every lookup of
+a job is counted when its completion record is written, and a write that
+clears a counter can be followed by the counts of lookups decided in the two
+cycles before it. A queue reset leaves the counters as they are.
 
 Where lookups meet
 ~~~~~~~~~~~~~~~~~~
