@@ -14,7 +14,7 @@ endif
 VERILOG_SOURCES = $(DESIGN_FILES) $(CURDIR)/nh_cache_tb.sv
 
 COCOTB_TOPLEVEL = nh_cache_tb
-COCOTB_TEST_MODULES = test_cache
+COCOTB_TEST_MODULES = test_cache,test_partition
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 
 SIM_BUILD ?= $(ROOT)/build/cache/sim_build

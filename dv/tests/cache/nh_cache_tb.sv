@@ -86,7 +86,46 @@ module nh_cache_tb
     // Allocations with their read port, and ports marked blocked
     output logic [1:0] mshr_alloc,
     output logic [1:0] mshr_alloc_port,
-    output logic [1:0] port_blocked
+    output logic [1:0] port_blocked,
+
+    // Merges offered to nh_mshr and accepted, fill writes, error-fill tag updates
+    output logic [                   1:0] merge_offer,
+    output logic [                   1:0] merge_accept,
+    output logic [                   1:0] fill_write,
+    output logic [CACHE_BANKS-1:0][SET_W-1:0] fill_set,
+    output logic [CACHE_BANKS-1:0][WAY_W-1:0] fill_way,
+    output logic [                   1:0] tag_update,
+
+    // What each bank's allocation asks of nh_mshr
+    output logic [CACHE_BANKS-1:0][     WAY_W-1:0] alloc_way,
+    output logic [CACHE_BANKS-1:0]                 alloc_bypass,
+    output logic [CACHE_BANKS-1:0]                 alloc_refetch,
+    output logic [CACHE_BANKS-1:0][ROB_SLOT_W-1:0] alloc_slot,
+
+    // Lookup outcomes per bank, for the queue counters
+    output logic [        1:0] count_hit,
+    output logic [        1:0] count_miss,
+    output logic [QUEUE_W-1:0] count_queue0,
+    output logic [QUEUE_W-1:0] count_queue1,
+
+    // Decide stage and victim choice of each bank, read from inside nh_cache
+    output logic [CACHE_BANKS-1:0]                    dec_valid,
+    output logic [CACHE_BANKS-1:0]                    dec_lookup,
+    output logic [CACHE_BANKS-1:0]                    dec_retry,
+    output logic [CACHE_BANKS-1:0][              2:0] dec_kind,
+    output logic [CACHE_BANKS-1:0][        WAY_W-1:0] dec_way,
+    output logic [CACHE_BANKS-1:0][SECTOR_ADDR_W-1:0] dec_sector,
+    output logic [CACHE_BANKS-1:0][   ROB_SLOT_W-1:0] dec_slot,
+    output logic [CACHE_BANKS-1:0][   CACHE_WAYS-1:0] dec_ways,
+    output logic [CACHE_BANKS-1:0][   CACHE_WAYS-1:0] dec_tag_double,
+    output logic [CACHE_BANKS-1:0]                    dec_lru_double,
+    output logic [CACHE_BANKS-1:0][   CACHE_WAYS-1:0] victim_allowed,
+    output logic [CACHE_BANKS-1:0][   CACHE_WAYS-1:0] victim_valid,
+    output logic [CACHE_BANKS-1:0][   CACHE_WAYS-1:0] victim_filling,
+    output logic [CACHE_BANKS-1:0][        LRU_W-1:0] victim_ages,
+    output logic [CACHE_BANKS-1:0]                    victim_found,
+    output logic [CACHE_BANKS-1:0][        WAY_W-1:0] victim_way,
+    output logic [CACHE_BANKS-1:0][   CACHE_WAYS-1:0] victim_onehot
 );
 
   sector_req_t [       CACHE_BANKS-1:0]             req;
@@ -103,6 +142,7 @@ module nh_cache_tb
   ecc_count_t                                       count_lru;
   ecc_count_t                                       count_data;
   ecc_inject_t                                      inject;
+  lookup_count_t [       CACHE_BANKS-1:0]             lookup_count;
 
   logic        [       CACHE_BANKS-1:0]             alloc_ok;
   logic        [       CACHE_BANKS-1:0][MSHR_W-1:0] alloc_idx;
@@ -167,7 +207,8 @@ module nh_cache_tb
       .o_ecc_count_lru  (count_lru),
       .o_ecc_count_data (count_data),
       .i_ecc_inject     (inject),
-      .o_ecc_inject_done(inject_done)
+      .o_ecc_inject_done(inject_done),
+      .o_lookup_count   (lookup_count)
   );
 
   nh_mshr u_mshr (
@@ -250,5 +291,103 @@ module nh_cache_tb
       mshr_reserved += 8'(u_mshr.reserved_r[mshr]);
     end
   end
+
+  assign merge_offer = merge_valid;
+  assign merge_accept = merge_valid & merge_ok;
+  assign fill_write = fill_wr_valid & fill_wr_ready;
+  assign tag_update = tagop_valid & tagop_ready;
+  always_comb begin
+    for (int port = 0; port < NUM_READ_PORTS; port++) begin
+      fill_set[port] = fill_wr[port].set;
+      fill_way[port] = fill_wr[port].way;
+    end
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      alloc_way[bank] = alloc[bank].way;
+      alloc_bypass[bank] = alloc[bank].bypass;
+      alloc_refetch[bank] = alloc[bank].refetch;
+      alloc_slot[bank] = alloc[bank].rob_slot;
+    end
+  end
+
+  assign count_hit = {lookup_count[1].hit, lookup_count[0].hit};
+  assign count_miss = {lookup_count[1].miss, lookup_count[0].miss};
+  assign count_queue0 = lookup_count[0].queue;
+  assign count_queue1 = lookup_count[1].queue;
+
+  // Decide stage of bank 0
+  assign dec_valid[0] = u_cache.g_bank[0].u_bank.u_decide.i_valid;
+  assign dec_lookup[0] = u_cache.g_bank[0].u_bank.u_decide.i_op.kind == OP_LOOKUP;
+  assign dec_retry[0] = u_cache.g_bank[0].u_bank.u_decide.i_op.retry;
+  assign dec_kind[0] = u_cache.g_bank[0].u_bank.u_decide.o_kind;
+  assign dec_way[0] = u_cache.g_bank[0].u_bank.u_decide.o_way;
+  assign dec_sector[0] = u_cache.g_bank[0].u_bank.u_decide.i_op.sector;
+  assign dec_slot[0] = u_cache.g_bank[0].u_bank.u_decide.i_op.rob_slot;
+  assign dec_ways[0] = u_cache.g_bank[0].u_bank.u_decide.i_op.ways;
+  assign dec_tag_double[0] = u_cache.g_bank[0].u_bank.u_decide.i_tag_double;
+  assign dec_lru_double[0] = u_cache.g_bank[0].u_bank.u_decide.i_lru_double;
+  assign victim_allowed[0] = u_cache.g_bank[0].u_bank.u_decide.u_victim.i_allowed;
+  assign victim_valid[0] = u_cache.g_bank[0].u_bank.u_decide.u_victim.i_valid;
+  assign victim_filling[0] = u_cache.g_bank[0].u_bank.u_decide.u_victim.i_filling;
+  assign victim_ages[0] = u_cache.g_bank[0].u_bank.u_decide.u_victim.i_ages;
+  assign victim_found[0] = u_cache.g_bank[0].u_bank.u_decide.u_victim.o_found;
+  assign victim_way[0] = u_cache.g_bank[0].u_bank.u_decide.u_victim.o_way;
+  assign victim_onehot[0] = u_cache.g_bank[0].u_bank.u_decide.u_victim.o_onehot;
+
+  // Decide stage of bank 1
+  assign dec_valid[1] = u_cache.g_bank[1].u_bank.u_decide.i_valid;
+  assign dec_lookup[1] = u_cache.g_bank[1].u_bank.u_decide.i_op.kind == OP_LOOKUP;
+  assign dec_retry[1] = u_cache.g_bank[1].u_bank.u_decide.i_op.retry;
+  assign dec_kind[1] = u_cache.g_bank[1].u_bank.u_decide.o_kind;
+  assign dec_way[1] = u_cache.g_bank[1].u_bank.u_decide.o_way;
+  assign dec_sector[1] = u_cache.g_bank[1].u_bank.u_decide.i_op.sector;
+  assign dec_slot[1] = u_cache.g_bank[1].u_bank.u_decide.i_op.rob_slot;
+  assign dec_ways[1] = u_cache.g_bank[1].u_bank.u_decide.i_op.ways;
+  assign dec_tag_double[1] = u_cache.g_bank[1].u_bank.u_decide.i_tag_double;
+  assign dec_lru_double[1] = u_cache.g_bank[1].u_bank.u_decide.i_lru_double;
+  assign victim_allowed[1] = u_cache.g_bank[1].u_bank.u_decide.u_victim.i_allowed;
+  assign victim_valid[1] = u_cache.g_bank[1].u_bank.u_decide.u_victim.i_valid;
+  assign victim_filling[1] = u_cache.g_bank[1].u_bank.u_decide.u_victim.i_filling;
+  assign victim_ages[1] = u_cache.g_bank[1].u_bank.u_decide.u_victim.i_ages;
+  assign victim_found[1] = u_cache.g_bank[1].u_bank.u_decide.u_victim.o_found;
+  assign victim_way[1] = u_cache.g_bank[1].u_bank.u_decide.u_victim.o_way;
+  assign victim_onehot[1] = u_cache.g_bank[1].u_bank.u_decide.u_victim.o_onehot;
+
+  // Partition cases
+  logic [CACHE_BANKS-1:0] demand;
+  logic [CACHE_BANKS-1:0] alloc_invalid;
+  logic [CACHE_BANKS-1:0] alloc_lru_masked;
+  logic [CACHE_BANKS-1:0] bypass_no_allowed;
+  logic [CACHE_BANKS-1:0] bypass_mask_zero;
+  logic [CACHE_BANKS-1:0] merge_outside_mask;
+
+  always_comb begin
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      demand[bank] = dec_valid[bank] && dec_lookup[bank] && !dec_retry[bank];
+      alloc_invalid[bank] = demand[bank] && dec_kind[bank] == DEC_ALLOC
+          && !victim_valid[bank][dec_way[bank]];
+      alloc_lru_masked[bank] = demand[bank] && dec_kind[bank] == DEC_ALLOC
+          && victim_valid[bank][dec_way[bank]] && dec_ways[bank] != '1;
+      bypass_no_allowed[bank] = demand[bank] && dec_kind[bank] == DEC_BYPASS
+          && dec_ways[bank] != '0 && !victim_found[bank] && dec_tag_double[bank] == '0;
+      bypass_mask_zero[bank] = demand[bank] && dec_kind[bank] == DEC_BYPASS && dec_ways[bank] == '0;
+      merge_outside_mask[bank] = demand[bank] && dec_kind[bank] == DEC_MERGE
+          && !dec_ways[bank][dec_way[bank]];
+    end
+  end
+
+  cp_cache_victim_invalid :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |alloc_invalid);
+
+  cp_cache_victim_lru_masked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |alloc_lru_masked);
+
+  cp_cache_bypass_no_allowed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |bypass_no_allowed);
+
+  cp_cache_mask_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |bypass_mask_zero);
+
+  cp_cache_merge_outside_mask :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |merge_outside_mask);
 
 endmodule
