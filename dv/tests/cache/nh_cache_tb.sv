@@ -89,12 +89,12 @@ module nh_cache_tb
     output logic [1:0] port_blocked,
 
     // Merges offered to nh_mshr and accepted, fill writes, error-fill tag updates
-    output logic [                   1:0] merge_offer,
-    output logic [                   1:0] merge_accept,
-    output logic [                   1:0] fill_write,
-    output logic [CACHE_BANKS-1:0][SET_W-1:0] fill_set,
-    output logic [CACHE_BANKS-1:0][WAY_W-1:0] fill_way,
-    output logic [                   1:0] tag_update,
+    output logic [               1:0]            merge_offer,
+    output logic [               1:0]            merge_accept,
+    output logic [               1:0]            fill_write,
+    output logic [NUM_READ_PORTS-1:0][SET_W-1:0] fill_set,
+    output logic [NUM_READ_PORTS-1:0][WAY_W-1:0] fill_way,
+    output logic [               1:0]            tag_update,
 
     // What each bank's allocation asks of nh_mshr
     output logic [CACHE_BANKS-1:0][     WAY_W-1:0] alloc_way,
@@ -128,40 +128,40 @@ module nh_cache_tb
     output logic [CACHE_BANKS-1:0][   CACHE_WAYS-1:0] victim_onehot
 );
 
-  sector_req_t [       CACHE_BANKS-1:0]             req;
-  logic        [       CACHE_BANKS-1:0]             hit_valid;
-  logic        [       CACHE_BANKS-1:0]             hit_ready;
-  rob_write_t  [       CACHE_BANKS-1:0]             hit;
-  logic        [    NUM_READ_PORTS-1:0]             fill_valid;
-  logic        [    NUM_READ_PORTS-1:0]             fill_ready;
-  rob_write_t  [    NUM_READ_PORTS-1:0]             fill;
-  inv_req_t                                         inv;
-  err_event_t                                       cache_err;
-  err_event_t                                       mshr_err;
-  ecc_count_t                                       count_tag;
-  ecc_count_t                                       count_lru;
-  ecc_count_t                                       count_data;
-  ecc_inject_t                                      inject;
+  sector_req_t   [       CACHE_BANKS-1:0]             req;
+  logic          [       CACHE_BANKS-1:0]             hit_valid;
+  logic          [       CACHE_BANKS-1:0]             hit_ready;
+  rob_write_t    [       CACHE_BANKS-1:0]             hit;
+  logic          [    NUM_READ_PORTS-1:0]             fill_valid;
+  logic          [    NUM_READ_PORTS-1:0]             fill_ready;
+  rob_write_t    [    NUM_READ_PORTS-1:0]             fill;
+  inv_req_t                                           inv;
+  err_event_t                                         cache_err;
+  err_event_t                                         mshr_err;
+  ecc_count_t                                         count_tag;
+  ecc_count_t                                         count_lru;
+  ecc_count_t                                         count_data;
+  ecc_inject_t                                        inject;
   lookup_count_t [       CACHE_BANKS-1:0]             lookup_count;
 
-  logic        [       CACHE_BANKS-1:0]             alloc_ok;
-  logic        [       CACHE_BANKS-1:0][MSHR_W-1:0] alloc_idx;
-  logic        [       CACHE_BANKS-1:0]             alloc_take;
-  logic        [       CACHE_BANKS-1:0]             alloc_valid;
-  mshr_alloc_t [       CACHE_BANKS-1:0]             alloc;
-  logic        [       CACHE_BANKS-1:0]             merge_valid;
-  mshr_merge_t [       CACHE_BANKS-1:0]             merge;
-  logic        [       CACHE_BANKS-1:0]             merge_ok;
-  logic        [       CACHE_BANKS-1:0]             tagop_valid;
-  logic        [       CACHE_BANKS-1:0]             tagop_ready;
-  tag_op_t     [       CACHE_BANKS-1:0]             tagop;
-  logic        [       CACHE_BANKS-1:0]             tagop_done;
-  logic        [       CACHE_BANKS-1:0][MSHR_W-1:0] tagop_done_mshr;
-  logic        [    NUM_READ_PORTS-1:0]             fill_wr_valid;
-  logic        [    NUM_READ_PORTS-1:0]             fill_wr_ready;
-  fill_write_t [    NUM_READ_PORTS-1:0]             fill_wr;
-  logic        [CACHE_BANKS*HALVES-1:0]             landed_valid;
-  logic        [CACHE_BANKS*HALVES-1:0][MSHR_W-1:0] landed_mshr;
+  logic          [       CACHE_BANKS-1:0]             alloc_ok;
+  logic          [       CACHE_BANKS-1:0][MSHR_W-1:0] alloc_idx;
+  logic          [       CACHE_BANKS-1:0]             alloc_take;
+  logic          [       CACHE_BANKS-1:0]             alloc_valid;
+  mshr_alloc_t   [       CACHE_BANKS-1:0]             alloc;
+  logic          [       CACHE_BANKS-1:0]             merge_valid;
+  mshr_merge_t   [       CACHE_BANKS-1:0]             merge;
+  logic          [       CACHE_BANKS-1:0]             merge_ok;
+  logic          [       CACHE_BANKS-1:0]             tagop_valid;
+  logic          [       CACHE_BANKS-1:0]             tagop_ready;
+  tag_op_t       [       CACHE_BANKS-1:0]             tagop;
+  logic          [       CACHE_BANKS-1:0]             tagop_done;
+  logic          [       CACHE_BANKS-1:0][MSHR_W-1:0] tagop_done_mshr;
+  logic          [    NUM_READ_PORTS-1:0]             fill_wr_valid;
+  logic          [    NUM_READ_PORTS-1:0]             fill_wr_ready;
+  fill_write_t   [    NUM_READ_PORTS-1:0]             fill_wr;
+  logic          [CACHE_BANKS*HALVES-1:0]             landed_valid;
+  logic          [CACHE_BANKS*HALVES-1:0][MSHR_W-1:0] landed_mshr;
 
   assign req[0] = '{sector: req_sector0, rob_slot: req_slot0, queue: req_queue0, ways: req_ways0};
   assign req[1] = '{sector: req_sector1, rob_slot: req_slot1, queue: req_queue1, ways: req_ways1};
@@ -292,10 +292,10 @@ module nh_cache_tb
     end
   end
 
-  assign merge_offer = merge_valid;
+  assign merge_offer  = merge_valid;
   assign merge_accept = merge_valid & merge_ok;
-  assign fill_write = fill_wr_valid & fill_wr_ready;
-  assign tag_update = tagop_valid & tagop_ready;
+  assign fill_write   = fill_wr_valid & fill_wr_ready;
+  assign tag_update   = tagop_valid & tagop_ready;
   always_comb begin
     for (int port = 0; port < NUM_READ_PORTS; port++) begin
       fill_set[port] = fill_wr[port].set;
