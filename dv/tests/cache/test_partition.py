@@ -293,7 +293,11 @@ async def test_counts_with_replays(dut):
 async def test_victim_random(dut):
     """Random masks, queues, latencies and ROB stalls on a few sets, with back-to-back
     lookups of one set: every decision against the model and the shadow sets."""
-    bench, monitor = await start(dut, seed=109, max_cycles=400_000)
+    await random_run(dut, 109)
+
+
+async def random_run(dut, seed):
+    bench, monitor = await start(dut, seed=seed, max_cycles=400_000)
     rng = bench.rng
     bench.latency = (10, 250)
     bench.rob_ready_prob = 0.9
@@ -325,3 +329,36 @@ async def test_victim_random(dut):
                  "merge_outside_mask"):
         assert monitor.stats[name] > 0, (name, monitor.stats)
     assert monitor.shadow_checks > 1000
+
+
+@cocotb.test()
+async def test_counts_random_with_errors(dut):
+    """Random masks and queues with SLVERR and DECERR reads, invalidates and ROB stalls:
+    the victim and every decision against the model, and every lookup counted once."""
+    bench, monitor = await start(dut, seed=113, track_sets=False, max_cycles=400_000)
+    rng = bench.rng
+    bench.latency = (10, 200)
+    bench.rob_ready_prob = 0.8
+    pool = [rng.randrange(1 << 16) for _ in range(60)] + same_set(0x45, 12) + same_set(0x46, 12)
+    for round_index in range(6):
+        for _ in range(300):
+            if not bench.free_slots:
+                await bench.cycles(4)
+                continue
+            sector = rng.choice(pool)
+            roll = rng.random()
+            if roll < 0.02:
+                bench.set_fate(sector, "slverr")
+            elif roll < 0.04:
+                bench.set_fate(sector, "decerr")
+            ask(bench, monitor, sector, queue=rng.randrange(8), ways=rng.choice([0xFF, 0x0F, 0xF0, 0x00, 0x3C,
+                                                                                 rng.randrange(256)]))
+            if rng.random() < 0.4:
+                await bench.cycles(1)
+        if round_index % 2 == 1:
+            for sector in rng.sample(pool, 10):
+                bench.host_write(sector)
+            await bench.invalidate(everything=round_index == 3, start=0, limit=1 << 15)
+    await bench.drain(40_000)
+    monitor.check_all_counted()
+    assert monitor.stats["tag_update"] > 0 and monitor.stats["alloc_lru_masked"] > 0, monitor.stats
