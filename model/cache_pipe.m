@@ -1,8 +1,13 @@
 -- One bank of the nh_cache lookup pipeline, cycle by cycle, with one set.
 -- Each rule is one clock: the inputs of the cycle are the rule's parameters.
+-- Each lookup is decided with a way mask that limits the ways it may
+-- allocate. The mask is an input of the deciding cycle, not carried with the
+-- lookup, which allows every mask sequence a lookup that goes round again
+-- could see (the design keeps one) and keeps the state count down.
 
 const
   NWAY: 2;
+  NMASK: 4;     -- way masks, 2 ^ NWAY
   NMSHR: 2;
   NSECT: 2;
   MAXW: 2;      -- waiter limit per MSHR (16 in the design)
@@ -14,6 +19,8 @@ const
 
 type
   way_t: scalarset(NWAY);
+  mask_code_t: 0..NMASK-1;
+  way_set_t: array [way_t] of boolean;
   sect_t: scalarset(NSECT);
   mshr_t: 0..NMSHR-1;
   cnt_t: 0..MAXW;
@@ -27,7 +34,7 @@ type
 
   set_t: record
     way: array [way_t] of tag_t;
-    lru: way_t;
+    lru: way_t;         -- the whole age matrix, for two ways
   end;
 
   op_kind_t: enum { OP_NONE, OP_LOOKUP, OP_ERRTAG, OP_INV };
@@ -78,7 +85,7 @@ type
 
 var
   ram: set_t;                                -- tag and LRU RAM contents
-  filling: array [way_t] of boolean;         -- flops
+  filling: way_set_t;                        -- flops
   data_ram: array [way_t] of sect_t;         -- sector whose data each way holds
   stage: array [1..NSTAGE] of op_t;          -- the last one decides
   dec4: dec_t;                               -- write stage
@@ -119,6 +126,60 @@ begin
       s.lru := v;
     end;
   end;
+end;
+
+-- a used after b; with two ways the age matrix is the LRU way
+function used_after(s: set_t; a: way_t; b: way_t): boolean;
+begin
+  return s.lru = b;
+end;
+
+-- the RTL's lru_oldest: no other candidate was used before w
+function oldest(s: set_t; candidates: way_set_t; w: way_t): boolean;
+begin
+  return forall v: way_t do
+    v = w | !candidates[v] | !used_after(s, w, v)
+  end;
+end;
+
+function decode_mask(k: mask_code_t): way_set_t;
+var
+  mask: way_set_t;
+  rest: 0..NMASK;
+begin
+  -- the set of masks is the same in any way order, so the loop order does
+  -- not break the symmetry of the ways
+  rest := k;
+  for w: way_t do
+    mask[w] := (rest % 2 = 1);
+    rest := rest / 2;
+  end;
+  return mask;
+end;
+
+function mask_zero(mask: way_set_t): boolean;
+begin
+  return forall w: way_t do !mask[w] end;
+end;
+
+-- The victim rule as specified, kept apart from the choice in the decide
+-- stage so that a fault in one is caught by the other.
+procedure check_victim(view: set_t; fill: way_set_t; mask: way_set_t; v: way_t);
+begin
+  assert mask[v] "victim outside the lookup's mask";
+  assert !fill[v] "victim is filling";
+  if exists w: way_t do mask[w] & !fill[w] & !view.way[w].valid end then
+    assert !view.way[v].valid "valid victim while an allowed way is free";
+  else
+    assert forall w: way_t do w = v | !mask[w] | fill[w] | used_after(view, w, v) end
+      "victim is not the least recently used allowed way";
+  end;
+end;
+
+procedure check_bypass(fill: way_set_t; mask: way_set_t);
+begin
+  assert forall w: way_t do !mask[w] | fill[w] end
+    "miss bypassed while an allowed way is not filling";
 end;
 
 procedure invalidate_way(var s: set_t; w: way_t);
@@ -205,9 +266,10 @@ begin
 end;
 
 -- One clock. The input of the cycle is a new request for req_sect, an
--- invalidate op or nothing. rk is a read response: 0 none, 1 + k data for
--- MSHR k, 1 + NMSHR + k an error for MSHR k.
-procedure clock(input: input_t; var req_sect: sect_t; rk: resp_t);
+-- invalidate op or nothing, and the way mask of the lookup decided in the
+-- cycle. rk is a read response: 0 none, 1 + k data for MSHR k,
+-- 1 + NMSHR + k an error for MSHR k.
+procedure clock(input: input_t; var req_sect: sect_t; mask: way_set_t; rk: resp_t);
   var
     req: boolean;
     inv: boolean;
@@ -217,12 +279,13 @@ procedure clock(input: input_t; var req_sect: sect_t; rk: resp_t);
     next: set_t;
     found: boolean;
     hw: way_t;
+    candidates: way_set_t;
     victim_found: boolean;
     victim: way_t;
     m: mshr_t;
     d: dec_t;
     old_ram: set_t;
-    old_filling: array [way_t] of boolean;
+    old_filling: way_set_t;
     merged: array [mshr_t] of boolean;
     hit_read: boolean;
     entered: op_t;
@@ -347,28 +410,49 @@ procedure clock(input: input_t; var req_sect: sect_t; rk: resp_t);
           d.way := hw;
           d.mshr := view.way[hw].mshr;
           touch(next, hw);
+          cover "merge into a line outside the lookup's mask" !mask[hw];
         elsif !has_free() then
           d.kind := D_REPLAY;
         else
+          -- victim: a free candidate, else the oldest valid one
+          for w: way_t do
+            candidates[w] := mask[w] & !old_filling[w];
+          end;
           victim_found := false;
           for w: way_t do
-            if !view.way[w].valid & !old_filling[w] then
+            if candidates[w] & !view.way[w].valid then
               victim_found := true;
               victim := w;
             end;
           end;
-          if !victim_found & view.way[view.lru].valid & !old_filling[view.lru] then
-            victim_found := true;
-            victim := view.lru;
-          end;
           if !victim_found then
             for w: way_t do
-              if view.way[w].valid & !old_filling[w] then
+              if candidates[w] & oldest(view, candidates, w) then
+                assert !victim_found "two oldest candidates";
                 victim_found := true;
                 victim := w;
               end;
             end;
           end;
+          if victim_found then
+            check_victim(view, old_filling, mask, victim);
+          else
+            check_bypass(old_filling, mask);
+          end;
+
+          -- the cases that masks add
+          cover "miss next to an allocation of another sector outside its mask"
+            dec4.kind = D_ALLOC & dec4.sect != d.sect & !mask[dec4.way] & victim_found
+            & !(stage[NSTAGE].snap.way[dec4.way].valid
+                & stage[NSTAGE].snap.way[dec4.way].tag = dec4.sect);
+          cover "miss bypasses next to an allocation that took its only allowed way"
+            dec4.kind = D_ALLOC & dec4.sect != d.sect & mask[dec4.way] & !victim_found
+            & !mask_zero(mask)
+            & !(stage[NSTAGE].snap.way[dec4.way].valid
+                & stage[NSTAGE].snap.way[dec4.way].tag = dec4.sect);
+          cover "miss with mask zero bypasses beside a free way"
+            mask_zero(mask) & exists w: way_t do !view.way[w].valid & !old_filling[w] end;
+
           m := next_free();
           alloc_ptr := (m + 1) % NMSHR;
           mshr[m].st := M_RSV;
@@ -496,32 +580,54 @@ procedure clock(input: input_t; var req_sect: sect_t; rk: resp_t);
     end;
   end;
 
-ruleset x: sect_t; rk: resp_t do
+-- The mask matters only for a miss in the decide stage that finds a free
+-- MSHR. Other cycles take mask 0 alone, to avoid firing four copies of them.
+function mask_used(k: mask_code_t): boolean;
+var view: set_t;
+begin
+  if k = 0 then
+    return true;
+  end;
+  if stage[NSTAGE].kind != OP_LOOKUP | !has_free() then
+    return false;
+  end;
+  view := stage[NSTAGE].snap;
+  for i := NFWD to 1 by -1 do
+    if fwd[i].valid then
+      view := fwd[i].state;
+    end;
+  end;
+  return forall w: way_t do
+    !view.way[w].valid | view.way[w].tag != stage[NSTAGE].sect
+  end;
+end;
+
+ruleset x: sect_t; k: mask_code_t; rk: resp_t do
   rule "clock, request"
-    true
+    mask_used(k)
   ==>
   var sect: sect_t;
   begin
     sect := x;
-    clock(IN_REQ, sect, rk);
+    clock(IN_REQ, sect, decode_mask(k), rk);
   end;
 endruleset;
 
-ruleset rk: resp_t do
+ruleset k: mask_code_t; rk: resp_t do
   rule "clock, invalidate"
-    true
+    mask_used(k)
   ==>
   var sect: sect_t;
   begin
-    clock(IN_INV, sect, rk);
+    clock(IN_INV, sect, decode_mask(k), rk);
   end;
 
   rule "clock, idle"
-    true
+    mask_used(k)
   ==>
   var sect: sect_t;
   begin
-    clock(IN_NONE, sect, rk);
+    clock(IN_NONE, sect, decode_mask(k), rk);
   end;
 endruleset;
 

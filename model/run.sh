@@ -103,6 +103,9 @@ if [ "${1:-}" = "faults" ]; then
   fault fault_merge_after_release "$here/cache_pipe.m" \
     "      if (mshr[m].st = M_WAIT | mshr[m].st = M_FILL | mshr[m].st = M_ERR & !mshr[m].tag_done)" \
     "      if (mshr[m].st = M_WAIT | mshr[m].st = M_FILL | mshr[m].st = M_LAND | mshr[m].st = M_ERR & !mshr[m].tag_done)"
+  fault fault_victim_outside_mask "$here/cache_pipe.m" \
+    "            candidates[w] := mask[w] & !old_filling[w];" \
+    "            candidates[w] := !old_filling[w];"
 fi
 
 exit $status
