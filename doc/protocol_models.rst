@@ -7,7 +7,7 @@ are in ``model/`` and are checked with rumur. ``make model`` (or
 ``model/run.sh``) generates each verifier, compiles it with ``-O2 -mcx16`` and
 runs it with a limit of five minutes. The script fails if a model finds an
 error, gives no verdict or runs out of time. ``model/run.sh faults`` also
-checks four copies with a deliberate test fault, each of which must fail.
+checks five copies with a deliberate test fault, each of which must fail.
 
 Both models keep every field that means nothing in a state undefined (a free
 MSHR has no sector, an invalid way no tag), which keeps the state count small.
@@ -70,9 +70,60 @@ is answered once. A hit that reads another sector's data, a merge into an MSHR
 of another sector and a fill that lands on a way that is not filling are
 assertions.
 
+Way masks
+~~~~~~~~~
+
+Every lookup is decided with a way mask, the CACHE_WAYS snapshot of its job
+(see the interface specification, section Row cache, subsection Partitions).
+The mask is an input of the cycle in which the lookup reaches the decide
+stage, any of the four masks of the two ways. It is not carried with the
+lookup through the pipeline and the replay FIFO. With carried masks (and
+numbered ways) the model explored more than 1.2 million states in seven
+minutes without finishing. A mask chosen afresh at every decision covers
+every mask a lookup could carry, the design's one fixed snapshot included, so
+a pass here holds for the design too. Cycles in which no miss is decided fire
+with one mask only, to avoid four copies of the same step.
+
+The decide stage picks the victim as the RTL does (a free candidate, else the
+candidate that the age matrix names as oldest), and a separate check restates
+the rule of the specification at every miss:
+
+* an allocated way is in the lookup's mask and not filling;
+* if an allowed way is neither valid nor filling, the victim is such a way;
+* otherwise the victim was used before every other allowed valid way that is
+  not filling;
+* a miss bypasses only when every allowed way is filling (always, for mask
+  zero).
+
+The check is an assertion in the cycle of the decision, because it concerns
+the set as that lookup saw it. Hits and merges ignore the mask. Four cover
+points must each be reached, or the run fails:
+
+* a miss decided in the cycle after an allocation of another sector in a way
+  outside its own mask, which it sees only through the forward history (it
+  then allocates in its own way);
+* the same, where that allocation took the only allowed way and the second
+  miss bypasses;
+* a miss with mask zero that bypasses although a way is free;
+* a merge into a line outside the lookup's mask.
+
+The ways stay symmetric (a scalarset), as they were, because numbered ways
+doubled the state count (1.04 million), and that run was stopped after ten
+minutes, still in its liveness pass. So the model does not check that the free victim is the
+lowest-numbered one. Any other choice among free ways is the same state with
+the ways renamed, so the protocol does not depend on it. The order is for the
+cache bench to check on ``nh_cache_victim``.
+
 Left out: the read ports and generations (covered by the message model), ECC,
-the hit FIFO and its credits, the second data RAM half. The RTL reads tags three
-cycles before the decision and forwards the last four decisions. The model
+the hit FIFO and its credits, the second data RAM half, and the hit and miss
+counters. With two ways and two sectors a miss never has two valid
+candidates, so the choice of the oldest among several valid ways is not
+reached, nor an age order among the allowed ways that differs from the order
+of the whole set. Both need three ways and three sectors. That size was not
+tried, because two ways are already past the limit, so both are left to the
+cache bench (``lru_oldest``).
+
+The RTL reads tags three cycles before the decision and forwards the last four decisions. The model
 reads them two cycles before and forwards three. The full depth explored more
 than 1.2 million states without finishing in five minutes, so it was cut. The
 rule that ties the two numbers (forward window = read-to-decide distance + 1)
@@ -86,6 +137,13 @@ Both models use one set of two ways, two MSHRs, two sectors and a waiter limit
 of two (16 in the design). The runs below were made with rumur 2025.02.02 on an
 8-core machine shared with other jobs (load average 10 to 15), so the times are
 pessimistic.
+
+The cache_pipe row is from the model with way masks, run as ``make model``
+builds it but without the time limit, at a load average of 30 to 35. At that
+load the model without masks took 182 s for 344,464 states and 6,889,280
+rules (70 s at the load above), so masks cost about 2.8 times the time. At
+511 s the model is past the five-minute limit of ``make model``, which then
+fails it. The limit was met neither at that load nor in any run made so far.
 
 .. list-table::
    :header-rows: 1
@@ -104,10 +162,10 @@ pessimistic.
      - 68 s
    * - cache_pipe
      - 2 requests in the bank, replay FIFO of 2, fill buffer of 1, read two
-       cycles before the decision
-     - 344,464
-     - 6,889,280
-     - 70 s
+       cycles before the decision, 4 way masks
+     - 522,618
+     - 14,921,280
+     - 511 s
 
 Rules decided
 -------------
@@ -139,8 +197,9 @@ and the RTL follows them.
    line by a tag update through the pipeline. The MSHR frees once that update
    has passed the decide stage and every waiter has its error.
 8. A bypass miss has its own MSHR, is never merged into and writes no line.
-   The victim is a way that is invalid and not filling, else the least recently
-   used valid way that is not filling, else the miss bypasses.
+   The candidates are the ways of the lookup's mask that are not filling. The
+   victim is the lowest-numbered candidate that is not valid, else the least
+   recently used valid candidate, else the miss bypasses.
 9. An invalidate clears valid only. A filling line stays filling, its fill
    still answers its waiters and lands in the invalid line, and the way cannot
    be a victim until then.
@@ -192,7 +251,7 @@ Deliberate test faults
 ----------------------
 
 Each of these is a copy with one line changed, made by ``model/run.sh
-faults``. All four fail, which shows the checks can see them.
+faults``. All five fail, which shows the checks can see them.
 
 .. list-table::
    :header-rows: 1
@@ -216,6 +275,10 @@ faults``. All four fail, which shows the checks can see them.
    * - Merge accepted after the replay ended (pipeline model)
      - A waiter is lost ("no request lost or answered twice").
      - ``test_random_mixed`` (the request never gets its answer)
+   * - Victim taken without the way mask (pipeline model)
+     - A miss allocates a way outside its mask ("victim outside the lookup's
+       mask").
+     - none yet, because the cache RTL has no masks
 
 The same three faults were also put into copies of the RTL, one at a time, and
 the bench was run against each: every one fails the test named above. The
