@@ -269,7 +269,9 @@ faults``. All five fail, which shows the checks can see them.
      - Generation wrap through the AR register and memory.
      - ``test_dropped_then_lookup_and_late_on_reused_id``
    * - Forward window one short (pipeline model)
-     - One sector looked up twice in a row is allocated twice.
+     - A valid settled way does not hold its own sector's data (before the
+       way masks were added, the first report was one sector allocated
+       twice).
      - ``test_same_set_spacing`` (fails at a spacing of 4 cycles with a window
        of three in the RTL)
    * - Merge accepted after the replay ended (pipeline model)
@@ -278,7 +280,9 @@ faults``. All five fail, which shows the checks can see them.
    * - Victim taken without the way mask (pipeline model)
      - A miss allocates a way outside its mask ("victim outside the lookup's
        mask").
-     - none yet, because the cache RTL has no masks
+     - cache bench ``test_allowed_ways_filling_bypass`` (a mask of ways 2
+       and 3, both filling, other ways free: the miss must bypass) and the
+       victim check of every partition test, assertion ``a_alloc_allowed``
 
 The same three faults were also put into copies of the RTL, one at a time, and
 the bench was run against each: every one fails the test named above. The
