@@ -21,6 +21,8 @@ class BagResult:
     poisoned: bool = False
     rows: int = 0
     skipped: int = 0
+    # Demand lookups: every sector of every in-range row, each row on its own
+    sectors: int = 0
     # Indices of the rows pooled, in order
     pooled: list = field(default_factory=list)
     # (reason, index) of every cause in index order; the first one poisons the bag
@@ -45,6 +47,11 @@ class JobResult:
     out_row_bytes: int = 0
     table: object = None
     offsets: list = field(default_factory=list)
+
+    @property
+    def sectors(self):
+        """Sector lookups of the whole job, which CACHE_HIT plus CACHE_MISS of its queue count."""
+        return sum(bag.sectors for bag in self.bags)
 
     @property
     def rejected(self):
@@ -337,6 +344,7 @@ class JobModel:
                 continue
 
             result.rows += 1
+            result.sectors += len(sectors(table.row_address(index), row_bytes(table.fmt, table.dim)))
             fault = self.failed_rows.get((bag, index)) or self.row_fault(table, index)
             if fault is not None:
                 # A metadata word lost its index, so its record and cause carry INDEX zero

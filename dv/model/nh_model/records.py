@@ -4,8 +4,8 @@ from dataclasses import dataclass, field, fields
 
 from .formats import ADDR_LIMIT, Reason
 
-# VERSION register: major 1, minor 1, which adds FP8 rows and delta codes
-VERSION = 0x00010100
+# VERSION register: major 1, minor 2, which adds cache partitions by queue
+VERSION = 0x00010200
 VERSION_1_0 = 0x00010000
 
 

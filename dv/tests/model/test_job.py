@@ -204,6 +204,27 @@ def test_row_faults_and_first_cause():
     assert [e.reason for e in result.errors] == [Reason.ROW_DECERR, Reason.ROW_DECERR]
 
 
+def test_sector_lookups():
+    # INT8, D = 128: 136-byte rows at a stride of 136, so row 0 touches sectors 0 to 2 and row 1 sectors 2 to 4
+    rows = [bytes(128) + f32s(1.0, 0.0)] * 3
+    memory, table = setup(rows, fmt=Fmt.INT8, dim=128, stride=136, offsets=(0, 3, 5, 5),
+                          indices=(0, 1, 0, 7, 2))
+    result = JobModel(memory).run(job(bags=3, skip=1, dest=1), 0, table)
+    assert [bag.sectors for bag in result.bags] == [3 + 3 + 3, 0 + 3, 0]
+    assert result.sectors == 12
+
+    # A failed row is still read and an out-of-range one is not
+    memory, table = setup([f32s(1.0, 1.0, 1.0, 1.0)] * 4, stride=16, offsets=(0, 4), indices=(0, 3, 3, 9))
+    model = JobModel(memory, row_faults={TABLE // 64: Reason.ROW_SLVERR})
+    result = model.run(job(bags=1), 0, table)
+    assert result.bags[0].poisoned and result.sectors == 3
+
+    # Rows that straddle a sector boundary read two
+    memory, table = setup([f32s(1.0, 1.0, 1.0, 1.0)] * 4, stride=64, offsets=(0, 2), indices=(1, 2))
+    table.base += 56
+    assert JobModel(memory).run(job(bags=1), 0, table).sectors == 4
+
+
 @pytest.mark.parametrize("fields,reason", [
     (dict(opcode=0), Reason.BAD_FIELD),
     (dict(opcode=4), Reason.BAD_FIELD),
@@ -317,7 +338,7 @@ def test_early_end_bounds():
 def test_early_end_skipped():
     rows = [f32s(1, 1, 1, 1)]
     memory, table = setup(rows, offsets=(0, 2, 4, 6), indices=(0, 9, 0, 9, 0, 9))
-    result = JobModel(memory).run(job(bags=3, skip=1), 0, table)
+    result = JobModel(memory).run(job(bags=3, skip=1, dest=1), 0, table)
     good = [(b.bag, False, b.data) for b in result.bags]
     poison = [(b.bag, True, poison_row(OutFmt.FP32, 4)) for b in result.bags]
     abort = EarlyEnd(Status.ABORTED, Reason.ABORTED)
