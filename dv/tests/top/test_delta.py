@@ -538,7 +538,7 @@ async def test_delta_dispatch_checks(dut):
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_delta_version(dut):
-    """VERSION reads 0x00010100, the release that adds delta codes, and ignores writes."""
+    """VERSION reads the value of the release and ignores writes."""
     env = await Env.create(dut, seed=309, max_cycles=20_000)
     for _ in range(2):
         value = await env.read(regs.VERSION)

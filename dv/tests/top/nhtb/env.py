@@ -34,6 +34,7 @@ IDLE_INPUTS = [
 FP8_COVER = [(fmt, name) for fmt in (Fmt.FP8_E4M3, Fmt.FP8_E5M2) for name in FP8_CLASSES[fmt]]
 LOGGED_REASONS = [r for r in Reason if r not in (Reason.NONE, Reason.LATE_RESPONSE)]
 LOG_ENTRIES = 32
+COUNTER_MASK = 0xFFFF_FFFF
 
 
 class TbError(AssertionError):
@@ -72,6 +73,9 @@ class Env:
         self.open_groups = 0
         self.doorbell_cycles = []
         self.reset_cycles = []
+        # Expected CACHE_HIT + CACHE_MISS per queue, once a test asks for the count
+        self.lookups = None
+        self.cache_seen = {}
 
         # Control-read faults (see ctrl.Fault), each used once unless it says otherwise
         self.ctrl_faults = FaultList()
@@ -359,6 +363,39 @@ class Env:
         if enable:
             await self.qwrite(queue, regs.QCTRL, regs.QCTRL_ENABLE)
 
+    async def set_cache_ways(self, queue, ways):
+        await self.qwrite(queue, regs.CACHE_WAYS, ways)
+
+    async def cache_counts(self, queue):
+        """CACHE_HIT and CACHE_MISS of a queue."""
+        return await self.read(regs.cache_hit(queue)), await self.read(regs.cache_miss(queue))
+
+    async def count_lookups(self):
+        """Compare, at every check from now on, CACHE_HIT + CACHE_MISS of each queue with the sector
+        lookups of its jobs in the model. Call again after a test clears a counter."""
+        self.lookups = {}
+        for queue in range(8):
+            hit, miss = await self.cache_counts(queue)
+            self.lookups[queue] = (hit + miss) & COUNTER_MASK
+            self.cache_seen[queue] = (hit, miss)
+
+    async def _check_lookups(self, jobs):
+        problems = []
+        for job in jobs:
+            if job.ended_early or job.matched is None:
+                problems.append(f"{job.label}: its sector lookups are not known, so CACHE_HIT and CACHE_MISS "
+                                f"of queue {job.queue} cannot be checked")
+                continue
+            self.lookups[job.queue] = (self.lookups[job.queue] + job.matched.sectors) & COUNTER_MASK
+        for queue in range(8):
+            hit, miss = await self.cache_counts(queue)
+            self.cache_seen[queue] = (hit, miss)
+            if (hit + miss) & COUNTER_MASK != self.lookups[queue]:
+                problems.append(f"queue {queue}: CACHE_HIT {hit} + CACHE_MISS {miss} is not the "
+                                f"{self.lookups[queue]} sector lookups expected")
+                self.lookups[queue] = (hit + miss) & COUNTER_MASK
+        return problems
+
     # Jobs
 
     def job_arrays(self, bags, idx64=False, weights=False, code_bytes=0):
@@ -585,6 +622,8 @@ class Env:
             await self.write(regs.ELOG_OVERFLOW, 0)
         self.records = records
         problems += self.check_error_records(records, required, optional, overflow, groups, whole)
+        if self.lookups is not None:
+            problems += await self._check_lookups(checked)
 
         # Counters count every event, logged or dropped
         self.logged_total.update(record.reason for record, ecc in records)

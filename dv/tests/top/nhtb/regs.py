@@ -37,6 +37,14 @@ def ecc_double(ram):
     return 0x0184 + 8 * ram
 
 
+def cache_hit(queue):
+    return 0x0200 + 8 * queue
+
+
+def cache_miss(queue):
+    return 0x0204 + 8 * queue
+
+
 # Queue registers, at 0x1000 + 0x40 x q
 RING_BASE_LO = 0x00
 RING_BASE_HI = 0x04
@@ -53,6 +61,8 @@ QCTRL = 0x2C
 QSTATUS = 0x30
 IRQ_EN = 0x34
 IRQ_STATUS = 0x38
+CACHE_WAYS = 0x3C
+CACHE_WAYS_ALL = 0xFF
 
 QCTRL_ENABLE = 1 << 0
 QCTRL_PAUSE = 1 << 1
@@ -72,7 +82,7 @@ def queue_reg(queue, offset):
 # Reset values of the readable registers
 RESET_VALUES = {
     ID: 0x4E48534C,
-    VERSION: 0x00010100,
+    VERSION: 0x00010200,
     WDOG_CTRL: 4096,
     WDOG_RD0: 4096,
     WDOG_RD1: 4096,
@@ -92,4 +102,5 @@ RESET_VALUES = {
 QUEUE_RESET_VALUES = {
     RING_BASE_LO: 0, RING_BASE_HI: 0, RING_SIZE: 0, RING_TAIL: 0, RING_HEAD: 0, CPL_BASE_LO: 0, CPL_BASE_HI: 0,
     CPL_SIZE: 0, CPL_HEAD: 0, CPL_TAIL: 0, WEIGHT: 1, QCTRL: 0, QSTATUS: 0, IRQ_EN: 0, IRQ_STATUS: 0,
+    CACHE_WAYS: CACHE_WAYS_ALL,
 }
