@@ -1,5 +1,7 @@
 """Constrained-random jobs on all eight queues, every mode and format, against the reference model."""
 
+import random
+
 import cocotb
 
 from nh_model import Fmt, OutFmt, Pool, Reason, TableDesc
@@ -28,6 +30,18 @@ FP8_SPECIALS = {Fmt.FP8_E4M3: [0x00, 0x80, 0x7F, 0xFF, 0x01, 0x87, 0x7E, 0xFE],
 # Seeds that draw the FP8 formats with the others. Seeds 1 to 3 keep the draws they had before FP8.
 FP8_SEEDS = (4, 5)
 WEIGHT_SPECIALS = [0x00000000, 0x80000000, 0x3F800000, 0xBF800000, 0x00000001]
+# Way masks come from a generator of their own, so that each seed keeps the jobs it drew before partitions
+WAYS_SEED = 0x5EED_0000
+
+
+def random_ways(seed):
+    """A CACHE_WAYS value per queue: one queue with none, one with all, the rest at random."""
+    rng = random.Random(WAYS_SEED + seed)
+    ways = [rng.getrandbits(8) for _ in range(8)]
+    none, every = rng.sample(range(8), 2)
+    ways[none] = 0
+    ways[every] = 0xFF
+    return ways
 
 
 def special_row(env, fmt, dim):
@@ -206,6 +220,10 @@ async def run_seed(dut, seed, backpressure):
     logs = [rng.choice([1, 2, 3, 5]) for _ in range(8)]
     for queue in range(8):
         await env.setup_queue(queue, logs[queue], weight=rng.choice([0, 1, 2, 3, 8]))
+    ways = random_ways(seed)
+    for queue in range(8):
+        await env.set_cache_ways(queue, ways[queue])
+    await env.count_lookups()
     kinds = [Fmt.FP32, Fmt.FP16, Fmt.BF16, Fmt.INT8, Fmt.INT4]
     if seed in FP8_SEEDS:
         kinds += [Fmt.FP8_E4M3, Fmt.FP8_E5M2]
@@ -248,6 +266,8 @@ async def run_seed(dut, seed, backpressure):
     await check_idle_resources(env)
 
     counts = env.counters
+    dut._log.info(f"seed {seed}: CACHE_WAYS {[hex(w) for w in ways]}, hits and misses "
+                  f"{[env.cache_seen[queue] for queue in range(8)]}")
     dut._log.info(f"seed {seed}: {jobs} jobs ({deltas} delta), {len(env.hbm.log)} row reads (slowest answer "
                   f"{slowest} cycles), {env.cycle} cycles, events "
                   + ", ".join(f"{reason.name} {counts[reason]}" for reason in Reason if counts[reason]))
