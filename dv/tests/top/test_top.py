@@ -35,6 +35,13 @@ async def setup_queues(env, queues=range(8), weights=None, log2_entries=6):
         await env.setup_queue(queue, log2_entries, weight=weights[queue] if weights else 1)
 
 
+async def expect_all_ways(env, queue):
+    """The measured shapes are defined with every cache way open to the queue."""
+    ways = await env.qread(queue, regs.CACHE_WAYS)
+    if ways != regs.CACHE_WAYS_ALL:
+        env.fail(f"queue {queue} has CACHE_WAYS {ways:#x}, not {regs.CACHE_WAYS_ALL:#x}")
+
+
 def tag_counter(start=0x100):
     value = start
     while True:
@@ -943,6 +950,7 @@ async def test_perf_lane_occupancy(dut):
     """INT8, D = 128, bags of 40, all hits, 200 bags, stream output: lanes busy at least 85% of the cycles."""
     env = await Env.create(dut, seed=23, max_cycles=400_000)
     await setup_queues(env, range(1))
+    await expect_all_ways(env, 0)
     table = env.new_table(400, 128, Fmt.INT8, stride=192, base=env.alloc(400 * 192, 64))
     await env.write_table(0, table)
     bags = [[env.rng.randrange(400) for _ in range(40)] for _ in range(200)]
@@ -957,6 +965,7 @@ async def test_perf_read_bandwidth(dut):
     """FP32, D = 64, bags of 40, all misses, 200-cycle latency, 200 bags: at least 55% of 128 B per cycle."""
     env = await Env.create(dut, seed=24, max_cycles=400_000)
     await setup_queues(env, range(1))
+    await expect_all_ways(env, 0)
     table = env.new_table(8000, 64, Fmt.FP32, stride=256, base=env.alloc(8000 * 256, 64))
     await env.write_table(0, table)
     env.hbm.set_fixed_latency(200)
