@@ -855,7 +855,8 @@ same queue.
      -
      -
    * - test_delta_version
-     - VERSION reads 0x00010100 before and after a write to it.
+     - VERSION reads the release's value (0x00010200 since cache
+       partitions) before and after a write to it.
      -
      -
    * - test_delta_abort
@@ -875,6 +876,109 @@ test_random draws delta jobs too. Half the jobs without a forced fault are
 turned into delta jobs whose rows decode to the drawn indices modulo 2^32, in
 codes of the drawn width or wider where a step does not fit. The run fails
 unless delta jobs of all three code widths were drawn.
+
+Cache partitions
+~~~~~~~~~~~~~~~~
+
+These tests are in ``test_partition.py``. Most of them use one FP32 table of
+D = 16 with a stride of 32 KiB that starts 32 bytes into a sector, so every
+row touches two sectors, one in set 0 (bank 0) and one in set 1 (bank 1), and
+all rows compete for the same eight ways. Which lines the cache holds is not
+visible at the ports, so we look through a probe queue with CACHE_WAYS zero.
+Its lookups hit the lines that are there and bypass the rest, so the sectors
+it reads from memory are exactly the ones missing, and it allocates nothing.
+Its hits do age the ways they touch, which the tests take into account where
+the next victim depends on it.
+
+Every job is checked against the model as in the other top tests, and every
+test checks the hit and miss counters at each check: CACHE_HIT plus
+CACHE_MISS of each queue must grow by exactly the sector lookups that the
+model gives for that queue's jobs (every sector of every in-range row, once
+per row).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_partition_isolation
+     - A hot queue with ways 4 to 7 reads rows 0 to 3 (four lines a set) and
+       after its warm-up runs three jobs of those rows while a stream queue
+       with ways 0 to 3 reads 40 other rows of the same sets in each round.
+       After the warm-up the hot queue's CACHE_MISS must not move and no read
+       of its sectors may reach a read port. The same run with 0xFF on both
+       queues must show misses of the hot queue, and both counts are logged.
+     -
+     -
+   * - test_partition_mask_zero
+     - A queue with CACHE_WAYS zero runs the same job of one row repeated in
+       and across bags three times. Every lookup must read its sector from
+       memory, also right after the same row, CACHE_HIT must stay zero and
+       CACHE_MISS must equal the lookups.
+     -
+     -
+   * - test_partition_mask_changes
+     - A hot queue holds rows 0 to 3 in ways 4 to 7. A job of a queue with
+       0x0F streams 16 rows and the hot rows must stay. After a CACHE_WAYS
+       write of 0xF0 the next job of that queue must evict them, and ways 0
+       to 3 must still hold four of the earlier lines per set. Then the same
+       queue at 0x0F runs a job of 512 rows with its stream output held, the
+       write of 0xF0 comes once its reads have stopped, and the output is
+       released. The job must keep its snapshot (the hot rows stay), must
+       read sectors after the write, and the next job must take the new mask.
+     -
+     -
+   * - test_partition_overlap
+     - 0xFF and 0x0F: the 0xFF queue fills ways 0 to 7 in two jobs, the 0x0F
+       queue must evict exactly the lines of ways 0 to 3, and a later miss
+       of the 0xFF queue must take the oldest of all eight ways. 0x3C and
+       0x0F: a 0x3C job after a 0x0F job must take exactly two lines per set
+       of the 0x0F queue, and a further 0x3C job must evict only its own
+       lines, while the two lines left in ways 0 and 1 are the oldest.
+     -
+     -
+   * - test_partition_hits_across_queues
+     - Lines allocated by a queue with ways 4 to 7 must hit, with no read,
+       for a queue with CACHE_WAYS zero and for one with 0x0F. A queue with
+       CACHE_WAYS zero that looks up lines still filling for another queue
+       (400-cycle memory, its job rung once all reads of the owner were
+       taken) must merge or hit and read nothing.
+     -
+     -
+   * - test_partition_invalidate
+     - Lines of a 0xF0 queue and of a 0x0F queue are cached and the host
+       changes their rows. An invalidate range over rows 2 to 9 must make the
+       next jobs read exactly those rows from memory, with the new data,
+       while rows 0, 1, 10 and 11 keep their old data. After another change,
+       invalidate all must make both queues read every row again.
+     -
+     -
+   * - test_partition_double_error
+     - test_double_error_round_trip on a queue with 0xF0, so that the line
+       with the tag or data double error is in ways 4 to 7. The bag must take
+       at most one round trip longer than clean, read that one sector again,
+       give one record and one ECC_DOUBLE count, and keep its output.
+     - T4, E3
+     -
+   * - test_partition_registers
+     - CACHE_WAYS reads 0xFF and both counters zero on every queue after
+       reset, every queue reads back its own value with the reserved bits
+       zero, VERSION reads 0x00010200 and ignores writes, a queue reset
+       keeps CACHE_WAYS and both counters, a write of any value clears one
+       counter and no other, and a global reset returns all of them to
+       their reset values.
+     -
+     -
+
+test_random draws a CACHE_WAYS value per queue before its jobs, one queue
+with none and one with all eight ways, from a generator of its own so that
+each seed keeps its jobs, and checks the lookup counts as above. The two
+measured shapes (test_perf_lane_occupancy and test_perf_read_bandwidth) run
+with the reset value 0xFF, which they read before they start. The
+partitions have no item of their own in the requirements.
 
 Performance
 ~~~~~~~~~~~
@@ -1801,6 +1905,13 @@ Not verified yet
   read of the job has landed. A base read that the engine makes in one
   burst with offsets, codes or weights would put the error elsewhere, and
   the test would then fail on the record's INDEX.
+* Which way a line is in is not visible at the ports. The partition tests
+  infer it from the probe queue's reads, so a victim rule that happens to
+  leave the same lines in the cache would pass. A clear of CACHE_HIT or
+  CACHE_MISS in the cycle of an increment is not aimed at, and the counters
+  are not taken across their wrap. The lookup counts are checked only by the
+  partition tests and test_random, whose jobs never end early, because the
+  rows issued by a job ended early are not known.
 * A double error in a bag's last write to an accumulator chunk is not read,
   and so neither counted nor logged, when the bag is already poisoned at its
   close. This is the specified rule, and no test injects such an error into
