@@ -47,6 +47,9 @@ package nh_csr_pkg;
   // Largest gap between two offsets
   localparam logic [31:0] BAG_LEN_MAX = 32'd65535;
 
+  // ECC words counted in one cycle, with the carry from the cycle before
+  localparam int ECC_SUM_W = 3;
+
   typedef enum logic [2:0] {
     KIND_CHECK  = 3'd0,
     KIND_OPEN   = 3'd1,
@@ -158,31 +161,20 @@ package nh_csr_pkg;
     logic [POS_W-1:0] pos;
   } end_req_t;
 
-  // Index lanes in a 32-byte beat, as a power of two: 4 of int64, 8 of int32,
-  // and 32, 16 or 8 delta codes
-  function automatic logic [2:0] idx_lanes_log(input logic idx64, input logic delta,
-                                               input code_w_e code_w);
-    if (delta) begin
-      unique case (code_w)
-        CODE_8:  return 3'd5;
-        CODE_16: return 3'd4;
-        default: return 3'd3;
-      endcase
-    end
-    return idx64 ? 3'd2 : 3'd3;
-  endfunction
+  // One ECC count, clamped to the three a cycle reports, and the rest
+  typedef struct packed {
+    logic [1:0] count;
+    logic [1:0] carry;
+  } ecc_split_t;
 
-  // Bytes of one index or code, as a power of two
-  function automatic logic [1:0] idx_size_log(input logic idx64, input logic delta,
-                                              input code_w_e code_w);
-    if (delta) begin
-      unique case (code_w)
-        CODE_8:  return 2'd0;
-        CODE_16: return 2'd1;
-        default: return 2'd2;
-      endcase
+  function automatic ecc_split_t ecc_split(input logic [ECC_SUM_W-1:0] sum);
+    ecc_split = '0;
+    if (sum > ECC_SUM_W'(3)) begin
+      ecc_split.count = 2'd3;
+      ecc_split.carry = 2'(sum - ECC_SUM_W'(3));
+    end else begin
+      ecc_split.count = sum[1:0];
     end
-    return idx64 ? 2'd3 : 2'd2;
   endfunction
 
 endpackage
