@@ -960,7 +960,9 @@ per row).
      - test_double_error_round_trip on a queue with 0xF0, so that the line
        with the tag or data double error is in ways 4 to 7. The bag must take
        at most one round trip longer than clean, read that one sector again,
-       give one record and one ECC_DOUBLE count, and keep its output.
+       give one record and one ECC_DOUBLE count, and keep its output. It
+       fails on the data word (204 cycles added against a 202-cycle round
+       trip) and is listed in the known issues.
      - T4, E3
      -
    * - test_partition_registers
