@@ -1040,8 +1040,10 @@ lane beats in 33,788 cycles, 94.8% before the offsets reads waited for whole
 bursts), and the read bandwidth to 60.5% against 55% (Top-level testbench,
 section Throughput targets). With FP8 E4M3 rows the lane occupancy also came
 to 94.7% (33,789 cycles), and with 8-bit delta codes to 94.7% (33,793
-cycles). The cache double-error target is measured by the same ``make test``
-in test_double_error_round_trip, which passes. At 200 cycles of memory
+cycles). On the tree with cache partitions wired, with every way open, the two
+came to the same 94.7% (33,788 cycles) and 60.5% (26,453 cycles). The cache
+double-error target is measured by the same ``make test`` in
+test_double_error_round_trip, which passes. At 200 cycles of memory
 latency a double error in a cached data word added 203 cycles to its bag,
 exactly the 203-cycle round trip measured in the same test, and a tag word
 added 201. The data word's refetch waits one cycle in a register, which
