@@ -249,3 +249,115 @@ below are all in delta mode.
      - VERSION is raised to 0x00010100, and the specification says that
        unlisted descriptor bits and words are written as zero.
      - top ``test_delta_version``
+
+Cache partitions and prefetch hints
+-----------------------------------
+
+The next two later features were reviewed together before their RTL was
+written, by a reviewer who had the requirements and the whole architecture
+with its plan for both. Masked victim choice, same-set forwarding across
+masks, demand merges into a read that no lookup waits on, an invalidate with
+hint fills outstanding, the reserve of 64 MSHRs and the two rates held up
+under the cases worked. The five findings are all in the prefetch hint
+command, which is not built yet, so their tests are planned. The partition
+cases the reviewer worked are kept as tests too, in the second table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Queue 0 runs the all-miss FP32 shape, so fewer than 64 MSHRs are ever
+       free and no hint issues. Queue 3 holds PREFETCH Pa, job J1, PREFETCH
+       Pb, job J2. Pa is still held when queue 3 reaches Pb, so with one
+       command per queue J2 waits without bound.
+     - high
+     - Hand-off never waits. A newer command of a queue replaces its pending
+       or running one, which is dropped with its remaining rows counted as
+       dropped.
+     - *planned*: top test with PREFETCH, job, PREFETCH, job on one queue
+       while another queue holds every MSHR above the reserve
+   * - P2
+     - Queue 2's running command has a hint read outstanding when queue 2 is
+       aborted or reset, queue 6's command starts at once, and the read
+       returns DECERR. The record names queue 6's command, its end is counted
+       against that command, and a late list response lands in its buffer.
+     - medium
+     - A dropped running command stays the running command, issuing
+       nothing, until every read it started has ended. Its records name it.
+     - *planned*: top test of abort and queue reset with hint and list reads
+       outstanding, DECERR and a timeout on them, and another queue's command
+       pending
+   * - P3
+     - A PREFETCH's list read returns SLVERR after its OK completion was
+       written at hand-off and a later job of its queue has completed. The
+       job rule would write a second, REJECTED completion out of ring order.
+     - medium
+     - A list read error, timeout or double error ends the command as abort
+       does and writes one record with the first list position of the read.
+       No completion is written.
+     - *planned*: top test of SLVERR, DECERR and a timeout on a list read,
+       each followed by a job and another PREFETCH in the same queue
+   * - P4
+     - In the benefit run the INT8 job's ROB is full after about 410 cycles
+       and a demand token waits at nh_agen almost every cycle, so a rule of
+       "no demand token this cycle" admits almost no hint rows.
+     - medium
+     - nh_agen takes a hint row in any cycle in which it accepts no demand
+       token, waits for ROB slots included. Demand keeps first claim on each
+       bank.
+     - *planned*: the benefit measurement and the lane-occupancy shape with
+       a command running
+   * - P5
+     - Queue 4's command, handed off under all-ones masks, starts after
+       software has split the ways between queues 1 and 4 and evicts queue
+       1's lines. A command on a table whose descriptor was rewritten reads
+       the old region.
+     - low
+     - A CACHE_WAYS write of queue q drops every command of queue q, and a
+       descriptor commit of table t every command on table t, pending or
+       running.
+     - *planned*: top tests of a CACHE_WAYS write and a descriptor commit
+       with a command pending and one running
+
+The partition cases below held up in the review. Each is kept as a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Case worked
+     - Outcome
+     - Covered by
+   * - Queue 0 with ways 4 to 7 and queue 1 with ways 0 to 3 miss in one set
+       back to back. The younger reads the tags before the older's
+       allocation is written.
+     - The forwarded decision shows the older's way filling, so each
+       allocates in its own ways.
+     - cache ``test_victim_within_mask``, ``test_partitions_keep_their_lines``;
+       pipeline model cover points; top ``test_partition_isolation``
+   * - A lookup of a sector that another queue has just allocated outside
+       the lookup's own mask.
+     - It merges into that read. The mask is consulted for victims only.
+     - cache ``test_merge_outside_mask`` (cover point
+       ``cp_cache_merge_outside_mask``); pipeline model cover point
+   * - A queue with WAYS zero, and a queue whose allowed ways are all
+       filling.
+     - Every miss bypasses, hits come from lines other queues allocated.
+     - cache ``test_mask_zero``, ``test_mask_zero_merges``,
+       ``test_allowed_ways_filling_bypass``; top
+       ``test_partition_mask_zero``, ``test_partition_hits_across_queues``
+   * - CACHE_WAYS written while a job of the queue runs.
+     - The job keeps its snapshot to the end, lookups going round again
+       included.
+     - top ``test_partition_mask_changes``
+   * - A tag or data word with a double error in a line of ways 4 to 7.
+     - The line is dropped and the sector read again as a bypass, whatever
+       the mask.
+     - top ``test_partition_double_error`` (the data word costs 204 cycles
+       against a 202-cycle round trip in it, a known issue)
