@@ -138,12 +138,13 @@ of two (16 in the design). The runs below were made with rumur 2025.02.02 on an
 8-core machine shared with other jobs (load average 10 to 15), so the times are
 pessimistic.
 
-The cache_pipe row is from the model with way masks, run as ``make model``
-builds it but without the time limit, at a load average of 30 to 35. At that
-load the model without masks took 182 s for 344,464 states and 6,889,280
-rules (70 s at the load above), so masks cost about 2.8 times the time. At
-511 s the model is past the five-minute limit of ``make model``, which then
-fails it. The limit was met neither at that load nor in any run made so far.
+The cache_pipe row is from the model with way masks, run by ``make model``
+at a load average of 16 to 19, where it passed in 285 s, inside the
+five-minute limit with little to spare. A run of the same model without the
+limit at a load average of 30 to 35 took 511 s. At that load the model
+without masks took 182 s for 344,464 states and 6,889,280 rules (70 s at the
+load above), so masks cost about 2.8 times the time, and on a busy machine
+``make model`` can fail this model on time alone.
 
 .. list-table::
    :header-rows: 1
@@ -165,7 +166,7 @@ fails it. The limit was met neither at that load nor in any run made so far.
        cycles before the decision, 4 way masks
      - 522,618
      - 14,921,280
-     - 511 s
+     - 285 s
 
 Rules decided
 -------------
