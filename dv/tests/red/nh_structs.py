@@ -73,6 +73,7 @@ JOB_CTX = Record(
         ("queue", 3), ("tag", 16), ("table_id", 6), ("tdesc", TABLE_DESC.width), ("pool", 2), ("out_fmt", 2),
         ("dest", 1), ("oor", 1), ("idx64", 1), ("delta", 1), ("code_w", 2), ("num_bags", 16), ("offsets_addr", 48),
         ("indices_addr", 48), ("weights_addr", 48), ("bases_addr", 48), ("out_base", 48), ("out_stride", 32),
+        ("cache_ways", 8),
     ],
 )
 
