@@ -82,7 +82,7 @@ help:
 	@echo "make pnr           layout of every unit at two corners, with equivalence (outside CI)"
 	@echo "make pnr-equivalence-aig PNR_UNIT=U  open equivalence proof of a laid-out unit (Yosys, ABC)"
 	@echo "make gates         the nh_top netlist through reset from x and one top test (outside CI)"
-	@echo "CI runs: make lint elab && make -j2 --output-sync=target test coverage formal && make mutants"
+	@echo "CI runs: make -j\$$(nproc) --output-sync=target lint elab test coverage formal mutants"
 
 check-tools:
 	@missing=; for t in $(REQUIRED_TOOLS); do command -v $$t >/dev/null || missing="$$missing $$t"; done; \

@@ -15,6 +15,8 @@ import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+from jobslots import Slots
+
 ROOT = Path(__file__).resolve().parent.parent
 
 TIME_UNITS = {"fs": 1e-6, "ps": 1e-3, "ns": 1.0, "us": 1e3, "ms": 1e6, "sec": 1e9, "s": 1e9, "step": 1e-3}
@@ -140,14 +142,14 @@ class JobServer:
         self.folder.cleanup()
 
 
-def bench_env(jobserver):
+def bench_env(jobserver_flags):
     # The variables given to an outer make reach the benches through MAKEFLAGS,
     # whose jobserver is replaced by the shared one
     env = {name: value for name, value in os.environ.items()
            if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     flags = os.environ.get("MAKEFLAGS", "")
     variables = flags.split("-- ", 1)[1] if flags.startswith("-- ") or " -- " in flags else ""
-    flags = [jobserver.flags] if jobserver else []
+    flags = [jobserver_flags] if jobserver_flags else []
     if variables:
         flags += ["--", variables]
     if flags:
@@ -273,7 +275,8 @@ def main():
     parser.add_argument("--timeout", action="append", default=[], metavar="[BENCH=]SECONDS",
                         help="wall-clock limit of a bench, for every bench or one (default 900)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count(),
-                        help="processes for all benches together (benches and their tests run at once)")
+                        help="processes for all benches together (benches and their tests run at once); "
+                        "under an outer make -jN they share that make's N instead")
     parser.add_argument("--append", action="append", default=[], metavar="VAR=VALUE")
     parser.add_argument("--include", action="append", default=[], metavar="MAKEFILE")
     parser.add_argument("--goal", help="make goal (default: the results file)")
@@ -282,21 +285,39 @@ def main():
     default_timeout, timeouts = parse_timeouts(args.timeout)
 
     known = load_known(args.known, args.run)
-    jobserver = JobServer(args.jobs) if args.jobs > 1 else None
-    env = bench_env(jobserver)
+    # Under an outer make -jN (make -j8 test formal mutants) each bench takes
+    # one of that make's slots to start, and its tests take more from the
+    # same pool, so the benches share the cores with the proofs and mutants
+    slots = Slots.from_env()
+    jobserver = JobServer(args.jobs) if args.jobs > 1 and not slots.shared else None
+    if slots.shared:
+        flags = f"-j{args.jobs} --jobserver-auth=fifo:{slots.fifo}"
+    else:
+        flags = jobserver.flags if jobserver else None
+    env = bench_env(flags)
     start = time.monotonic()
     lock = threading.Lock()
 
-    def one(bench):
-        outcomes, line = run_bench(bench, args, timeouts.get(bench, default_timeout), env)
+    def one(bench, token):
+        try:
+            outcomes, line = run_bench(bench, args, timeouts.get(bench, default_timeout), env)
+        finally:
+            slots.release(token)
         with lock:
             print(line, flush=True)
         return outcomes
 
+    # The bench with the longest time limit starts first, as its build and
+    # its longest test make the longest chain of the run
+    order = sorted(args.benches_to_run, key=lambda bench: -timeouts.get(bench, default_timeout))
     try:
         with ThreadPoolExecutor(max_workers=max(len(args.benches_to_run), 1)) as pool:
-            runs = list(pool.map(one, args.benches_to_run))
+            futures = {}
+            for bench in order:
+                futures[bench] = pool.submit(one, bench, slots.acquire())
+            runs = [futures[bench].result() for bench in args.benches_to_run]
     finally:
+        slots.close()
         if jobserver:
             jobserver.close()
     print(f"benches took {time.monotonic() - start:.1f} s")

@@ -17,6 +17,8 @@ import sys
 import time
 
 FORMAL_DIR = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(FORMAL_DIR.parent / "dv"))
+from jobslots import Slots  # noqa: E402
 
 
 def read_sections(path):
@@ -123,6 +125,8 @@ def run_task(proof, sby, entry, out_dir, timeout):
         else:
             result = status
 
+    # sby's summary gives the CPU time of its solver processes
+    cpu = re.search(r"Elapsed process time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", output)
     details = [
         line.strip()
         for line in output.splitlines()
@@ -134,6 +138,7 @@ def run_task(proof, sby, entry, out_dir, timeout):
         "name": name,
         "result": result,
         "seconds": seconds,
+        "cpu": cpu.group(1) if cpu else "-",
         "details": details[:12],
         "log": work / "logfile.txt",
     }
@@ -144,7 +149,8 @@ def main():
     parser.add_argument("proofs", nargs="+", help="folders of formal/ to run")
     parser.add_argument("--out", required=True, type=pathlib.Path, help="work folder")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per task")
-    parser.add_argument("--jobs", type=int, default=2, help="tasks run at once")
+    parser.add_argument("--jobs", type=int, default=2, help="tasks run at once (at most; under an outer "
+                        "make -jN each task also takes one of that make's slots)")
     args = parser.parse_args()
 
     if shutil.which("sby") is None:
@@ -163,16 +169,21 @@ def main():
         for entry in list_tasks(sby):
             jobs.append((proof, sby, entry))
 
+    slots = Slots.from_env()
+
+    def one(proof, sby, entry):
+        # The time limit starts once the task has its slot
+        with slots.slot():
+            return run_task(proof, sby, entry, out_dir, args.timeout)
+
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [
-            pool.submit(run_task, proof, sby, entry, out_dir, args.timeout)
-            for proof, sby, entry in jobs
-        ]
+        futures = [pool.submit(one, proof, sby, entry) for proof, sby, entry in jobs]
         for future in futures:
             results.append(future.result())
+    slots.close()
 
-    rows = [("proof", "task", "kind", "engine", "result", "seconds")]
+    rows = [("proof", "task", "kind", "engine", "result", "seconds", "cpu")]
     for item in results:
         rows.append(
             (
@@ -182,6 +193,7 @@ def main():
                 item["engine"],
                 item["result"],
                 f"{item['seconds']:.0f}",
+                item["cpu"],
             )
         )
     widths = [max(len(row[column]) for row in rows) for column in range(len(rows[0]))]

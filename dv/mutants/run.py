@@ -16,6 +16,7 @@ import mutant_table
 from mutant_table import ROOT
 
 sys.path.insert(0, str(ROOT / "dv"))
+from jobslots import Slots  # noqa: E402
 from run_tests import list_tests  # noqa: E402
 
 BENCH_DIR = ROOT / "dv/tests"
@@ -378,7 +379,8 @@ def main():
     parser.add_argument("--build-timeout", type=float, default=2400, help="seconds to build one copy")
     parser.add_argument("--timeout", type=float, help="seconds to run one mutant (default: six times the "
                         "unmutated build and run, at least 300)")
-    parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
+    parser.add_argument("--jobs", type=int, default=1, help="mutants run at once (at most; under an outer "
+                        "make -jN each also takes one of that make's slots)")
     parser.add_argument("--build-jobs", type=int, help="compile jobs of each mutant build (default: the cores over --jobs)")
     parser.add_argument("--baseline-build-jobs", type=int, help="compile jobs of each unmutated build, which "
                         "fills the compiler cache (default: all cores)")
@@ -428,8 +430,16 @@ def main():
     for bench in args.benches:
         if bench not in benches:
             print(f"bench {bench} has no row in the table")
+    # Each unmutated build and each row holds one slot of an outer make, and
+    # its wall-clock limit starts once it has the slot
+    slots = Slots.from_env()
+
+    def unmutated(bench):
+        with slots.slot():
+            return baseline(bench, wanted_tests[bench], out, args)
+
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(lambda bench: baseline(bench, wanted_tests[bench], out, args), benches))
+        results = list(pool.map(unmutated, benches))
     limits = {}
     for base in results:
         verdict = "passes" if base.outcome == PASSED else f"FAILS ({base.outcome})"
@@ -450,13 +460,15 @@ def main():
                for row in rows if bench_tests(row.bench)[0] not in limits]
 
     def one(row):
-        result = mutant(row, out, limits[bench_tests(row.bench)[0]], args)
+        with slots.slot():
+            result = mutant(row, out, limits[bench_tests(row.bench)[0]], args)
         print(f"{row.id} {row.bench} {row.file}:{row.line} {row.operator}: {result.outcome} "
               f"({result.seconds:.0f} s, {result.detail})", flush=True)
         return result
 
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         done = list(pool.map(one, ready))
+    slots.close()
     by_id = {result.name: result for result in done + blocked}
     for result in blocked:
         print(f"{result.name} {result.bench}: {result.outcome} ({result.detail})")
