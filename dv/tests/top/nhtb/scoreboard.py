@@ -63,6 +63,8 @@ class Scoreboard:
         self.problems = []
         # Output bursts, by address, whose write response comes after the watchdog retired them
         self.retired_writes = set()
+        # Per queue, a job list and the position before which none of its jobs waits for a record
+        self._waiting_from = {}
 
     # Expectations
 
@@ -80,7 +82,24 @@ class Scoreboard:
         return job
 
     def waiting(self):
-        return [job for jobs in self.jobs.values() for job in jobs if job.record is None and not job.dropped]
+        return [job for queue in self.jobs for job in self.jobs[queue][self._first_waiting(queue):]
+                if job.record is None and not job.dropped]
+
+    def _first_waiting(self, queue):
+        """Position of the queue's first job that waits for its record.
+
+        We go on from where the last search stopped, because a job with a
+        record or dropped never waits again, and the ring count test keeps
+        2,048 completed jobs a batch. A new job list starts from the front.
+        """
+        jobs = self.jobs[queue]
+        known, position = self._waiting_from.get(queue, (None, 0))
+        if known is not jobs:
+            position = 0
+        while position < len(jobs) and (jobs[position].record is not None or jobs[position].dropped):
+            position += 1
+        self._waiting_from[queue] = (jobs, position)
+        return position
 
     def set_cpl_ring(self, queue, base, log2_entries):
         self.cpl_rings[queue] = (base, log2_entries)
@@ -111,11 +130,11 @@ class Scoreboard:
         _, log2 = self.cpl_rings[queue]
         if slot != seen % (1 << log2):
             self.problems.append(f"queue {queue}: record {seen} written to slot {slot}, not in ring order")
-        jobs = [job for job in self.jobs[queue] if job.record is None and not job.dropped]
-        if not jobs:
+        position = self._first_waiting(queue)
+        if position == len(self.jobs[queue]):
             self.problems.append(f"queue {queue}: completion record with no job waiting for one: {data.hex()}")
             return
-        job = jobs[0]
+        job = self.jobs[queue][position]
         job.record = CompletionRecord.decode(data)
         job.record_raw = data
         job.record_time = time
