@@ -9,7 +9,7 @@ import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ET
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 import mutant_table
@@ -146,7 +146,7 @@ def failed_tests(results):
 
 
 def run_bench(bench, tests, copy, mutated_file, build_limit, run_limit, build_jobs, cache_dir, first=None,
-              settings=(), test_jobs=1):
+              settings=(), test_jobs=1, cache_log=None):
     """Build and run one bench, or the named tests of it, against the copy.
     A cocotb bench given first (test functions) runs those one at a time,
     then the named tests one at a time, and the first failure ends the run.
@@ -188,6 +188,8 @@ def run_bench(bench, tests, copy, mutated_file, build_limit, run_limit, build_jo
         build_goal = "sim_build/Vtop"
         test_goal = str(results)
         env = dict(BENCH_ENV, **CACHE_ENV, CCACHE_DIR=str(cache_dir))
+        if cache_log is not None:
+            env["CCACHE_STATSLOG"] = str(cache_log)
 
     if mutated_file is not None and str(copy / mutated_file) not in sources:
         return NOT_RUN, f"bench {bench} does not compile {mutated_file}"
@@ -331,8 +333,8 @@ def baseline(bench, tests, out, args):
     start = time.monotonic()
     try:
         outcome, detail = run_bench(bench, tests, copy, None, args.build_timeout, args.timeout or 3600,
-                                    args.build_jobs, args.cache, settings=cocotb_settings(args, bench),
-                                    test_jobs=args.build_jobs)
+                                    args.baseline_build_jobs, args.cache, settings=cocotb_settings(args, bench),
+                                    test_jobs=args.baseline_build_jobs)
     except RuntimeError as error:
         outcome, detail = NOT_RUN, str(error)
     tidy(copy, args.keep)
@@ -352,17 +354,19 @@ def mutant(row, out, run_limit, args):
     try:
         outcome, detail = run_bench(bench, killers_first(row, tests), copy, row.file, args.build_timeout, run_limit,
                                     args.build_jobs, args.cache, first=killing_tests(row),
-                                    settings=cocotb_settings(args, bench))
+                                    settings=cocotb_settings(args, bench), cache_log=args.cache_log)
     except RuntimeError as error:
         outcome, detail = NOT_RUN, str(error)
     tidy(copy, args.keep)
     return Result(row.id, row.bench, outcome, time.monotonic() - start, detail)
 
 
-def cache_stats(cache):
-    """Hits and misses of the compiler cache since its counters were zeroed."""
-    result = subprocess.run(["ccache", "--print-stats"], capture_output=True, text=True,
-                            env=dict(BENCH_ENV, CCACHE_DIR=str(cache)))
+def cache_stats(cache, log):
+    """Hits and misses of the compiler cache in the builds that wrote the log."""
+    if not log.is_file():
+        return None
+    result = subprocess.run(["ccache", "--print-log-stats"], capture_output=True, text=True,
+                            env=dict(BENCH_ENV, CCACHE_DIR=str(cache), CCACHE_STATSLOG=str(log)))
     if result.returncode != 0:
         return None
     stats = dict(line.split("\t", 1) for line in result.stdout.splitlines() if "\t" in line)
@@ -412,8 +416,10 @@ def main():
     args.cache = (args.cache or out / "ccache").resolve()
     args.cache.mkdir(parents=True, exist_ok=True)
     args.build_jobs = args.build_jobs or max(1, (os.cpu_count() or 1) // max(1, args.jobs))
-    mutant_build_jobs = args.build_jobs
-    args.build_jobs = args.baseline_build_jobs or os.cpu_count() or 1
+    args.baseline_build_jobs = args.baseline_build_jobs or os.cpu_count() or 1
+    # The mutant builds log their own cache hits, apart from the unmutated ones
+    args.cache_log = out / "ccache-mutants.log"
+    args.cache_log.unlink(missing_ok=True)
     started = time.monotonic()
 
     # Each bench must pass on the unmutated tree, with every test that one of
@@ -438,26 +444,7 @@ def main():
         with slots.slot():
             return baseline(bench, wanted_tests[bench], out, args)
 
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(unmutated, benches))
     limits = {}
-    for base in results:
-        verdict = "passes" if base.outcome == PASSED else f"FAILS ({base.outcome})"
-        print(f"{base.name}: {verdict} in {base.seconds:.0f} s, {base.detail}", flush=True)
-        if base.outcome == PASSED:
-            limits[base.bench] = args.timeout or max(300.0, 6 * base.seconds)
-
-    args.build_jobs = mutant_build_jobs
-
-    # The baselines filled the compiler cache; count the mutants' hits alone
-    subprocess.run(["ccache", "--zero-stats"], capture_output=True, env=dict(BENCH_ENV, CCACHE_DIR=str(args.cache)))
-    # Rows that run a whole bench go first. One whose fault hangs the bench runs
-    # until the bench's cycle watchdog, which made them the longest rows, and
-    # started last they would run on alone.
-    ready = [row for row in rows if bench_tests(row.bench)[0] in limits]
-    ready.sort(key=lambda row: bool(bench_tests(row.bench)[1]))
-    blocked = [Result(row.id, row.bench, NOT_RUN, 0.0, f"bench {bench_tests(row.bench)[0]} did not pass unmutated")
-               for row in rows if bench_tests(row.bench)[0] not in limits]
 
     def one(row):
         with slots.slot():
@@ -466,13 +453,34 @@ def main():
               f"({result.seconds:.0f} s, {result.detail})", flush=True)
         return result
 
+    # The rows of a bench start as soon as its own unmutated run has passed,
+    # behind the unmutated runs still waiting. Of one bench, rows that run the
+    # whole bench go first. One whose fault hangs the bench runs until the
+    # bench's cycle watchdog, which made them the longest rows, and started
+    # last they would run on alone.
+    blocked = []
+    futures = []
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        done = list(pool.map(one, ready))
+        unmutated_runs = {pool.submit(unmutated, bench): bench for bench in benches}
+        for future in as_completed(unmutated_runs):
+            base = future.result()
+            verdict = "passes" if base.outcome == PASSED else f"FAILS ({base.outcome})"
+            print(f"{base.name}: {verdict} in {base.seconds:.0f} s, {base.detail}", flush=True)
+            own = [row for row in rows if bench_tests(row.bench)[0] == base.bench]
+            if base.outcome != PASSED:
+                blocked += [Result(row.id, row.bench, NOT_RUN, 0.0, f"bench {base.bench} did not pass unmutated")
+                            for row in own]
+                continue
+            limits[base.bench] = args.timeout or max(300.0, 6 * base.seconds)
+            own.sort(key=lambda row: bool(bench_tests(row.bench)[1]))
+            futures += [pool.submit(one, row) for row in own]
+        done = [future.result() for future in futures]
     slots.close()
+    results = [future.result() for future in unmutated_runs]
     by_id = {result.name: result for result in done + blocked}
     for result in blocked:
         print(f"{result.name} {result.bench}: {result.outcome} ({result.detail})")
-    stats = cache_stats(args.cache)
+    stats = cache_stats(args.cache, args.cache_log)
     if stats and sum(stats):
         print(f"compiler cache over the mutant builds: {stats[0]} hits, {stats[1]} misses "
               f"({100 * stats[0] / sum(stats):.0f}% hit rate)")
