@@ -18,7 +18,9 @@ BENCH_DIR ?= dv/tests
 KNOWN_ISSUES ?= dv/known_issues.txt
 # Wall-clock limit of each bench in seconds, and the processes that the
 # benches and their tests share. The benches run at once, and the top bench
-# runs its tests as separate processes. On 8 cores shared with other builds
+# runs its tests as separate processes. Under an outer make -jN (as in CI)
+# they take their processes from that make's N instead of TEST_JOBS, and the
+# bench with the longest limit starts first. On 8 cores shared with other builds
 # the model bench took 1.5 minutes, regs 1, common, fin, fp and red 2.5 to 4.5,
 # cache 5, and top 27: its build and then its longest test, the ring count
 # wrap, which alone took 17.

@@ -8,7 +8,8 @@
 # check it carries was exercised.
 # The slowest folders come first, so that their tasks start first.
 # The nh_rob and nh_mshr tasks took up to 900 s on a loaded machine, so
-# every task has twice that.
+# every task has twice that. FORMAL_JOBS tasks run at once, and under an outer
+# make -jN each also takes one of that make's slots before its limit starts.
 FORMAL_PROOFS ?= mshr rob qmgr csr stream open csrjob disp check elog out ring slots secded fifo rr_arb wrr_arb find_first2
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 4

@@ -5,7 +5,8 @@ REQUIRED_TOOLS += ccache
 
 # Mutants run four at a time with two compile jobs each. Every copy of a
 # bench is built again, and the compiler cache that the unmutated build fills
-# gives back every C++ file that the fault leaves unchanged.
+# gives back every C++ file that the fault leaves unchanged. Under an outer
+# make -jN each unmutated run and each mutant also takes one of its slots.
 MUTANT_JOBS ?= 4
 MUTANT_BUILD_JOBS ?= 2
 
