@@ -2,10 +2,12 @@
 
 import os
 import re
+import select
 import threading
 from contextlib import contextmanager
 
 AUTH = re.compile(r"--jobserver-auth=fifo:(\S+)")
+OWN = b""
 
 
 def outer_fifo(flags=None):
@@ -25,18 +27,21 @@ def outer_fifo(flags=None):
 
 
 class Slots:
-    """At most `limit` tasks at once, each holding one slot of the outer make.
+    """One slot of the outer make for each task that runs.
 
-    The recipe that started us already holds one slot, which the first task
-    takes. Every further task reads a token from the fifo and writes it back
-    when it ends, so the parts of one make run share its -j count.
+    The recipe that started us already holds one slot, which any one task may
+    take. Every further task reads a token from the fifo and writes it back
+    when it ends, so the parts of one make share its -j count. Without an
+    outer jobserver every task runs at once, within the caller's own limit.
     """
 
     def __init__(self, fifo):
         self.fifo = fifo
         self.lock = threading.Lock()
         self.own_free = True
-        self.fd = os.open(fifo, os.O_RDWR) if fifo else None
+        # Our own open file of the fifo, so that reading it without blocking
+        # leaves make's as it is
+        self.fd = os.open(fifo, os.O_RDWR | os.O_NONBLOCK) if fifo else None
 
     @classmethod
     def from_env(cls):
@@ -47,17 +52,30 @@ class Slots:
         return self.fd is not None
 
     def acquire(self):
-        with self.lock:
-            if self.own_free or self.fd is None:
-                self.own_free = False
-                return None
-        token = b""
-        while not token:
-            token = os.read(self.fd, 1)
-        return token
+        """Wait for a slot; returns what release() takes back."""
+        if self.fd is None:
+            return None
+        # The own slot can come free while we wait for the fifo, so we wait on
+        # the fifo a short while at a time and look at the own slot in between
+        while True:
+            with self.lock:
+                if self.own_free:
+                    self.own_free = False
+                    return OWN
+            readable, _, _ = select.select([self.fd], [], [], 0.2)
+            if not readable:
+                continue
+            try:
+                token = os.read(self.fd, 1)
+            except BlockingIOError:
+                continue
+            if token:
+                return token
 
     def release(self, token):
         if token is None:
+            return
+        if token == OWN:
             with self.lock:
                 self.own_free = True
         else:
