@@ -38,6 +38,10 @@ class Slots:
     def __init__(self, fifo):
         self.fifo = fifo
         self.lock = threading.Lock()
+        # One thread at a time waits on the fifo, so that a driver with many
+        # tasks queued has no better chance at a free token than a bench's
+        # make, which waits for one token at a time
+        self.reader = threading.Lock()
         self.own_free = True
         # Our own open file of the fifo, so that reading it without blocking
         # leaves make's as it is
@@ -62,15 +66,20 @@ class Slots:
                 if self.own_free:
                     self.own_free = False
                     return OWN
-            readable, _, _ = select.select([self.fd], [], [], 0.2)
-            if not readable:
+            if not self.reader.acquire(timeout=0.2):
                 continue
             try:
-                token = os.read(self.fd, 1)
-            except BlockingIOError:
-                continue
-            if token:
-                return token
+                readable, _, _ = select.select([self.fd], [], [], 0.2)
+                if not readable:
+                    continue
+                try:
+                    token = os.read(self.fd, 1)
+                except BlockingIOError:
+                    continue
+                if token:
+                    return token
+            finally:
+                self.reader.release()
 
     def release(self, token):
         if token is None:
