@@ -4,6 +4,7 @@ import os
 import re
 import select
 import threading
+import time
 from contextlib import contextmanager
 
 AUTH = re.compile(r"--jobserver-auth=fifo:(\S+)")
@@ -38,11 +39,12 @@ class Slots:
     def __init__(self, fifo):
         self.fifo = fifo
         self.lock = threading.Lock()
-        # One thread at a time waits on the fifo, so that a driver with many
-        # tasks queued has no better chance at a free token than a bench's
-        # make, which waits for one token at a time
-        self.reader = threading.Lock()
         self.own_free = True
+        # Tasks get slots in the order they ask. Only the first in line waits
+        # on the fifo, so a driver with many tasks queued has no better chance
+        # at a freed token than a bench's make, which asks for one at a time.
+        self.next_ticket = 0
+        self.serving = 0
         # Our own open file of the fifo, so that reading it without blocking
         # leaves make's as it is
         self.fd = os.open(fifo, os.O_RDWR | os.O_NONBLOCK) if fifo else None
@@ -59,27 +61,32 @@ class Slots:
         """Wait for a slot; returns what release() takes back."""
         if self.fd is None:
             return None
+        with self.lock:
+            ticket = self.next_ticket
+            self.next_ticket += 1
         # The own slot can come free while we wait for the fifo, so we wait on
         # the fifo a short while at a time and look at the own slot in between
         while True:
             with self.lock:
-                if self.own_free:
+                first = ticket == self.serving
+                if first and self.own_free:
                     self.own_free = False
+                    self.serving += 1
                     return OWN
-            if not self.reader.acquire(timeout=0.2):
+            if not first:
+                time.sleep(0.05)
+                continue
+            readable, _, _ = select.select([self.fd], [], [], 0.2)
+            if not readable:
                 continue
             try:
-                readable, _, _ = select.select([self.fd], [], [], 0.2)
-                if not readable:
-                    continue
-                try:
-                    token = os.read(self.fd, 1)
-                except BlockingIOError:
-                    continue
-                if token:
-                    return token
-            finally:
-                self.reader.release()
+                token = os.read(self.fd, 1)
+            except BlockingIOError:
+                continue
+            if token:
+                with self.lock:
+                    self.serving += 1
+                return token
 
     def release(self, token):
         if token is None:
