@@ -1046,10 +1046,19 @@ double-error target is measured by the same ``make test`` in
 test_double_error_round_trip, which passes. At 200 cycles of memory
 latency a double error in a cached data word added 203 cycles to its bag,
 exactly the 203-cycle round trip measured in the same test, and a tag word
-added 201. The data word's refetch waits one cycle in a register, which
-layout needed (``syn/README.rst``), so the data RAM meets T4 with no cycle
-to spare. The refetched sector is also not kept in the cache, so the next
-bag that reads it misses once more.
+added 201. A cycle trace of that test and of test_partition_double_error
+(which fails, 204 against 202) shows the same refetch timing in both, with
+the line in way 0 or in ways 4 to 7. With T the write stage of the hit, the
+data word's double error is known at T + 2, the refetch takes its MSHR at
+T + 3 (it waits one cycle in a register, which layout needed,
+``syn/README.rst``) and its read is on AR at T + 4, where a miss has its
+read on AR at T + 2. The refetch therefore adds two cycles more than a
+round trip, and test_double_error_round_trip passes only because a cycle of
+jitter after the gather buffer (37 or 38 cycles from the last row to the
+completion of a one-row bag) raised its round trip to 203. The data RAM
+misses T4 by two cycles, which is a known issue. The refetched sector is
+also not kept in the cache, so the next bag that reads it misses once
+more.
 
 ECC errors
 ~~~~~~~~~~
