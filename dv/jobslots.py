@@ -1,9 +1,12 @@
 """Job slots shared with an outer make through its jobserver."""
 
+import array
+import fcntl
 import os
 import re
 import select
 import threading
+import termios
 import time
 from contextlib import contextmanager
 
@@ -36,8 +39,11 @@ class Slots:
     outer jobserver every task runs at once, within the caller's own limit.
     """
 
-    def __init__(self, fifo):
+    def __init__(self, fifo, spare=0):
         self.fifo = fifo
+        # A driver of lower priority takes a token only while more than
+        # spare tokens are free, so the others get theirs first
+        self.spare = spare
         self.lock = threading.Lock()
         self.own_free = True
         # Tasks get slots in the order they ask. Only the first in line waits
@@ -50,8 +56,13 @@ class Slots:
         self.fd = os.open(fifo, os.O_RDWR | os.O_NONBLOCK) if fifo else None
 
     @classmethod
-    def from_env(cls):
-        return cls(outer_fifo())
+    def from_env(cls, spare=0):
+        return cls(outer_fifo(), spare)
+
+    def free_tokens(self):
+        count = array.array("i", [0])
+        fcntl.ioctl(self.fd, termios.FIONREAD, count)
+        return count[0]
 
     @property
     def shared(self):
@@ -75,6 +86,9 @@ class Slots:
                     return OWN
             if not first:
                 time.sleep(0.05)
+                continue
+            if self.spare and self.free_tokens() <= self.spare:
+                time.sleep(0.2)
                 continue
             readable, _, _ = select.select([self.fd], [], [], 0.2)
             if not readable:

@@ -295,6 +295,10 @@ def main():
     else:
         flags = jobserver.flags if jobserver else None
     env = bench_env(flags)
+    if slots.shared:
+        # The C++ compile of each model then takes its jobs from the shared
+        # slots too, instead of starting one per core beside everything else
+        env["BUILD_JOBS"] = ""
     start = time.monotonic()
     lock = threading.Lock()
 

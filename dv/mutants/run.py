@@ -58,6 +58,17 @@ class Result:
 BENCH_ENV = {name: value for name, value in os.environ.items()
              if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL")}
 
+# Under an outer make -jN the builds and test runs take their jobs from its
+# jobserver, which share_jobserver() puts into BENCH_ENV, and get no -j of
+# their own
+SHARED = {"on": False}
+
+
+def share_jobserver(fifo):
+    BENCH_ENV["MAKEFLAGS"] = f"-j{os.cpu_count() or 1} --jobserver-auth=fifo:{fifo}"
+    BENCH_ENV["BUILD_JOBS"] = ""
+    SHARED["on"] = True
+
 # Compiler cache for the C++ that Verilator writes. A copy compiles from its
 # own folder with its design files named relative to it, so that the C++ of
 # every copy names the same paths and an unchanged file is a cache hit. The
@@ -182,7 +193,8 @@ def run_bench(bench, tests, copy, mutated_file, build_limit, run_limit, build_jo
         # is the same text in every copy
         relative = [os.path.relpath(name, folder) if name.startswith(str(copy) + "/") else name for name in sources]
         results = copy / "results.xml"
-        overrides = ["SIM_BUILD=sim_build", f"COCOTB_RESULTS_FILE={results}", f"BUILD_JOBS={build_jobs}",
+        jobs = "" if SHARED["on"] else build_jobs
+        overrides = ["SIM_BUILD=sim_build", f"COCOTB_RESULTS_FILE={results}", f"BUILD_JOBS={jobs}",
                      "DESIGN_FILES=" + " ".join(relative), "VERILOG_SOURCES=" + " ".join(relative), *settings]
         bench_path = folder
         build_goal = "sim_build/Vtop"
@@ -217,7 +229,8 @@ def run_bench(bench, tests, copy, mutated_file, build_limit, run_limit, build_jo
         passed = 0
         for selection in runs:
             results.unlink(missing_ok=True)
-            code = run_make(command + [f"-j{test_jobs}", *selection, test_goal], log,
+            parallel = [] if SHARED["on"] else [f"-j{test_jobs}"]
+            code = run_make(command + [*parallel, *selection, test_goal], log,
                             max(1.0, deadline - time.monotonic()), env)
             if code is None:
                 return TIMEOUT, f"run passed the {run_limit:.0f} s limit"
@@ -438,7 +451,11 @@ def main():
             print(f"bench {bench} has no row in the table")
     # Each unmutated build and each row holds one slot of an outer make, and
     # its wall-clock limit starts once it has the slot
-    slots = Slots.from_env()
+    # The mutants come last: they take a slot only while two more are free,
+    # so the benches and proofs of the same make are not held up behind them
+    slots = Slots.from_env(spare=2)
+    if slots.shared:
+        share_jobserver(slots.fifo)
 
     def unmutated(bench):
         with slots.slot():

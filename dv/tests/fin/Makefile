@@ -23,8 +23,8 @@ SIM_BUILD ?= $(ROOT)/build/fp/sim_fin
 SEED ?= 1
 COMPILE_ARGS += --assert --x-assign unique --x-initial unique -Wno-fatal
 BUILD_JOBS ?= $(shell nproc)
-COMPILE_ARGS += -j $(BUILD_JOBS)
-BUILD_ARGS += -j $(BUILD_JOBS)
+COMPILE_ARGS += -j $(or $(BUILD_JOBS),2)
+BUILD_ARGS += $(if $(BUILD_JOBS),-j $(BUILD_JOBS))
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 COCOTB_RANDOM_SEED ?= $(SEED)
 export COCOTB_RANDOM_SEED

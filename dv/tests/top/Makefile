@@ -65,18 +65,19 @@ TEST_TIMEOUT ?=
 
 ifeq ($(SIM),verilator)
 # Model build. Several tests run at once on one build, which scales better than
-# threads inside one model, so the model runs on one thread.
+# threads inside one model, so the model runs on one thread. An empty
+# BUILD_JOBS leaves the C++ compile to the jobserver of an outer make.
 BUILD_JOBS ?= $(shell nproc)
 SIM_THREADS ?= 1
 OPT_FAST ?= -O3
-COMPILE_ARGS += -j $(BUILD_JOBS) --threads $(SIM_THREADS)
+COMPILE_ARGS += -j $(or $(BUILD_JOBS),2) --threads $(SIM_THREADS)
 
 # Every C++ file of Verilator compiles on its own rather than joined into one
 # file per build job, which takes less CPU time for this model and lets a
 # compiler cache give back each file that a change to the design leaves as it was
 OUTPUT_GROUPS ?= 0
 COMPILE_ARGS += $(if $(OUTPUT_GROUPS),--output-groups $(OUTPUT_GROUPS))
-BUILD_ARGS += -j $(BUILD_JOBS) OPT_FAST=$(OPT_FAST)
+BUILD_ARGS += $(if $(BUILD_JOBS),-j $(BUILD_JOBS)) OPT_FAST=$(OPT_FAST)
 
 override COCOTB_TEST_FILTER :=
 override COCOTB_RESULTS_FILE := $(TEST_OUT)/one.xml
