@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Builds and checks the two Murphi models of the cache protocol with rumur.
+# Builds and checks the Murphi models of the cache protocol with rumur.
 # Usage: model/run.sh [faults]
 #   faults  also checks copies with a planted fault, each of which must fail
 # BUILD_DIR sets the work folder (default build/model under the repository).
@@ -89,6 +89,8 @@ fault() {
 
 check cache_msgs "$here/cache_msgs.m" pass
 check cache_pipe "$here/cache_pipe.m" pass
+check hint_msgs "$here/hint_msgs.m" pass
+check hint_pipe "$here/hint_pipe.m" pass
 
 if [ "${1:-}" = "faults" ]; then
   fault fault_victim_filling "$here/cache_msgs.m" \
@@ -106,6 +108,12 @@ if [ "${1:-}" = "faults" ]; then
   fault fault_victim_outside_mask "$here/cache_pipe.m" \
     "            candidates[w] := mask[w] & !old_filling[w];" \
     "            candidates[w] := !old_filling[w];"
+  fault fault_hint_below_reserve "$here/hint_msgs.m" \
+    "    elsif free_count() > RESERVE then" \
+    "    elsif free_count() > 0 then"
+  fault fault_hint_merge_after_fill "$here/hint_pipe.m" \
+    "      if (mshr[m].st = M_WAIT | mshr[m].st = M_FILL | mshr[m].st = M_ERR & !mshr[m].tag_done)" \
+    "      if (mshr[m].st = M_WAIT | mshr[m].st = M_FILL | mshr[m].st = M_LAND & mshr[m].hint | mshr[m].st = M_ERR & !mshr[m].tag_done)"
 fi
 
 exit $status
