@@ -816,5 +816,8 @@ invariant "a valid settled way holds its own data"
     !cur_valid(w) | filling[w] | data_ram[w] = cur_tag(w)
   end;
 
+invariant "hints never hold the reserve"
+  hint_count() <= NMSHR - RESERVE;
+
 liveness "every request answered and every MSHR free"
   busy = 0 & forall k: mshr_t do mshr[k].st = M_FREE end;
