@@ -7,7 +7,9 @@ are in ``model/`` and are checked with rumur. ``make model`` (or
 ``model/run.sh``) generates each verifier, compiles it with ``-O2 -mcx16`` and
 runs it with a limit of five minutes. The script fails if a model finds an
 error, gives no verdict or runs out of time. ``model/run.sh faults`` also
-checks five copies with a deliberate test fault, each of which must fail.
+checks seven copies with a deliberate test fault, each of which must fail.
+Two more models, of the planned prefetch hint command, are described in
+`Prefetch hints`_.
 
 Both models keep every field that means nothing in a state undefined (a free
 MSHR has no sector, an invalid way no tag), which keeps the state count small.
@@ -252,7 +254,8 @@ Deliberate test faults
 ----------------------
 
 Each of these is a copy with one line changed, made by ``model/run.sh
-faults``. All five fail, which shows the checks can see them.
+faults``. All five fail, which shows the checks can see them. The two faults
+of the hint models are listed with those models.
 
 .. list-table::
    :header-rows: 1
@@ -292,3 +295,252 @@ one set exactly four cycles apart. ``test_same_set_spacing`` was added for it.
 The victim fault first survived too, because the invalidate walk outlasted
 the reads in flight. The reads in ``test_invalidate_during_misses`` now take
 longer than the walk.
+
+Prefetch hints
+--------------
+
+These two models are of the planned prefetch hint command, which is not built
+yet. They were written from the plan of that command, before its RTL, and the
+two models above are left as they are because they model the design as
+built. ``model/hint_msgs.m`` starts from the message model and
+``model/hint_pipe.m`` from the pipeline model. Both keep every check of the
+model they start from and add the ones below.
+
+Message model with hints
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A hint lookup is one atomic step, like a demand lookup. It is issued only
+while the prefetch unit has a running command that has not been dropped. A
+hint that hits or finds its line filling updates LRU and ends. A hint miss
+allocates a way and an MSHR with no waiters, but only when more MSHRs are
+free than the reserve, so that the reserve stays free after it. Otherwise it
+is dropped. A hint never bypasses. A demand lookup that finds a line filling
+for a hint merges into its MSHR as into any other.
+
+The command is modelled by its state (idle, running, or draining after a
+drop) and two counters, its hint reads not yet ended and its records not yet
+written. A drop stands for every way a command ends early (replacement by a
+newer command of its queue, abort, queue reset, a CACHE_WAYS write, a
+descriptor commit, a list read error) and for the end of its list. A draining
+command issues nothing and ends only when its read count is zero. The next
+command starts only after that.
+
+A hint read that fails (SLVERR, DECERR or a watchdog retirement) owes one
+record, which is written before its MSHR frees. Demand waiters merged into it
+get their errors as before, in addition. The free of a hint MSHR is its end
+notice to the prefetch unit.
+
+The new checks are:
+
+* a reply is given only by an MSHR with a waiter, so a hint never answers a
+  request, and every demand answer is checked against memory as before;
+* hints never hold more than the number of MSHRs less the reserve, and each
+  hint allocation leaves the reserve free;
+* the read count of the running command equals the number of live hint
+  MSHRs, never underflows at an end notice and is zero when the command
+  ends;
+* a record is owed at most once per failed hint read, is written exactly
+  once, and every record is written before its command ends;
+* an end notice or a record never arrives while no command is running, and
+  because commands run one at a time, every live hint read belongs to the
+  running command, so its record names the command that issued it;
+* the liveness property also requires the command to return to idle.
+
+The reserve is scaled to one MSHR of two. In the design it is 64 of 256. What
+the protocol depends on is that hints may hold at most the number of MSHRs
+less the reserve and that demand may take the reserve. With one of two, a
+hint is refused by the reserve while a demand miss holds the other MSHR, and
+a demand miss takes the last MSHR while a hint holds one. The model allocates
+any free MSHR rather than the next one in rotation, which covers the rotation
+and lets the MSHRs be a scalarset.
+
+Left out: the list reads of the command (a command is dropped in any state,
+which covers a list read error, but the list read itself and its late
+response are not modelled), hint sectors on their way from the prefetch unit
+to the decide stage, two hint reads outstanding at once, and everything the
+message model already leaves out.
+
+Pipeline model with hints
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A cycle's input may now be a hint for a sector as well as a request, an
+invalidate or nothing. A hint enters the bank only in a cycle in which
+nothing else enters, so it never holds a demand request, an error-fill tag
+update, an invalidate or a replay. It is decided once. A hit or a filling
+line gives an LRU update, which is written and forwarded like a hit's, with
+no data RAM read. A miss allocates under the cycle's way mask, exactly as a
+demand miss does, when a way qualifies and more MSHRs are free than the
+reserve (MSHRs reserved by decisions not yet written count as taken). Any
+other hint is dropped at the decide stage and writes nothing. A hint never
+goes through the replay FIFO.
+
+The hint's MSHR has no waiters. When its data response arrives its replay
+ends in the same cycle, unless a merge arrives in that cycle, and it frees
+when its data lands in the data RAM. A demand lookup that decided a merge
+while the line was filling can therefore reach the write stage after the
+MSHR has stopped taking merges. The merge is then refused and the lookup
+goes round again and hits.
+
+Four cover points are added to the three mask cover points of the pipeline
+model (which now also count a hint's allocation as the neighbour), and every
+one must be reached:
+
+* a demand merge into a hint's MSHR;
+* a hint that finds the line filling for a demand miss;
+* a hint dropped by the reserve while a way is free;
+* the data response of a waiterless MSHR while a demand lookup of its sector
+  is in the decide stage or its merge decision is on the way to the MSHR.
+
+The model keeps the pipeline model's invariants (one valid way per sector, a
+filling way owned by a live MSHR, a settled valid way holding its own data,
+every request in exactly one place) and adds that hint MSHRs never hold the
+reserve. Requests in the bank still count only demand lookups, so a hint that
+answered a request or was answered would break the count.
+
+To stay inside the time limit the model has one demand request in the bank
+(two before) and reads the tags one cycle before the decision, with a forward
+window of two (two cycles and three before). The rule that ties the window to
+the read distance is kept. With two cycles the run explored more than 810,000
+states in 323 s, sharing the machine with two other verifiers, without
+finishing. The mask cover points for a miss beside another allocation are
+reached through a hint beside a demand miss, since two demand lookups are
+never in the bank together. Left out: hint records and the command count
+(both in the message model with hints), and everything the pipeline model
+already leaves out.
+
+Sizes and runs
+~~~~~~~~~~~~~~
+
+The rows below are from one run of ``model/run.sh faults`` (the script that
+``make model`` runs) with rumur 2025.02.02, at a load average of 15 to 19 on
+the shared 8-core machine. In the same run the pipeline model without hints
+ran past its limit in its liveness pass, as described above for a busy
+machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 14 14 12
+
+   * - Model
+     - Size
+     - States
+     - Rules fired
+     - Time
+   * - hint_msgs
+     - 2 ways, 2 MSHRs with a reserve of 1, 2 sectors, 1 ROB slot, 1 read
+       port, 2 reads held by memory, 2 generations, one host write
+     - 965,724
+     - 10,859,161
+     - 156 s
+   * - hint_pipe
+     - 2 ways, 2 MSHRs with a reserve of 1, 2 sectors, 1 request in the
+       bank, replay FIFO of 2, fill buffer of 1, read one cycle before the
+       decision, 4 way masks
+     - 182,102
+     - 6,772,740
+     - 184 s
+
+The first size of the message model with hints had three MSHRs in rotation
+and ran for ten minutes, past 7.6 million states, without finishing. With the
+MSHRs as a scalarset and one read held by memory it still explored more than
+2 million states in 236 s without finishing, run beside two other verifiers,
+so the model was cut to two MSHRs. Two hint reads outstanding at once are therefore not reached.
+
+Rules decided for hints
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These came out of writing the models. The RTL of the prefetch hint command
+must follow them.
+
+1. The reserve is checked in the decide stage of the bank, not only in the
+   prefetch unit. A hint miss allocates only when more than 64 MSHRs are free,
+   counting those reserved by decisions not yet written as taken, so at least
+   64 stay free after it. The prefetch unit's own hold-back only saves
+   lookups that would be dropped.
+2. Demand misses may take the reserve.
+3. A hint enters a bank only in a cycle in which no other op enters. Input
+   priority becomes: error-fill tag update, invalidate walk, data-error retry,
+   replay FIFO, new request, hint.
+4. A hint is decided once. If it cannot allocate (no allowed way qualifies,
+   or the reserve) it is dropped and counted in the decide stage, with no tag
+   or LRU write, no forward entry and no replay. A hint miss never bypasses.
+5. A hint that hits or finds its line filling writes only the LRU update, as
+   a hit would, and it passes through the forward history like any decision.
+   It reads no data RAM, so it never holds back the fill write buffer, and it
+   never merges.
+6. A waiterless MSHR follows the same states as any other. It takes demand
+   merges on the same conditions (rule 5 above) and answers those waiters.
+   Its replay ends in the cycle of its data response unless a merge arrives
+   in that cycle. It then refuses merges and frees when its data lands. It
+   must never accept a merge after its replay has ended because it has no
+   waiters of its own.
+7. A failed hint read (SLVERR, DECERR or watchdog) owes exactly one record
+   from the cycle its MSHR enters the error state. The record is written
+   before the MSHR frees, whether or not demand waiters merged into it.
+8. The free of a hint MSHR is its end notice to the prefetch unit, which then
+   decrements the running command's read count. The count is raised when the
+   MSHR is allocated. The count therefore reaches zero only after the
+   command's last record has been written.
+9. A dropped command issues nothing more and stays the running command until
+   its count is zero. The next command starts only then, so every live hint
+   read and every record belongs to the running command.
+10. Hint sectors that have left the prefetch unit but not yet been decided
+    must be counted by the command as well, and the count lowered when they
+    hit or are dropped, or a command could end while one of its hints is
+    still in a bank and allocate under the next command. The models do not
+    check this, because the message model's lookups are atomic and the
+    pipeline model has no command.
+
+Counterexamples for hints
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+None of these runs found a fault in the planned protocol. The counterexamples
+hit were faults of the models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Counterexample
+     - Outcome
+   * - Pipeline model with hints, first run: every hint was decided with mask
+       zero, because masks were offered only for demand misses, so no hint
+       ever allocated and four cover points were missed.
+     - Masks are now offered for a hint miss that has an MSHR above the
+       reserve.
+   * - Pipeline model with hints: a hint allocates way 1 for sector 1 and, in
+       the cycle before the write, the invariant "a filling way is owned by a
+       live MSHR" fails.
+     - A fault of the invariant, which allowed that cycle for demand
+       allocations only. It now allows it for hint allocations too.
+   * - Pipeline model with hints: the cover point of a hint dropped by the
+       reserve beside a free way was missed, because it asked for an allowed
+       victim and the mask is then fixed at zero.
+     - The cover point now asks for a free way whatever the mask.
+
+Deliberate test faults for hints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``model/run.sh faults`` also makes these two copies, and each must fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Fault
+     - What the model reports
+     - RTL test that will cover the case
+   * - A hint miss allocates while any MSHR is free, ignoring the reserve
+       (message model with hints)
+     - A command starts, a hint for sector 0 allocates one MSHR and a hint for
+       sector 1 takes the other ("hint allocation breaks the reserve").
+     - *planned*: a top test that keeps every MSHR above the reserve busy
+       with demand misses and checks that no hint allocates
+   * - A waiterless MSHR accepts a merge after its replay has ended
+       (pipeline model with hints)
+     - A hint allocates the way of sector 1, a demand lookup of sector 1
+       decides a merge in the cycle of the hint's data response, its merge
+       is taken after the replay has ended, and the MSHR frees with that
+       waiter ("no request lost or answered twice").
+     - *planned*: a cache bench test that sends a demand lookup of a hint's
+       sector in the cycles around the hint's data response
