@@ -65,7 +65,7 @@ build_tops = tops=$$(echo $${top:-$$(slang --ignore-unknown-modules -f $$list | 
 macro_args = $(if $(wildcard $(MACRO_LIST)),-f $(MACRO_LIST))
 
 .DEFAULT_GOAL := help
-.PHONY: help check-tools lint test model coverage formal mutants clean
+.PHONY: help check-tools lint test test-models model coverage formal mutants clean
 
 # Commands that CI needs on PATH (tools/tools.mk adds its own)
 REQUIRED_TOOLS := make g++ $(PYTHON) cocotb-config verilator slang
@@ -73,6 +73,7 @@ REQUIRED_TOOLS := make g++ $(PYTHON) cocotb-config verilator slang
 help:
 	@echo "make lint          Verilator -Wall and slang on every build in CHECK_BUILDS"
 	@echo "make test          every bench in BENCHES on Verilator, assertions on"
+	@echo "make test-models   build the models of MODEL_BENCHES as make test does, run nothing"
 	@echo "make test-sim      every bench in SIM_BENCHES on the event-driven simulator"
 	@echo "make elab          synthesis elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make model         the Murphi models, outside CI"
@@ -84,7 +85,7 @@ help:
 	@echo "make pnr           layout of every unit at two corners, with equivalence (outside CI)"
 	@echo "make pnr-equivalence-aig PNR_UNIT=U  open equivalence proof of a laid-out unit (Yosys, ABC)"
 	@echo "make gates         the nh_top netlist through reset from x and one top test (outside CI)"
-	@echo "CI runs: make -j\$$(nproc) --output-sync=target lint elab test coverage formal mutants"
+	@echo "CI runs: make -j\$$(nproc) test-models && make -j\$$(nproc) --output-sync=target lint elab test coverage formal mutants"
 
 check-tools:
 	@missing=; for t in $(REQUIRED_TOOLS); do command -v $$t >/dev/null || missing="$$missing $$t"; done; \
@@ -105,6 +106,14 @@ lint:
 
 test:
 	$(RUN_TESTS) --out $(BUILD)/test $(TEST_ARGS) $(BENCHES)
+
+# The models of the benches in MODEL_BENCHES, built as make test builds them
+# and not run. CI builds the top bench's model first, alone on every core,
+# because that build and the bench's longest test are the longest chain of
+# the run, and make test then finds it up to date.
+MODEL_BENCHES ?= top
+test-models:
+	$(RUN_TESTS) --out $(BUILD)/test $(TEST_ARGS) --build-only $(MODEL_BENCHES)
 
 model:
 	@test -x model/run.sh || { echo "$@: model/run.sh is missing or not executable" >&2; exit 1; }

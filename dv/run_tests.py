@@ -176,7 +176,7 @@ def run_bench(bench, args, timeout, env):
     for include in args.include:
         command += ["-f", str(Path(include).resolve())]
     command += [f"SIM_BUILD={out}/sim_build", f"COCOTB_RESULTS_FILE={results}"] + args.variables
-    command.append(args.goal or str(results))
+    command.append(f"{out}/sim_build/Vtop" if args.build_only else (args.goal or str(results)))
 
     start = time.monotonic()
     with open(out / "log.txt", "w") as handle:
@@ -193,6 +193,8 @@ def run_bench(bench, args, timeout, env):
 
     if code is None:
         return [("(bench)", "fail", f"timed out after {timeout:.0f} s")], line
+    if args.build_only:
+        return [("(build)", "pass" if code == 0 else "fail", f"make exited {code}")], line
     if not results.is_file():
         return [("(bench)", "fail", f"no results.xml, make exited {code}")], line
     try:
@@ -280,6 +282,8 @@ def main():
     parser.add_argument("--append", action="append", default=[], metavar="VAR=VALUE")
     parser.add_argument("--include", action="append", default=[], metavar="MAKEFILE")
     parser.add_argument("--goal", help="make goal (default: the results file)")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build each bench's model and run no test (a cocotb bench's sim_build/Vtop)")
     parser.add_argument("--set", dest="variables", action="append", default=[], metavar="VAR=VALUE")
     args = parser.parse_args()
     default_timeout, timeouts = parse_timeouts(args.timeout)
@@ -325,6 +329,12 @@ def main():
         if jobserver:
             jobserver.close()
     print(f"benches took {time.monotonic() - start:.1f} s")
+    if args.build_only:
+        failed = [bench for bench, outcomes in zip(args.benches_to_run, runs)
+                  if any(status == "fail" for _, status, _ in outcomes)]
+        for bench in failed:
+            print(f"FAILED build of {bench}")
+        return 1 if failed or not runs else 0
 
     counts = {"pass": 0, "fail": 0, "skip": 0, "known": 0}
     notes = []

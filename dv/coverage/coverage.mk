@@ -8,7 +8,7 @@ REQUIRED_TOOLS += verilator_coverage lcov
 # The model bench tests the Python model and has no RTL, so it is left out
 COVERAGE_BENCHES ?= $(filter-out model,$(BENCHES))
 
-test: TEST_ARGS += --include dv/coverage/bench.mk
+test test-models: TEST_ARGS += --include dv/coverage/bench.mk
 
 coverage: test
 	PYTHON=$(PYTHON) dv/coverage/coverage.sh --results $(BUILD)/test --known $(KNOWN_ISSUES) \
