@@ -314,43 +314,26 @@ module nh_cache_tb
   assign count_queue0 = lookup_count[0].queue;
   assign count_queue1 = lookup_count[1].queue;
 
-  // Decide stage of bank 0
-  assign dec_valid[0] = u_cache.g_bank[0].u_bank.u_decide.i_valid;
-  assign dec_lookup[0] = u_cache.g_bank[0].u_bank.u_decide.i_op.kind == OP_LOOKUP;
-  assign dec_retry[0] = u_cache.g_bank[0].u_bank.u_decide.i_op.retry;
-  assign dec_kind[0] = u_cache.g_bank[0].u_bank.u_decide.o_kind;
-  assign dec_way[0] = u_cache.g_bank[0].u_bank.u_decide.o_way;
-  assign dec_sector[0] = u_cache.g_bank[0].u_bank.u_decide.i_op.sector;
-  assign dec_slot[0] = u_cache.g_bank[0].u_bank.u_decide.i_op.rob_slot;
-  assign dec_ways[0] = u_cache.g_bank[0].u_bank.u_decide.i_op.ways;
-  assign dec_tag_double[0] = u_cache.g_bank[0].u_bank.u_decide.i_tag_double;
-  assign dec_lru_double[0] = u_cache.g_bank[0].u_bank.u_decide.i_lru_double;
-  assign victim_allowed[0] = u_cache.g_bank[0].u_bank.u_decide.u_victim.i_allowed;
-  assign victim_valid[0] = u_cache.g_bank[0].u_bank.u_decide.u_victim.i_valid;
-  assign victim_filling[0] = u_cache.g_bank[0].u_bank.u_decide.u_victim.i_filling;
-  assign victim_ages[0] = u_cache.g_bank[0].u_bank.u_decide.u_victim.i_ages;
-  assign victim_found[0] = u_cache.g_bank[0].u_bank.u_decide.u_victim.o_found;
-  assign victim_way[0] = u_cache.g_bank[0].u_bank.u_decide.u_victim.o_way;
-  assign victim_onehot[0] = u_cache.g_bank[0].u_bank.u_decide.u_victim.o_onehot;
-
-  // Decide stage of bank 1
-  assign dec_valid[1] = u_cache.g_bank[1].u_bank.u_decide.i_valid;
-  assign dec_lookup[1] = u_cache.g_bank[1].u_bank.u_decide.i_op.kind == OP_LOOKUP;
-  assign dec_retry[1] = u_cache.g_bank[1].u_bank.u_decide.i_op.retry;
-  assign dec_kind[1] = u_cache.g_bank[1].u_bank.u_decide.o_kind;
-  assign dec_way[1] = u_cache.g_bank[1].u_bank.u_decide.o_way;
-  assign dec_sector[1] = u_cache.g_bank[1].u_bank.u_decide.i_op.sector;
-  assign dec_slot[1] = u_cache.g_bank[1].u_bank.u_decide.i_op.rob_slot;
-  assign dec_ways[1] = u_cache.g_bank[1].u_bank.u_decide.i_op.ways;
-  assign dec_tag_double[1] = u_cache.g_bank[1].u_bank.u_decide.i_tag_double;
-  assign dec_lru_double[1] = u_cache.g_bank[1].u_bank.u_decide.i_lru_double;
-  assign victim_allowed[1] = u_cache.g_bank[1].u_bank.u_decide.u_victim.i_allowed;
-  assign victim_valid[1] = u_cache.g_bank[1].u_bank.u_decide.u_victim.i_valid;
-  assign victim_filling[1] = u_cache.g_bank[1].u_bank.u_decide.u_victim.i_filling;
-  assign victim_ages[1] = u_cache.g_bank[1].u_bank.u_decide.u_victim.i_ages;
-  assign victim_found[1] = u_cache.g_bank[1].u_bank.u_decide.u_victim.o_found;
-  assign victim_way[1] = u_cache.g_bank[1].u_bank.u_decide.u_victim.o_way;
-  assign victim_onehot[1] = u_cache.g_bank[1].u_bank.u_decide.u_victim.o_onehot;
+  // Decide stage and victim of each bank
+  for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_decide
+    assign dec_valid[bank] = u_cache.g_bank[bank].u_bank.u_decide.i_valid;
+    assign dec_lookup[bank] = u_cache.g_bank[bank].u_bank.u_decide.i_op.kind == OP_LOOKUP;
+    assign dec_retry[bank] = u_cache.g_bank[bank].u_bank.u_decide.i_op.retry;
+    assign dec_kind[bank] = u_cache.g_bank[bank].u_bank.u_decide.o_kind;
+    assign dec_way[bank] = u_cache.g_bank[bank].u_bank.u_decide.o_way;
+    assign dec_sector[bank] = u_cache.g_bank[bank].u_bank.u_decide.i_op.sector;
+    assign dec_slot[bank] = u_cache.g_bank[bank].u_bank.u_decide.i_op.rob_slot;
+    assign dec_ways[bank] = u_cache.g_bank[bank].u_bank.u_decide.i_op.ways;
+    assign dec_tag_double[bank] = u_cache.g_bank[bank].u_bank.u_decide.i_tag_double;
+    assign dec_lru_double[bank] = u_cache.g_bank[bank].u_bank.u_decide.i_lru_double;
+    assign victim_allowed[bank] = u_cache.g_bank[bank].u_bank.u_decide.u_victim.i_allowed;
+    assign victim_valid[bank] = u_cache.g_bank[bank].u_bank.u_decide.u_victim.i_valid;
+    assign victim_filling[bank] = u_cache.g_bank[bank].u_bank.u_decide.u_victim.i_filling;
+    assign victim_ages[bank] = u_cache.g_bank[bank].u_bank.u_decide.u_victim.i_ages;
+    assign victim_found[bank] = u_cache.g_bank[bank].u_bank.u_decide.u_victim.o_found;
+    assign victim_way[bank] = u_cache.g_bank[bank].u_bank.u_decide.u_victim.o_way;
+    assign victim_onehot[bank] = u_cache.g_bank[bank].u_bank.u_decide.u_victim.o_onehot;
+  end
 
   // Partition cases
   logic [CACHE_BANKS-1:0] demand;
