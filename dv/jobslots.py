@@ -76,7 +76,10 @@ class Slots:
             ticket = self.next_ticket
             self.next_ticket += 1
         # The own slot can come free while we wait for the fifo, so we wait on
-        # the fifo a short while at a time and look at the own slot in between
+        # the fifo a short while at a time and look at the own slot in between.
+        # A token that nobody else has taken for a second is ours even within
+        # the spare ones, so that no core stays idle.
+        idle_since = None
         while True:
             with self.lock:
                 first = ticket == self.serving
@@ -87,9 +90,12 @@ class Slots:
             if not first:
                 time.sleep(0.05)
                 continue
-            if self.spare and self.free_tokens() <= self.spare:
-                time.sleep(0.2)
-                continue
+            if self.spare:
+                free = self.free_tokens()
+                idle_since = (idle_since or time.monotonic()) if free else None
+                if free <= self.spare and (idle_since is None or time.monotonic() - idle_since < 1.0):
+                    time.sleep(0.2)
+                    continue
             readable, _, _ = select.select([self.fd], [], [], 0.2)
             if not readable:
                 continue
