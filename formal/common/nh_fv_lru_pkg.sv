@@ -42,4 +42,30 @@ package nh_fv_lru_pkg;
     return ordered;
   endfunction
 
+`ifndef FORMAL
+  // A random strict total order, from a random permutation of recency ranks,
+  // for the simulation benches
+  function automatic logic [LRU_W-1:0] random_order();
+    logic [LRU_W-1:0] word;
+    int rank[CACHE_WAYS];
+    for (int index = 0; index < CACHE_WAYS; index++) begin
+      rank[index] = index;
+    end
+    for (int index = CACHE_WAYS - 1; index > 0; index--) begin
+      int other;
+      int held;
+      other = $urandom_range(0, index);
+      held = rank[index];
+      rank[index] = rank[other];
+      rank[other] = held;
+    end
+    for (int first = 0; first < CACHE_WAYS; first++) begin
+      for (int second = first + 1; second < CACHE_WAYS; second++) begin
+        word[age_bit(first, second)] = rank[first] > rank[second];
+      end
+    end
+    return word;
+  endfunction
+`endif
+
 endpackage

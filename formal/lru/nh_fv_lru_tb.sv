@@ -12,7 +12,6 @@ module nh_fv_lru_tb;
   int               ordered_touches = 0;
   logic [LRU_W-1:0] ages;
   logic [WAY_W-1:0] way;
-  int               rank                [CACHE_WAYS];
 
   always #1 clk = !clk;
 
@@ -22,31 +21,14 @@ module nh_fv_lru_tb;
       .i_way (way)
   );
 
-  // A permutation gives each way its recency rank
+  // Any age word, or half the time a strict order
   always @(negedge clk) begin
     cycle <= cycle + 1;
     way   <= WAY_W'($urandom);
     if ($urandom_range(0, 1) == 0) begin
       ages <= LRU_W'($urandom);
     end else begin
-      logic [LRU_W-1:0] word;
-      for (int index = 0; index < CACHE_WAYS; index++) begin
-        rank[index] = index;
-      end
-      for (int index = CACHE_WAYS - 1; index > 0; index--) begin
-        int other;
-        int held;
-        other = $urandom_range(0, index);
-        held = rank[index];
-        rank[index] = rank[other];
-        rank[other] = held;
-      end
-      for (int first = 0; first < CACHE_WAYS; first++) begin
-        for (int second = first + 1; second < CACHE_WAYS; second++) begin
-          word[age_bit(first, second)] = rank[first] > rank[second];
-        end
-      end
-      ages <= word;
+      ages <= random_order();
     end
   end
 

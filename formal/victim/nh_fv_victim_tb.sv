@@ -16,7 +16,6 @@ module nh_fv_victim_tb;
   logic [CACHE_WAYS-1:0] valid;
   logic [CACHE_WAYS-1:0] filling;
   logic [     LRU_W-1:0] ages;
-  int                    rank              [CACHE_WAYS];
 
   always #1 clk = !clk;
 
@@ -53,24 +52,7 @@ module nh_fv_victim_tb;
     if ($urandom_range(0, 1) == 0) begin
       ages <= LRU_W'($urandom);
     end else begin
-      logic [LRU_W-1:0] word;
-      for (int index = 0; index < CACHE_WAYS; index++) begin
-        rank[index] = index;
-      end
-      for (int index = CACHE_WAYS - 1; index > 0; index--) begin
-        int other;
-        int held;
-        other = $urandom_range(0, index);
-        held = rank[index];
-        rank[index] = rank[other];
-        rank[other] = held;
-      end
-      for (int first = 0; first < CACHE_WAYS; first++) begin
-        for (int second = first + 1; second < CACHE_WAYS; second++) begin
-          word[age_bit(first, second)] = rank[first] > rank[second];
-        end
-      end
-      ages <= word;
+      ages <= random_order();
     end
   end
 
