@@ -110,7 +110,7 @@ Transfers on each master
      - Transfers
    * - control, reads
      - Job descriptors (two beats), offsets, bag bases, indices or codes,
-       and weights. INCR bursts
+       weights, and the row lists of PREFETCH commands. INCR bursts
        of 32-byte beats (``arsize`` 5) of 1 to 16 beats that never cross a
        4 KiB boundary. Addresses are aligned to 32 bytes. ID is
        {8-bit generation, 4-bit transaction slot}.
@@ -164,12 +164,14 @@ Global registers
      - [31:16] major, [15:8] minor, [7:0] zero. Release 1.0 read
        0x00010000 and release 1.1, with the FP8 row formats and
        delta-encoded indices, 0x00010100. This value adds cache partitions
-       by queue.
+       by queue and prefetch hints.
    * - 0x0008
      - STATUS
      - RO
      - 0
-     - [0] CACHE_READY: the cache reset walk is done
+     - [0] CACHE_READY: the cache reset walk is done, [1] PF_BUSY: the
+       prefetch unit holds a pending or running command (see `Prefetch
+       hints`_)
    * - 0x0010
      - WDOG_CTRL
      - RW
@@ -298,6 +300,37 @@ Global registers
      - RW
      - 0
      - demand sector lookups of queue q that missed; a write clears it
+   * - 0x0240
+     - PF_ROWS
+     - RW
+     - 0
+     - hint rows looked up (see `Prefetch counters`_); a write clears it
+   * - 0x0244
+     - PF_SKIPPED
+     - RW
+     - 0
+     - hint rows skipped as out of range; a write clears it
+   * - 0x0248
+     - PF_ROWS_DROPPED
+     - RW
+     - 0
+     - hint rows of dropped commands neither looked up nor skipped; a write
+       clears it
+   * - 0x024C
+     - PF_PRESENT
+     - RW
+     - 0
+     - hint lookups that found their sector valid; a write clears it
+   * - 0x0250
+     - PF_FETCHED
+     - RW
+     - 0
+     - hint lookups that allocated and read their sector; a write clears it
+   * - 0x0254
+     - PF_DROPPED
+     - RW
+     - 0
+     - hint sectors dropped; a write clears it
 
 Counters are 32 bits and wrap. A write that clears a counter in the cycle of
 an increment leaves it at zero.
@@ -454,7 +487,8 @@ A ring entry is 64 bytes.
      - Field
    * - 0
      - [3:0]
-     - OPCODE: 1 job, 2 invalidate range, 3 invalidate all
+     - OPCODE: 1 job, 2 invalidate range, 3 invalidate all, 4 prefetch
+       (see `Prefetch command`_)
    * - 0
      - [13:8]
      - TABLE
@@ -534,7 +568,7 @@ release 1.0 ignored DELTA, a driver must read VERSION before it sets DELTA.
 A job is checked at dispatch in this order, and the first check that fails
 gives the reason:
 
-1. BAD_FIELD when OPCODE is not 1, 2 or 3, OUT_FMT is 3, OFFSETS is not a
+1. BAD_FIELD when OPCODE is not 1 to 4, OUT_FMT is 3, OFFSETS is not a
    multiple of the element size (4 or 8), INDICES is not a multiple of the
    element size (without DELTA) or of the code size (1, 2 or 4 bytes, with
    DELTA), DELTA is set with CODE_W 3, DELTA is set and BASES is not a
@@ -546,6 +580,48 @@ gives the reason:
 4. BAD_FIELD when DEST is memory and OUT_STRIDE is less than the output row
    size, or the last output row ends past 2^48. These need the table's DIM,
    so they come after the table check.
+
+Prefetch command
+~~~~~~~~~~~~~~~~
+
+A PREFETCH command (OPCODE 4) uses these fields of the 64-byte ring entry:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [3:0]
+     - OPCODE: 4
+   * - 0
+     - [13:8]
+     - TABLE
+   * - 0
+     - [21]
+     - IDX64: the list holds int64 row numbers (else int32)
+   * - 1
+     - [15:0]
+     - JOB_TAG, returned in the completion record and in records
+   * - 1
+     - [31:16]
+     - COUNT: number of row numbers in the list, 0 to 65,535
+   * - 4, 5
+     - [47:0]
+     - LIST: address of the list of row numbers
+
+Every other bit and word is written as zero, and the engine ignores them. A
+PREFETCH is checked at dispatch in this order, and the first check that fails
+gives the reason:
+
+1. BAD_FIELD when LIST is not a multiple of the element size (4 or 8).
+2. TABLE_INVALID or TABLE_ECC when the table cannot be used, as for a job.
+
+A PREFETCH that fails a check is rejected as a job is: one record of the
+reason with QUEUE, JOB_TAG and TABLE, and a REJECTED completion with OPCODE
+4. What a PREFETCH that passes does is given in `Prefetch hints`_.
 
 Offsets and indices
 ~~~~~~~~~~~~~~~~~~~
@@ -712,7 +788,8 @@ write of the lowest bag, and between two failed writes of that bag (a row
 written in more than one burst) OUT_WRITE comes before OUT_TIMEOUT. BAG is
 then that bag and INDEX zero, as in the write's error record. Neither choice
 depends on the order in which the errors are found. An invalidate command
-completes OK with zero counts.
+completes OK with zero counts, and so does a PREFETCH that passes its checks,
+at hand-off (see `Prefetch hints`_).
 
 Error record
 ~~~~~~~~~~~~
@@ -736,6 +813,14 @@ An error record holds REASON, QUEUE, JOB_TAG, BAG, TABLE and INDEX.
    * - CSR_READ, CSR_TIMEOUT, CSR_ECC
      - QUEUE, JOB_TAG, TABLE; INDEX the array position p given in `Early end
        of a job`_; BAG zero
+   * - INDEX_SKIPPED of a PREFETCH
+     - QUEUE, JOB_TAG, TABLE; INDEX the list position of the row; BAG zero
+   * - ROW_SLVERR, ROW_DECERR, ROW_TIMEOUT of a hint read
+     - QUEUE, JOB_TAG, TABLE of the command that made the read; INDEX the
+       sector's byte address; BAG zero
+   * - CSR_READ, CSR_TIMEOUT of a PREFETCH list read
+     - QUEUE, JOB_TAG, TABLE; INDEX the list position of the read's first
+       element; BAG zero
    * - BAD_FIELD, NO_WEIGHTS, TABLE_INVALID, TABLE_ECC, ABORTED, OUT_WRITE,
        OUT_TIMEOUT
      - QUEUE, JOB_TAG, TABLE (BAG for the output errors); INDEX zero
@@ -1132,6 +1217,207 @@ Where lookups meet
 * A miss of a queue with WAYS zero that meets a line of its sector filling
   for another queue merges, as any lookup does.
 
+Prefetch hints
+--------------
+
+A PREFETCH command (OPCODE 4, see `Prefetch command`_) names a table and a
+list of COUNT row numbers. It asks the engine to bring those rows' sectors
+into the row cache for jobs that follow, in any queue. It delivers no data,
+writes no output and never delays a job: its lookups use only the bank
+cycles that demand lookups leave idle.
+
+Hand-off
+~~~~~~~~
+
+A PREFETCH that passes its dispatch checks takes a snapshot of its table
+descriptor and of its queue's CACHE_WAYS, exactly as a job does (see
+`Partitions`_), and is handed off to the prefetch unit. Its completion record
+(STATUS OK, OPCODE 4, REASON zero, every count zero, INDEX and BAG zero) is
+written after hand-off, in ring order with the queue's other records: after
+the records of the queue's earlier entries and before those of its later
+ones. A PREFETCH counts among the four entries in flight from its dispatch
+until that record is written, like a job. Hand-off never waits for the
+prefetch unit, so the queue's next entry is dispatched as if the PREFETCH
+were a job that completes at once. Nothing that happens to the command after
+hand-off changes its completion record or writes a second one.
+
+The prefetch unit holds at most one pending command per queue and one
+running command. A command handed off by queue q replaces queue q's pending
+command, and also drops queue q's running command if there is one, because
+the newer hints are the ones that matter. Commands run one at a time, in the
+order of their hand-off (a replacement takes its place behind every command
+handed off before it). A PREFETCH with COUNT zero looks up nothing, so it
+serves to cancel its queue's earlier command.
+
+A command is finished when every one of its COUNT rows has been looked up,
+skipped or dropped, and every list read and sector read that it started has
+ended (with data, an error or retirement). Only then does the next command
+start. A dropped running command issues nothing more but stays the running
+command until its reads have ended, so every record of a failed read names
+the command that made the read. ``STATUS.PF_BUSY`` reads 1 while the unit
+holds a pending or running command, a dropped one included.
+
+Rows
+~~~~
+
+The list holds COUNT elements of 4 bytes (int32) or, with IDX64, 8 bytes
+(int64), starting at LIST. Element k is at list position k. The unit reads
+the list over the control master in order, in reads of whole 32-byte beats
+that hold list elements, and sends at most one row a cycle to the address
+generator. While fewer than 64 MSHRs are free it sends no row.
+
+A row number r is in range when it is not negative and r <= LAST_ROW of the
+snapshot. An out-of-range row (a negative int32 or int64 value, or one above
+LAST_ROW) is skipped: it reads nothing, counts in PF_SKIPPED and writes an
+INDEX_SKIPPED record with the command's QUEUE, JOB_TAG and TABLE, BAG zero
+and INDEX its list position k. An in-range row is looked up: it counts in
+PF_ROWS, and each 64-byte sector that its bytes [BASE + r x STRIDE, BASE + r
+x STRIDE + row size) overlap is one hint lookup, in address order. A hint
+lookup takes no gather-buffer slot and no row metadata.
+
+Hint lookups enter a bank only in a cycle in which nothing else enters it
+(a demand lookup, a lookup going round again, an invalidate step or an error
+recovery step), so demand keeps first claim on every bank. A hint lookup is
+decided once, on the set as the lookups before it left it:
+
+* The sector is valid, whether its fill has landed or not: it is present.
+  The way becomes the most recently used, as for a hit. The lookup reads no
+  data and joins no read. It counts in PF_PRESENT.
+* Otherwise it is a miss. It allocates a victim way under the snapshot's
+  CACHE_WAYS by the rule of `Partitions`_ and an MSHR with no waiter, and its
+  read goes out on a read port like any other row read. It counts in
+  PF_FETCHED. It does so only when an allowed way qualifies and, counting
+  every allocation decided before it, at least 65 MSHRs are free, so that at
+  least 64 stay free for demand. Otherwise the lookup is dropped: it
+  changes no tag and no age and counts in PF_DROPPED. A hint never bypasses,
+  never goes round again and never waits for an MSHR.
+* A tag word with a double error is handled as for a demand lookup (recorded,
+  the way written back invalid) and the lookup then follows the miss rule.
+  A hint reads no data word, so it never finds a data-word error. An LRU word
+  with a double error is handled as for a demand lookup.
+
+Demand misses may use all 256 MSHRs. A demand lookup that finds a line
+filling for a hint merges into its read as into any other, counts as a miss
+of its own queue (see `Hit and miss counters`_) and gets the read's data or
+error. Hint lookups are not counted in CACHE_HIT or CACHE_MISS.
+
+When a hint's read lands OKAY, its data is written into the line as for any
+fill and the MSHR is freed. When it ends in SLVERR, DECERR or retirement by
+the watchdog, the line is cleared as for any failed fill, and because no bag
+carries the fault the read writes one record of its own: ROW_SLVERR,
+ROW_DECERR or ROW_TIMEOUT with the running command's QUEUE, JOB_TAG and
+TABLE, BAG zero and INDEX the sector's byte address. Every demand row merged
+into the read poisons its bag and writes its record as usual, in addition.
+A late response to a hint read is dropped and counted as LATE_RESPONSE as on
+any read.
+
+Drops
+~~~~~
+
+A dropped command sends no more rows. Its rows not yet looked up or skipped
+count in PF_ROWS_DROPPED (for a pending command, all COUNT of them), and the
+sectors of a looked-up row that had not yet entered a bank count in
+PF_DROPPED. Lookups already in a bank are decided and their reads run to
+their end, filling the cache. A drop writes no record and no completion.
+These drop a command:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Cause
+     - Commands dropped
+   * - ABORT or RESET of queue q
+     - queue q's pending and running command, and one being dispatched in
+       the cycle of the write
+   * - hand-off of a newer command of queue q
+     - queue q's pending and running command
+   * - a write of queue q's CACHE_WAYS
+     - every command of queue q whose snapshot was taken before the write
+   * - a TD_COMMIT of table t (with or without DISABLE)
+     - every command on table t whose snapshot was taken before the commit
+   * - a list read that ends in SLVERR or DECERR
+     - that command, with one CSR_READ record
+   * - a list read retired by the watchdog
+     - that command, with one CSR_TIMEOUT record
+
+A drop by a register write reaches the prefetch unit at most two cycles after
+the cycle in which the write is accepted on W, and the write's response is
+not sent before then. From that cycle on no row of the dropped command is
+sent and no sector of it enters a bank. A command dispatched between the
+write and its response that took the old mask or descriptor is dropped at
+hand-off, all its rows counted in PF_ROWS_DROPPED. So once the write
+response has arrived, no hint lookup made under the old mask or of the old
+descriptor enters a bank, and no read of the old region starts later than
+the lookups already in a bank's pipeline (which allocate within 8 cycles of
+entering). Pause does not affect a handed-off command. A queue reset does not
+wait for the prefetch unit: a failed read of a command dropped by the reset
+still writes its record naming that queue and JOB_TAG, so such a record can
+follow the queue's reset.
+
+A list read error record has REASON CSR_READ or CSR_TIMEOUT, the command's
+QUEUE, JOB_TAG and TABLE, BAG zero, and INDEX the list position of the first
+element of the failed read (0 for the first read). Rows of the failed read
+are not used, so the rows of earlier reads are looked up or skipped and the
+rest are dropped. When several list reads of one command fail, only the
+first to end writes a record; the others are counted in neither ERR_COUNT nor
+the log. The list is held in flops, so it has no uncorrectable word.
+
+Prefetch counters
+~~~~~~~~~~~~~~~~~
+
+The counters are global, for all queues, and follow the rules of the other
+counters (32 bits, wrapping, cleared by a write).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Counter
+     - Counts
+   * - PF_ROWS
+     - rows looked up (in range, sent to the lookup)
+   * - PF_SKIPPED
+     - rows skipped as out of range
+   * - PF_ROWS_DROPPED
+     - rows of dropped commands neither looked up nor skipped
+   * - PF_PRESENT
+     - hint lookups that found their sector valid
+   * - PF_FETCHED
+     - hint lookups that allocated and read their sector
+   * - PF_DROPPED
+     - hint lookups dropped at the bank, and sectors of looked-up rows that
+       a drop kept from entering a bank
+
+Once a command has finished, its rows satisfy looked up + skipped + dropped
+= COUNT, and the sectors of its looked-up rows equal PF_PRESENT + PF_FETCHED
++ PF_DROPPED of that command. Each event reaches its counter at most four
+cycles after it happens, so when PF_BUSY reads 0 every finished command's
+counts are in the counters.
+
+Where hints meet
+~~~~~~~~~~~~~~~~
+
+* A hint lookup and a demand lookup of one sector never enter a bank in the
+  same cycle. When the demand lookup is decided first and misses, the hint
+  finds the line valid and filling and is present. When the hint is decided
+  first and allocates, the demand lookup merges into its read. Either way
+  the sector is read from memory once.
+* A demand lookup that merges into a hint's read in the cycle in which the
+  read's data lands either joins the read and gets its data or goes round
+  again and hits the filled line. Which one is free; the sector is not read
+  again and the lookup counts as a miss only when it joined the read.
+* A hint miss and a demand miss of one set are decided one after the other,
+  each on the set as the earlier left it, so a way allocated by one is no
+  candidate for the other. Which is first is free.
+* An invalidate (range or all) clears every line in its range, whether a
+  hint allocated it and whether it is filling. A hint read that lands after
+  the invalidate has cleared its line does not make the line valid. After
+  the invalidate has completed, every lookup in its range, a hint's
+  included, reads memory again, so a job that follows reads the host's
+  updated rows.
+* Hints of different commands never meet, since one command runs at a time.
+
 Ordering
 --------
 
@@ -1154,6 +1440,9 @@ Ordering
   from memory, never data the engine wrote, so the host must invalidate the
   cache after changing a table that has been read.
 * A table descriptor commit affects jobs dispatched after it.
+* A PREFETCH's completion record is written in ring order with its queue's
+  other records, at hand-off. Its lookups are ordered with no job's: a job
+  dispatched after it may read rows before the command has looked them up.
 * Read responses may return in any order, on either port.
 
 Errors
@@ -1211,6 +1500,13 @@ their RAM and write no record.
      - ROW_SLVERR, ROW_DECERR, ROW_TIMEOUT
      - every bag with a row in that sector is poisoned; one record per
        failed row
+   * - hint read SLVERR, DECERR or timeout
+     - ROW_SLVERR, ROW_DECERR, ROW_TIMEOUT
+     - one record for the read, and the bags of demand rows merged into it
+       as above (see `Prefetch hints`_)
+   * - PREFETCH list read SLVERR, DECERR or timeout
+     - CSR_READ, CSR_TIMEOUT
+     - the command dropped, one record, no second completion
    * - uncorrectable gather buffer word
      - ROB_ECC
      - the row's bag poisoned, one record per row
@@ -1723,6 +2019,10 @@ jobs ended by the reset are written before the counts clear. Reads already
 issued are never cancelled: they end with data, an error or a timeout, and
 every resource they hold returns to free.
 
+ABORT and RESET also drop the queue's PREFETCH commands at the prefetch unit,
+pending and running (see `Drops`_); PAUSE does not. A PREFETCH completes at
+hand-off, so none is ever ended with ABORTED.
+
 None of these touches another queue. From the cycle after an ABORT or RESET
 write, no job or command of the queue is dispatched until PAUSE reads 0 again
 or the reset has completed. Dispatch takes one job at a time and a job taken
@@ -1758,6 +2058,19 @@ testbench and are reported by ``make test``.
      - at least 55% of 128 bytes per cycle of read data on the two ports
    * - a cache double error
      - adds at most one memory round trip to its bag
+   * - the INT8 case above on queue 0 while queue 1's PREFETCH command of
+       65,535 rows of another table is running
+     - the same as INT8
+   * - the FP32 case above on queue 0 while queue 1's PREFETCH command of
+       65,535 rows of another table is running
+     - the same as FP32
+   * - job B: FP32, D = 64, bags of 40, 512 distinct rows (128 KiB) of a
+       table never read, memory latency 200 cycles, FP32 output, with and
+       without a PREFETCH of its 512 rows on queue 1 run during the INT8
+       case on queue 0; B is rung on queue 2 when the INT8 case has
+       completed
+     - reported: B's time from its doorbell to its completion record, with
+       and without the command
 
 The output port carries 64 bytes per cycle, so with FP32 output and bags of L
 rows the read side cannot exceed 64 x L bytes per cycle. Bags of one row cap

@@ -33,12 +33,19 @@
 #define NH_REG_ECC_DOUBLE(m)    (0x0184u + 8u * (m))
 #define NH_REG_CACHE_HIT(q)     (0x0200u + 8u * (q))
 #define NH_REG_CACHE_MISS(q)    (0x0204u + 8u * (q))
+#define NH_REG_PF_ROWS          0x0240u
+#define NH_REG_PF_SKIPPED       0x0244u
+#define NH_REG_PF_ROWS_DROPPED  0x0248u
+#define NH_REG_PF_PRESENT       0x024Cu
+#define NH_REG_PF_FETCHED       0x0250u
+#define NH_REG_PF_DROPPED       0x0254u
 
 #define NH_ID_VALUE             0x4E48534Cu
 #define NH_VERSION_VALUE        0x00010200u
 #define NH_VERSION_1_0          0x00010000u
 #define NH_VERSION_1_1          0x00010100u
 #define NH_STATUS_CACHE_READY   (1u << 0)
+#define NH_STATUS_PF_BUSY       (1u << 1)
 #define NH_WDOG_DEFAULT         4096u
 #define NH_WDOG_MIN             64u
 
@@ -94,7 +101,7 @@ enum nh_row_format {
 enum nh_code_width { NH_CODE_8 = 0, NH_CODE_16 = 1, NH_CODE_32 = 2 };
 enum nh_pool { NH_POOL_SUM = 0, NH_POOL_WSUM = 1, NH_POOL_MEAN = 2, NH_POOL_MAX = 3 };
 enum nh_out_format { NH_OUT_FP32 = 0, NH_OUT_BF16 = 1, NH_OUT_FP16 = 2 };
-enum nh_opcode { NH_OP_JOB = 1, NH_OP_INV_RANGE = 2, NH_OP_INV_ALL = 3 };
+enum nh_opcode { NH_OP_JOB = 1, NH_OP_INV_RANGE = 2, NH_OP_INV_ALL = 3, NH_OP_PREFETCH = 4 };
 enum nh_status { NH_STATUS_OK = 0, NH_STATUS_ERROR = 1, NH_STATUS_REJECTED = 2, NH_STATUS_ABORTED = 3 };
 
 /* RAM numbers for ECC_INJECT, ECC_SINGLE and ECC_DOUBLE */
@@ -120,9 +127,10 @@ struct nh_job_desc {
   uint32_t control;     /* [3:0] opcode, [13:8] table, [17:16] pool, [19:18] out format,
                            [20] stream, [21] int64, [22] skip, [23] has weights,
                            [24] delta codes, [26:25] code width */
-  uint32_t tag_bags;    /* [15:0] job tag, [31:16] bags */
+  uint32_t tag_bags;    /* [15:0] job tag, [31:16] bags (row count of a prefetch) */
   uint64_t offsets;     /* also the start address of an invalidate range */
-  uint64_t indices;     /* also the end address of an invalidate range */
+  uint64_t indices;     /* also the end address of an invalidate range and the
+                           row list of a prefetch */
   uint64_t weights;
   uint64_t out_base;
   uint32_t out_stride;
@@ -135,6 +143,10 @@ struct nh_job_desc {
   (((uint32_t)(op) & 0xFu) | (((uint32_t)(table) & 0x3Fu) << 8) | (((uint32_t)(pool) & 3u) << 16) | \
    (((uint32_t)(out_fmt) & 3u) << 18) | ((stream) ? (1u << 20) : 0u) | ((idx64) ? (1u << 21) : 0u) | \
    ((skip) ? (1u << 22) : 0u) | ((has_weights) ? (1u << 23) : 0u))
+
+/* Control word of a prefetch; check VERSION first, since 1.1 rejects opcode 4 */
+#define NH_PREFETCH_CONTROL(table, idx64) \
+  ((uint32_t)NH_OP_PREFETCH | (((uint32_t)(table) & 0x3Fu) << 8) | ((idx64) ? (1u << 21) : 0u))
 
 /* OR into the control word of a delta job; check VERSION first, since 1.0 ignores it */
 #define NH_JOB_DELTA(code_width) ((1u << 24) | (((uint32_t)(code_width) & 3u) << 25))

@@ -77,6 +77,12 @@ package nh_pkg;
 
   // Watchdogs
   localparam int WDOG_W = 20;
+
+  // Prefetch hints
+  localparam int PF_COUNT_W = 16;
+  localparam int PF_RESERVE = 64;
+  localparam int PF_HINT_ENDS = 3;
+  localparam int PF_END_W = $clog2(PF_HINT_ENDS + 1);
   localparam int WDOG_DEFAULT = 4096;
   localparam int WDOG_MIN = 64;
 
@@ -129,7 +135,8 @@ package nh_pkg;
   typedef enum logic [3:0] {
     OP_JOB = 4'd1,
     OP_INV_RANGE = 4'd2,
-    OP_INV_ALL = 4'd3
+    OP_INV_ALL = 4'd3,
+    OP_PREFETCH = 4'd4
   } opcode_e;
 
   typedef enum logic [1:0] {
@@ -199,18 +206,19 @@ package nh_pkg;
   localparam int NUM_RAMS = 9;
 
   // Error event sources into nh_regs
-  typedef enum logic [2:0] {
-    SRC_QMGR  = 3'd0,
-    SRC_CSR   = 3'd1,
-    SRC_AGEN  = 3'd2,
-    SRC_CACHE = 3'd3,
-    SRC_MSHR  = 3'd4,
-    SRC_DEQ   = 3'd5,
-    SRC_RED   = 3'd6,
-    SRC_OUT   = 3'd7
+  typedef enum logic [3:0] {
+    SRC_QMGR  = 4'd0,
+    SRC_CSR   = 4'd1,
+    SRC_AGEN  = 4'd2,
+    SRC_CACHE = 4'd3,
+    SRC_MSHR  = 4'd4,
+    SRC_DEQ   = 4'd5,
+    SRC_RED   = 4'd6,
+    SRC_OUT   = 4'd7,
+    SRC_PF    = 4'd8
   } err_src_e;
 
-  localparam int NUM_ERR_SRCS = 8;
+  localparam int NUM_ERR_SRCS = 9;
 
   // Table descriptor as held in the descriptor RAM
   typedef struct packed {
@@ -446,6 +454,72 @@ package nh_pkg;
     logic last;
     rd_err_e err;
   } ctrl_rd_rsp_t;
+
+  // PREFETCH command handed from nh_qmgr to nh_pf, with the snapshots taken at
+  // dispatch. dropped marks a command whose snapshot a CACHE_WAYS write, a
+  // descriptor commit, an abort or a reset of its queue overtook before
+  // hand-off: nh_pf counts all its rows as dropped and never runs it.
+  typedef struct packed {
+    logic [QUEUE_W-1:0] queue;
+    logic [JOB_TAG_W-1:0] tag;
+    logic [TABLE_W-1:0] table_id;
+    table_desc_t tdesc;
+    logic idx64;
+    logic [ADDR_W-1:0] list_addr;
+    logic [PF_COUNT_W-1:0] count;
+    logic [CACHE_WAYS-1:0] cache_ways;
+    logic dropped;
+  } pf_cmd_t;
+
+  // The running command, held steady by nh_pf from its start until it has
+  // finished, for nh_agen's range check and sector split and for the records
+  // of nh_agen and nh_mshr
+  typedef struct packed {
+    logic [QUEUE_W-1:0] queue;
+    logic [JOB_TAG_W-1:0] tag;
+    logic [TABLE_W-1:0] table_id;
+    table_desc_t tdesc;
+    logic [CACHE_WAYS-1:0] cache_ways;
+  } pf_ctx_t;
+
+  // One hint row from nh_pf to nh_agen: the list element, sign-extended to 64
+  // bits for an int32 list, and its list position
+  typedef struct packed {
+    logic [INDEX_W-1:0] row;
+    logic [PF_COUNT_W-1:0] pos;
+  } hint_row_t;
+
+  // One hint sector from nh_agen to one cache bank
+  typedef struct packed {
+    logic [SECTOR_ADDR_W-1:0] sector;
+    logic [QUEUE_W-1:0] queue;
+    logic [CACHE_WAYS-1:0] ways;
+  } hint_req_t;
+
+  // How one bank decided a hint lookup, one-hot when valid
+  typedef struct packed {
+    logic present;
+    logic fetched;
+    logic dropped;
+  } hint_outcome_t;
+
+  // Row and sector accounting of nh_agen for the running command, per cycle
+  typedef struct packed {
+    logic looked_up;
+    logic skipped;
+    logic [1:0] sectors_sent;
+    logic [ROW_SECTORS_W-1:0] sectors_flushed;
+  } hint_acct_t;
+
+  // Counter increments from nh_pf to nh_regs, per cycle
+  typedef struct packed {
+    logic rows;
+    logic skipped;
+    logic [PF_COUNT_W:0] rows_dropped;
+    logic [1:0] present;
+    logic [1:0] fetched;
+    logic [ROW_SECTORS_W:0] dropped;
+  } pf_count_t;
 
   // Cache invalidate command
   typedef struct packed {
