@@ -3,7 +3,8 @@
 // the row is split into 64-byte sectors that take consecutive ROB slots and
 // leave two a cycle, one per cache bank. Every token, with or without a row,
 // leaves one metadata entry for nh_deq in token order, except a skipped index
-// that does not close its bag.
+// that does not close its bag. Hint rows of a prefetch command take their own
+// path in nh_agen_hint and use only bank cycles that demand leaves idle.
 module nh_agen
   import nh_pkg::*;
   import nh_agen_pkg::*;
@@ -39,6 +40,25 @@ module nh_agen
     // Job outcome
     output logic [NUM_JOB_SLOTS-1:0][COUNT_W-1:0] o_job_skipped,
 
+    // Prefetch command
+    input logic    i_pf_running,
+    input pf_ctx_t i_pf_ctx,
+
+    // Hint rows
+    input  logic      i_hint_row_valid,
+    output logic      o_hint_row_ready,
+    input  hint_row_t i_hint_row,
+    input  logic      i_hint_flush,
+
+    // Hint sectors, one per cache bank
+    output logic      [CACHE_BANKS-1:0] o_hint_valid,
+    input  logic      [CACHE_BANKS-1:0] i_hint_ready,
+    output hint_req_t [CACHE_BANKS-1:0] o_hint,
+
+    // Hint accounting
+    output hint_acct_t o_hint_acct,
+    output logic       o_hint_busy,
+
     // Errors and ECC
     output logic        o_err_valid,
     input  logic        i_err_ready,
@@ -48,91 +68,90 @@ module nh_agen
     output logic        o_ecc_inject_done
 );
 
-  localparam int HALF_STRIDE_W = 16;
-  localparam int PRODUCT_W = ROW_NUM_W + STRIDE_W;
-  localparam int PARTIAL_W = HALF_STRIDE_W + STRIDE_W;
-  localparam int ROW_BYTES_W = 12;
   localparam int BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
   localparam int ERR_DEPTH = 2;
 
   // Input
-  logic                                                    skid_ready;
-  logic                                                    in_valid;
-  logic                                                    in_ready;
-  token_t                                                  in_token;
-  job_ctx_t                                                in_ctx;
-  logic                                                    in_take;
-  logic                                                    in_row;
-  logic                                                    in_out_of_range;
-  logic                                                    in_skip;
-  logic                                                    in_drop;
-  token_t                                                  in_kept;
+  logic                                                      skid_ready;
+  logic                                                      in_valid;
+  logic                                                      in_ready;
+  token_t                                                    in_token;
+  job_ctx_t                                                  in_ctx;
+  logic                                                      in_take;
+  logic                                                      in_row;
+  logic                                                      in_out_of_range;
+  logic                                                      in_skip;
+  logic                                                      in_drop;
+  token_t                                                    in_kept;
 
   // Address stages
-  logic                                                    s1_valid_r;
-  token_t                                                  s1_token_r;
-  logic        [          PARTIAL_W-1:0]                   s1_low_r;
-  logic        [          PARTIAL_W-1:0]                   s1_high_r;
-  logic                                                    s2_valid_r;
-  token_t                                                  s2_token_r;
-  logic        [          PRODUCT_W-1:0]                   s2_product_r;
-  logic                                                    s3_valid_r;
-  token_t                                                  s3_token_r;
-  logic        [             ADDR_W-1:0]                   s3_addr_r;
-  logic                                                    s1_move;
-  logic                                                    s2_move;
-  logic                                                    s3_move;
-  job_ctx_t                                                s2_ctx;
-  job_ctx_t                                                s3_ctx;
-  logic        [        ROW_BYTES_W-1:0]                   s3_row_bytes;
-  logic        [          ROW_BYTES_W:0]                   s3_span;
+  logic                                                      s1_valid_r;
+  token_t                                                    s1_token_r;
+  row_partials_t                                             s1_partials_r;
+  logic                                                      s2_valid_r;
+  token_t                                                    s2_token_r;
+  logic          [          PRODUCT_W-1:0]                   s2_product_r;
+  logic                                                      s3_valid_r;
+  token_t                                                    s3_token_r;
+  logic          [             ADDR_W-1:0]                   s3_addr_r;
+  logic                                                      s1_move;
+  logic                                                      s2_move;
+  logic                                                      s3_move;
+  job_ctx_t                                                  s2_ctx;
+  job_ctx_t                                                  s3_ctx;
+  logic          [      ROW_SECTORS_W-1:0]                   s3_sectors;
 
   // Issue stage
-  logic                                                    iss_valid_r;
-  token_t                                                  iss_token_r;
-  logic        [      SECTOR_ADDR_W-1:0]                   iss_sector_r;
-  logic        [      ROW_SECTORS_W-1:0]                   iss_left_r;
-  logic        [      ROW_SECTORS_W-1:0]                   iss_sectors_r;
-  logic        [    SECTOR_OFFSET_W-1:0]                   iss_start_r;
-  logic        [            QUEUE_W-1:0]                   iss_queue_r;
-  logic        [         CACHE_WAYS-1:0]                   iss_ways_r;
-  logic                                                    iss_started_r;
-  logic                                                    iss_row;
-  logic                                                    iss_done;
-  logic                                                    issue_a;
-  logic                                                    issue_b;
-  logic                                                    bank_a;
-  logic        [        CACHE_BANKS-1:0]                   bank_ready;
-  logic        [        CACHE_BANKS-1:0]                   req_valid;
-  logic        [        CACHE_BANKS-1:0]                   bank_push;
-  sector_req_t [        CACHE_BANKS-1:0]                   bank_req;
-  logic        [        CACHE_BANKS-1:0][BANK_COUNT_W-1:0] unused_bank_count;
-  logic        [        CACHE_BANKS-1:0]                   unused_bank_empty;
-  logic        [        CACHE_BANKS-1:0]                   unused_bank_full;
+  logic                                                      iss_valid_r;
+  token_t                                                    iss_token_r;
+  logic          [      SECTOR_ADDR_W-1:0]                   iss_sector_r;
+  logic          [      ROW_SECTORS_W-1:0]                   iss_left_r;
+  logic          [      ROW_SECTORS_W-1:0]                   iss_sectors_r;
+  logic          [    SECTOR_OFFSET_W-1:0]                   iss_start_r;
+  logic          [            QUEUE_W-1:0]                   iss_queue_r;
+  logic          [         CACHE_WAYS-1:0]                   iss_ways_r;
+  logic                                                      iss_started_r;
+  logic                                                      iss_row;
+  logic                                                      iss_done;
+  logic                                                      issue_a;
+  logic                                                      issue_b;
+  logic                                                      bank_a;
+  logic          [        CACHE_BANKS-1:0]                   bank_ready;
+  logic          [        CACHE_BANKS-1:0]                   req_valid;
+  logic          [        CACHE_BANKS-1:0]                   bank_push;
+  sector_req_t   [        CACHE_BANKS-1:0]                   bank_req;
+  logic          [        CACHE_BANKS-1:0][BANK_COUNT_W-1:0] unused_bank_count;
+  logic          [        CACHE_BANKS-1:0]                   unused_bank_empty;
+  logic          [        CACHE_BANKS-1:0]                   unused_bank_full;
 
   // Metadata
-  logic                                                    meta_push;
-  logic                                                    meta_valid;
-  logic                                                    meta_ready;
-  row_meta_t                                               meta_in;
+  logic                                                      meta_push;
+  logic                                                      meta_valid;
+  logic                                                      meta_ready;
+  row_meta_t                                                 meta_in;
 
   // Errors and counts
-  logic                                                    err_push;
-  logic                                                    err_ready;
-  err_event_t                                              err_in;
-  logic        [$clog2(ERR_DEPTH+1)-1:0]                   unused_err_count;
-  logic                                                    unused_err_empty;
-  logic                                                    unused_err_full;
-  logic                                                    oor_err_valid;
-  logic                                                    oor_err_take;
-  err_event_t                                              oor_err;
-  logic                                                    meta_err_valid;
-  logic                                                    meta_err_take;
-  err_event_t                                              meta_err;
-  logic                                                    err_load;
-  logic                                                    err_valid_r;
-  err_event_t                                              err_r;
-  logic        [      NUM_JOB_SLOTS-1:0][     COUNT_W-1:0] skipped_r;
+  logic                                                      err_push;
+  logic                                                      err_ready;
+  err_event_t                                                err_in;
+  logic          [$clog2(ERR_DEPTH+1)-1:0]                   unused_err_count;
+  logic                                                      unused_err_empty;
+  logic                                                      unused_err_full;
+  logic                                                      oor_err_valid;
+  logic                                                      oor_err_take;
+  err_event_t                                                oor_err;
+  logic                                                      meta_err_valid;
+  logic                                                      meta_err_take;
+  err_event_t                                                meta_err;
+  logic                                                      hint_err_valid;
+  logic                                                      hint_err_take;
+  err_event_t                                                hint_err;
+  logic                                                      demand_err_valid;
+  logic                                                      hint_turn_r;
+  logic                                                      err_load;
+  logic                                                      err_valid_r;
+  err_event_t                                                err_r;
+  logic          [      NUM_JOB_SLOTS-1:0][     COUNT_W-1:0] skipped_r;
 
   // Tokens in through a skid buffer, so ready leaves from a flop
   nh_skid #(
@@ -154,8 +173,7 @@ module nh_agen
   // Bounds check, as signed 64-bit against the table's last row
   assign in_ctx = i_job_ctx[in_token.job_slot];
   assign in_row = !in_token.no_row && !in_token.eoj && !in_token.poison;
-  assign in_out_of_range = in_row && (in_token.index[INDEX_W-1:ROW_NUM_W] != '0
-                                      || in_token.index[ROW_NUM_W-1:0] > in_ctx.tdesc.last_row);
+  assign in_out_of_range = in_row && index_out_of_range(in_token.index, in_ctx.tdesc.last_row);
   assign in_skip = in_out_of_range && in_ctx.oor == OOR_SKIP;
   assign in_drop = in_skip && !in_token.last;
 
@@ -189,9 +207,7 @@ module nh_agen
   always_ff @(posedge i_clk) begin
     if (in_take) begin
       s1_token_r <= in_kept;
-      s1_low_r <= PARTIAL_W'(in_token.index[HALF_STRIDE_W-1:0]) * PARTIAL_W'(in_ctx.tdesc.stride);
-      s1_high_r <= PARTIAL_W'(in_token.index[ROW_NUM_W-1:HALF_STRIDE_W])
-          * PARTIAL_W'(in_ctx.tdesc.stride);
+      s1_partials_r <= row_partials(in_token.index[ROW_NUM_W-1:0], in_ctx.tdesc.stride);
     end
   end
 
@@ -223,18 +239,18 @@ module nh_agen
   always_ff @(posedge i_clk) begin
     if (s1_move) begin
       s2_token_r   <= s1_token_r;
-      s2_product_r <= PRODUCT_W'(s1_low_r) + (PRODUCT_W'(s1_high_r) << HALF_STRIDE_W);
+      s2_product_r <= row_product(s1_partials_r);
     end
     if (s2_move) begin
       s3_token_r <= s2_token_r;
-      s3_addr_r  <= s2_ctx.tdesc.base + s2_product_r;
+      s3_addr_r  <= row_address(s2_ctx.tdesc.base, s2_product_r);
     end
   end
 
   // Sectors from the row's first byte to its last
-  assign s3_row_bytes = row_bytes(s3_ctx.tdesc.fmt, s3_ctx.tdesc.dim);
-  assign s3_span = (ROW_BYTES_W + 1)'(s3_addr_r[SECTOR_OFFSET_W-1:0])
-      + (ROW_BYTES_W + 1)'(s3_row_bytes) - 1'b1;
+  assign s3_sectors = row_sector_count(
+      s3_addr_r[SECTOR_OFFSET_W-1:0], s3_ctx.tdesc.fmt, s3_ctx.tdesc.dim
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -246,7 +262,7 @@ module nh_agen
       if (s3_move) begin
         iss_valid_r <= 1'b1;
         iss_started_r <= 1'b0;
-        iss_left_r <= ROW_SECTORS_W'(s3_span >> SECTOR_OFFSET_W) + 1'b1;
+        iss_left_r <= s3_sectors;
         iss_sector_r <= s3_addr_r[ADDR_W-1:SECTOR_OFFSET_W];
       end else begin
         if (iss_done) begin
@@ -264,7 +280,7 @@ module nh_agen
   always_ff @(posedge i_clk) begin
     if (s3_move) begin
       iss_token_r   <= s3_token_r;
-      iss_sectors_r <= ROW_SECTORS_W'(s3_span >> SECTOR_OFFSET_W) + 1'b1;
+      iss_sectors_r <= s3_sectors;
       iss_start_r   <= s3_addr_r[SECTOR_OFFSET_W-1:0];
       iss_queue_r   <= s3_ctx.queue;
       iss_ways_r    <= s3_ctx.cache_ways;
@@ -398,18 +414,56 @@ module nh_agen
       .o_full      (unused_err_full)
   );
 
-  // One record register for both sources, metadata errors first
+  // Hint rows
+  nh_agen_hint u_hint (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_pf_running  (i_pf_running),
+      .i_pf_ctx      (i_pf_ctx),
+      .i_flush       (i_hint_flush),
+      .i_row_valid   (i_hint_row_valid),
+      .o_row_ready   (o_hint_row_ready),
+      .i_row         (i_hint_row),
+      .i_demand_valid(req_valid),
+      .o_hint_valid  (o_hint_valid),
+      .i_hint_ready  (i_hint_ready),
+      .o_hint        (o_hint),
+      .o_acct        (o_hint_acct),
+      .o_busy        (o_hint_busy),
+      .o_err_valid   (hint_err_valid),
+      .i_err_ready   (hint_err_take),
+      .o_err_event   (hint_err)
+  );
+
+  // One record register for all sources. Demand records keep their order,
+  // metadata errors first, and take turns with hint records.
+  assign demand_err_valid = meta_err_valid || oor_err_valid;
   assign err_load = !err_valid_r || i_err_ready;
-  assign meta_err_take = err_load && meta_err_valid;
-  assign oor_err_take = err_load && oor_err_valid && !meta_err_valid;
+  assign hint_err_take = err_load && hint_err_valid && (hint_turn_r || !demand_err_valid);
+  assign meta_err_take = err_load && meta_err_valid && !hint_err_take;
+  assign oor_err_take = err_load && oor_err_valid && !meta_err_valid && !hint_err_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
       err_r <= '0;
     end else if (err_load) begin
-      err_valid_r <= meta_err_valid || oor_err_valid;
-      err_r <= meta_err_valid ? meta_err : oor_err;
+      err_valid_r <= demand_err_valid || hint_err_valid;
+      if (hint_err_take) begin
+        err_r <= hint_err;
+      end else begin
+        err_r <= meta_err_valid ? meta_err : oor_err;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hint_turn_r <= 1'b0;
+    end else if (hint_err_take) begin
+      hint_turn_r <= 1'b0;
+    end else if (meta_err_take || oor_err_take) begin
+      hint_turn_r <= 1'b1;
     end
   end
 
@@ -476,6 +530,10 @@ module nh_agen
   ))
   else $error("nh_agen: error event changed before it was taken");
 
+  a_hint_after_demand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_hint_valid & o_req_valid) == '0)
+  else $error("nh_agen: hint sector offered next to a demand request");
+
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (ROB_SLOT_W + 1)'(o_rob_alloc_count) <= i_rob_free_count)
@@ -503,7 +561,8 @@ module nh_agen
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_token_ready && o_rob_alloc_count == '0
-      && o_req_valid == '0 && !o_meta_valid && !o_err_valid)
+      && o_req_valid == '0 && !o_meta_valid && !o_err_valid && !o_hint_row_ready
+      && o_hint_valid == '0)
   else $error("nh_agen: ready or allocation during reset");
 `endif
 
