@@ -6,6 +6,7 @@
 -f rtl/csr.f
 -f rtl/agen.f
 -f rtl/cache.f
+-f rtl/pf.f
 -f rtl/rob.f
 -f rtl/deq.f
 -f rtl/red.f

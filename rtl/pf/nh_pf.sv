@@ -1,0 +1,489 @@
+// Prefetch unit. It holds one pending PREFETCH command per queue and runs
+// them one at a time in hand-off order, reading each list and sending its rows
+// to nh_agen while enough MSHRs are free. A dropped command sends nothing more
+// but stays running until every row, sector and list read of it has ended, so
+// everything in flight belongs to the running command.
+module nh_pf
+  import nh_pkg::*;
+  import nh_pf_pkg::*;
+#(
+    parameter int RING_BEATS  = PF_RING_BEATS,
+    parameter int BURST_BEATS = PF_BURST_BEATS,
+    parameter int READS       = PF_READS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Commands from nh_qmgr
+    input logic    i_cmd_valid,
+    input pf_cmd_t i_cmd,
+
+    // Drops
+    input logic [NUM_QUEUES-1:0] i_drop_queue,
+    input logic [NUM_QUEUES-1:0] i_ways_write,
+    input logic                  i_commit_valid,
+    input logic [   TABLE_W-1:0] i_commit_table,
+
+    // List reads
+    output logic         o_list_req_valid,
+    input  logic         i_list_req_ready,
+    output ctrl_rd_req_t o_list_req,
+    input  logic         i_list_rsp_valid,
+    input  ctrl_rd_rsp_t i_list_rsp,
+
+    // Rows to nh_agen
+    output logic      o_row_valid,
+    input  logic      i_row_ready,
+    output hint_row_t o_row,
+    output logic      o_running,
+    output pf_ctx_t   o_ctx,
+    output logic      o_flush,
+
+    // Accounting of nh_agen, the cache banks and nh_mshr
+    input hint_acct_t                      i_acct,
+    input logic                            i_agen_busy,
+    input logic          [CACHE_BANKS-1:0] i_outcome_valid,
+    input hint_outcome_t [CACHE_BANKS-1:0] i_outcome,
+    input logic          [       MSHR_W:0] i_mshr_free,
+    input logic          [   PF_END_W-1:0] i_hint_end,
+
+    // Counters and status
+    output pf_count_t o_count,
+    output logic      o_busy,
+
+    // Error records
+    output logic       o_err_valid,
+    input  logic       i_err_ready,
+    output err_event_t o_err_event
+);
+
+  localparam int BANK_COUNT_W = $clog2(CACHE_BANKS + 1);
+  localparam int DROP_EMIT_W = PF_COUNT_W + 1;
+  localparam logic [PF_OWED_W-1:0] DROP_EMIT_MAX = PF_OWED_W'({DROP_EMIT_W{1'b1}});
+
+  // Pending commands, one per queue, and their hand-off order
+  logic          [  NUM_QUEUES-1:0]                 pend_valid_r;
+  pf_cmd_t       [  NUM_QUEUES-1:0]                 pend_cmd_r;
+  logic          [  NUM_QUEUES-1:0][NUM_QUEUES-1:0] older_r;
+  logic          [  NUM_QUEUES-1:0]                 queue_drop;
+  logic          [  NUM_QUEUES-1:0]                 pend_drop;
+  logic          [  NUM_QUEUES-1:0]                 oldest;
+  logic          [  NUM_QUEUES-1:0]                 start_pick;
+  logic                                             in_drop;
+  logic                                             in_keep;
+  logic                                             start;
+  pf_cmd_t                                          start_cmd;
+
+  // Running command
+  logic                                             run_valid_r;
+  pf_ctx_t                                          run_ctx_r;
+  logic          [  PF_COUNT_W-1:0]                 run_count_r;
+  logic                                             unused_start_dropped;
+  logic                                             dropped_r;
+  logic                                             flush_r;
+  logic                                             record_done_r;
+  logic                                             run_drop;
+  logic          [  PF_COUNT_W-1:0]                 taken_r;
+  logic          [  PF_COUNT_W-1:0]                 reported_r;
+  logic          [  PF_COUNT_W-1:0]                 limit_r;
+  logic          [  PF_COUNT_W-1:0]                 limit_nxt;
+  logic                                             row_take;
+  logic                                             mshr_ok;
+  logic                                             finish;
+
+  // List stream
+  logic                                             list_row_valid;
+  logic                                             fail_valid;
+  logic          [  PF_COUNT_W-1:0]                 fail_pos;
+  err_reason_e                                      fail_reason;
+  logic                                             reads_open;
+  logic                                             rows_held;
+
+  // Inputs, registered
+  hint_acct_t                                       acct_r;
+  logic                                             agen_busy_r;
+  logic          [ CACHE_BANKS-1:0]                 outcome_valid_r;
+  hint_outcome_t [ CACHE_BANKS-1:0]                 outcome_r;
+  logic          [    PF_END_W-1:0]                 hint_end_r;
+  logic                                             inputs_idle;
+
+  // Sectors and counters
+  logic          [PF_SECTORS_W-1:0]                 sectors_r;
+  logic          [PF_SECTORS_W-1:0]                 sectors_added;
+  logic          [PF_SECTORS_W-1:0]                 sectors_ended;
+  logic          [BANK_COUNT_W-1:0]                 present_count;
+  logic          [BANK_COUNT_W-1:0]                 fetched_count;
+  logic          [BANK_COUNT_W-1:0]                 bank_dropped_count;
+  logic          [   PF_OWED_W-1:0]                 owed_r;
+  logic          [   PF_OWED_W-1:0]                 owed_sum;
+  logic          [   PF_OWED_W-1:0]                 drop_emit;
+  pf_count_t                                        count_r;
+
+  // Error record
+  logic                                             err_valid_r;
+  err_event_t                                       err_r;
+
+  // Drops seen this cycle
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      queue_drop[queue] = i_drop_queue[queue] || i_ways_write[queue];
+      pend_drop[queue] = pend_valid_r[queue] && (queue_drop[queue]
+          || (i_commit_valid && pend_cmd_r[queue].table_id == i_commit_table)
+          || (i_cmd_valid && int'(i_cmd.queue) == queue));
+    end
+  end
+
+  assign in_drop = i_cmd.dropped || queue_drop[i_cmd.queue]
+      || (i_commit_valid && i_cmd.table_id == i_commit_table);
+  assign in_keep = i_cmd_valid && !in_drop;
+
+  assign run_drop = run_valid_r && !dropped_r && !finish
+      && (queue_drop[run_ctx_r.queue]
+      || (i_commit_valid && run_ctx_r.table_id == i_commit_table)
+      || (i_cmd_valid && i_cmd.queue == run_ctx_r.queue));
+
+  // Oldest pending command: no other pending command was handed off before it
+  always_comb begin
+    for (int entry = 0; entry < NUM_QUEUES; entry++) begin
+      oldest[entry] = pend_valid_r[entry];
+      for (int other = 0; other < NUM_QUEUES; other++) begin
+        if (other != entry && pend_valid_r[other] && older_r[other][entry]) begin
+          oldest[entry] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign start_pick = oldest & ~pend_drop;
+  assign start = !run_valid_r && start_pick != '0;
+
+  always_comb begin
+    start_cmd = '0;
+    for (int entry = 0; entry < NUM_QUEUES; entry++) begin
+      if (start_pick[entry]) begin
+        start_cmd = start_cmd | pend_cmd_r[entry];
+      end
+    end
+  end
+
+  // Pending table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= '0;
+      older_r <= '0;
+    end else begin
+      pend_valid_r <= pend_valid_r & ~pend_drop & ~(start ? start_pick : '0);
+      if (in_keep) begin
+        pend_valid_r[i_cmd.queue] <= 1'b1;
+        for (int entry = 0; entry < NUM_QUEUES; entry++) begin
+          older_r[i_cmd.queue][entry] <= 1'b0;
+          if (entry != int'(i_cmd.queue)) begin
+            older_r[entry][i_cmd.queue] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_keep) begin
+      pend_cmd_r[i_cmd.queue] <= i_cmd;
+    end
+  end
+
+  // Rows go out only while the reserve of MSHRs is free
+  assign mshr_ok = i_mshr_free >= (MSHR_W + 1)'(PF_RESERVE);
+  assign o_row_valid = list_row_valid && run_valid_r && !dropped_r && mshr_ok;
+  assign row_take = o_row_valid && i_row_ready;
+
+  // Rows are limited by the first failed list read, and cut to the rows
+  // taken in the cycle after a drop, when no row can be taken
+  always_comb begin
+    limit_nxt = limit_r;
+    if (start) begin
+      limit_nxt = start_cmd.count;
+    end else if (flush_r) begin
+      limit_nxt = taken_r;
+    end else if (fail_valid && fail_pos < limit_r) begin
+      limit_nxt = fail_pos;
+    end
+  end
+
+  // Inputs registered
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acct_r <= '0;
+      agen_busy_r <= 1'b0;
+      outcome_valid_r <= '0;
+      outcome_r <= '0;
+      hint_end_r <= '0;
+    end else begin
+      acct_r <= i_acct;
+      agen_busy_r <= i_agen_busy;
+      outcome_valid_r <= i_outcome_valid;
+      outcome_r <= i_outcome;
+      hint_end_r <= i_hint_end;
+    end
+  end
+
+  assign inputs_idle = acct_r == '0 && !agen_busy_r && outcome_valid_r == '0 && hint_end_r == '0;
+
+  // Hint sectors sent and not yet present, dropped at the bank or ended in
+  // nh_mshr. A fetched outcome moves a sector from a bank to an MSHR.
+  always_comb begin
+    present_count = '0;
+    fetched_count = '0;
+    bank_dropped_count = '0;
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      present_count = present_count + BANK_COUNT_W'(outcome_valid_r[bank] && outcome_r[bank].present);
+      fetched_count = fetched_count + BANK_COUNT_W'(outcome_valid_r[bank] && outcome_r[bank].fetched);
+      bank_dropped_count = bank_dropped_count
+          + BANK_COUNT_W'(outcome_valid_r[bank] && outcome_r[bank].dropped);
+    end
+  end
+
+  assign sectors_added = PF_SECTORS_W'(acct_r.sectors_sent);
+  assign sectors_ended = PF_SECTORS_W'(present_count) + PF_SECTORS_W'(bank_dropped_count)
+      + PF_SECTORS_W'(hint_end_r);
+
+  // Finish: every row taken or dropped and reported, nothing in nh_agen, no
+  // sector outstanding, no list read open and the record gone
+  assign finish = run_valid_r && !flush_r && taken_r == limit_r && reported_r == taken_r
+      && inputs_idle && sectors_r == '0 && !reads_open && !rows_held && !err_valid_r;
+
+  // Running command
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_valid_r <= 1'b0;
+      dropped_r <= 1'b0;
+      flush_r <= 1'b0;
+      record_done_r <= 1'b0;
+      taken_r <= '0;
+      reported_r <= '0;
+      limit_r <= '0;
+      sectors_r <= '0;
+    end else begin
+      flush_r   <= run_drop;
+      limit_r   <= limit_nxt;
+      sectors_r <= sectors_r + sectors_added - sectors_ended;
+      if (start) begin
+        run_valid_r <= 1'b1;
+        dropped_r <= 1'b0;
+        record_done_r <= 1'b0;
+        taken_r <= '0;
+        reported_r <= '0;
+      end else begin
+        if (finish) begin
+          run_valid_r <= 1'b0;
+        end
+        if (run_drop) begin
+          dropped_r <= 1'b1;
+        end
+        if (fail_valid) begin
+          record_done_r <= 1'b1;
+        end
+        taken_r <= taken_r + PF_COUNT_W'(row_take);
+        reported_r <= reported_r + PF_COUNT_W'(acct_r.looked_up || acct_r.skipped);
+      end
+    end
+  end
+
+  // Context held from start to finish
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      run_ctx_r.queue <= start_cmd.queue;
+      run_ctx_r.tag <= start_cmd.tag;
+      run_ctx_r.table_id <= start_cmd.table_id;
+      run_ctx_r.tdesc <= start_cmd.tdesc;
+      run_ctx_r.cache_ways <= start_cmd.cache_ways;
+      run_count_r <= start_cmd.count;
+    end
+  end
+
+  // Pending commands are stored only when not dropped
+  assign unused_start_dropped = start_cmd.dropped;
+
+  assign o_running = run_valid_r;
+  assign o_ctx = run_ctx_r;
+  assign o_flush = flush_r;
+
+  nh_pf_list #(
+      .RING_BEATS (RING_BEATS),
+      .BURST_BEATS(BURST_BEATS),
+      .READS      (READS)
+  ) u_list (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (start),
+      .i_addr          (start_cmd.list_addr),
+      .i_idx64         (start_cmd.idx64),
+      .i_count         (start_cmd.count),
+      .i_stop          (dropped_r),
+      .i_clear         (finish),
+      .o_list_req_valid(o_list_req_valid),
+      .i_list_req_ready(i_list_req_ready),
+      .o_list_req      (o_list_req),
+      .i_list_rsp_valid(i_list_rsp_valid),
+      .i_list_rsp      (i_list_rsp),
+      .o_row_valid     (list_row_valid),
+      .i_row_take      (row_take),
+      .o_row           (o_row),
+      .o_fail_valid    (fail_valid),
+      .o_fail_pos      (fail_pos),
+      .o_fail_reason   (fail_reason),
+      .o_reads_open    (reads_open),
+      .o_rows_held     (rows_held)
+  );
+
+  // Rows owed to PF_ROWS_DROPPED: pending and incoming commands dropped this
+  // cycle, and the rows the running command will not send. The counter port
+  // takes at most two full commands a cycle, so a larger sum drains over a
+  // few cycles while o_busy stays high.
+  always_comb begin
+    owed_sum = owed_r + PF_OWED_W'(limit_r - limit_nxt);
+    if (start) begin
+      owed_sum = owed_r;
+    end
+    if (i_cmd_valid && in_drop) begin
+      owed_sum = owed_sum + PF_OWED_W'(i_cmd.count);
+    end
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (pend_drop[queue]) begin
+        owed_sum = owed_sum + PF_OWED_W'(pend_cmd_r[queue].count);
+      end
+    end
+    drop_emit = (owed_sum > DROP_EMIT_MAX) ? DROP_EMIT_MAX : owed_sum;
+  end
+
+  // Counter increments
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r  <= '0;
+      count_r <= '0;
+    end else begin
+      owed_r <= owed_sum - drop_emit;
+      count_r.rows <= acct_r.looked_up;
+      count_r.skipped <= acct_r.skipped;
+      count_r.rows_dropped <= DROP_EMIT_W'(drop_emit);
+      count_r.present <= 2'(present_count);
+      count_r.fetched <= 2'(fetched_count);
+      count_r.dropped <= (ROW_SECTORS_W + 1)'(acct_r.sectors_flushed)
+          + (ROW_SECTORS_W + 1)'(bank_dropped_count);
+    end
+  end
+
+  assign o_count = count_r;
+  assign o_busy  = pend_valid_r != '0 || run_valid_r || owed_r != '0;
+
+  // One record per command, for its first failed list read to end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      err_r <= '0;
+    end else if (fail_valid && run_valid_r && !record_done_r) begin
+      err_valid_r <= 1'b1;
+      err_r.reason <= fail_reason;
+      err_r.queue <= run_ctx_r.queue;
+      err_r.job_tag <= run_ctx_r.tag;
+      err_r.bag <= '0;
+      err_r.table_id <= run_ctx_r.table_id;
+      err_r.index <= INDEX_W'(fail_pos);
+    end else if (i_err_ready) begin
+      err_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err_event = err_r;
+
+`ifndef SYNTHESIS
+  a_one_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !run_valid_r)
+  else $error("nh_pf: a command started beside the running one");
+
+  a_finish_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |=> !run_valid_r && !finish)
+  else $error("nh_pf: a command finished twice");
+
+  a_sectors_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      {1'b0, sectors_r} + {1'b0, sectors_added} >= {1'b0, sectors_ended})
+  else $error("nh_pf: more hint sectors ended than were sent");
+
+  a_sectors_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      {1'b0, sectors_r} + {1'b0, sectors_added} < (PF_SECTORS_W + 1)'(1 << PF_SECTORS_W))
+  else $error("nh_pf: hint sector count overflow");
+
+  a_sectors_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !run_valid_r |-> sectors_r == '0 && sectors_added == '0 && sectors_ended == '0)
+  else $error("nh_pf: hint sector activity with no running command");
+
+  a_rows_accounted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_valid_r |-> reported_r <= taken_r && taken_r <= limit_r && limit_r <= run_count_r)
+  else $error("nh_pf: rows taken and dropped exceed the command's count");
+
+  a_report_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      acct_r.looked_up || acct_r.skipped |-> run_valid_r && !(acct_r.looked_up && acct_r.skipped)
+      && reported_r < taken_r)
+  else $error("nh_pf: a row reported that nh_agen never took");
+
+  a_row_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_row_valid |-> o_row.pos == taken_r && taken_r < limit_r && mshr_ok)
+  else $error("nh_pf: row out of order, past the limit or without the reserve");
+
+  a_no_row_after_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_drop |=> !o_row_valid && o_flush)
+  else $error("nh_pf: row sent after a drop, or no flush");
+
+  a_flush_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> run_valid_r && dropped_r)
+  else $error("nh_pf: flush with no dropped running command");
+
+  a_ctx_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_valid_r && !finish |=> run_valid_r && $stable(
+      o_ctx
+  ))
+  else $error("nh_pf: context changed while running");
+
+  a_fail_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_valid |-> run_valid_r)
+  else $error("nh_pf: list read failed with no running command");
+
+  for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_outcome_checks
+    a_outcome_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) outcome_valid_r[bank] |-> $onehot(
+        outcome_r[bank]
+    ))
+    else $error("nh_pf: hint outcome not one-hot");
+  end
+
+  a_record_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err_valid && !i_err_ready |=> o_err_valid && $stable(
+      o_err_event
+  ))
+  else $error("nh_pf: record changed before it was taken");
+
+  a_record_of_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err_valid |-> run_valid_r && record_done_r && !start)
+  else $error("nh_pf: record outlived its command");
+
+  a_owed_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      owed_r < PF_OWED_W'(NUM_QUEUES + 2) * PF_OWED_W'({PF_COUNT_W{1'b1}}))
+  else $error("nh_pf: dropped rows owed beyond what the unit can hold");
+
+  a_busy_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_busy |-> !reads_open && !rows_held && !o_err_valid)
+  else $error("nh_pf: idle with a list read, row or record left");
+`endif
+
+endmodule
