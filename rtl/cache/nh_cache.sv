@@ -1,7 +1,8 @@
 // Row cache of 512 sets x 8 ways x 64 bytes in two banks picked by set bit 0.
 // Each bank looks up one sector a cycle and talks to nh_mshr for misses,
 // merges, fills and error-fill tag updates. This level starts the walks,
-// routes fill data by bank and merges error events and ECC counts.
+// routes fill data by bank and merges error events and ECC counts. It also
+// keeps the MSHR reserve of the prefetch hints for both banks.
 module nh_cache
   import nh_pkg::*;
   import nh_cache_pkg::*;
@@ -13,6 +14,13 @@ module nh_cache
     input  logic        [CACHE_BANKS-1:0] i_req_valid,
     output logic        [CACHE_BANKS-1:0] o_req_ready,
     input  sector_req_t [CACHE_BANKS-1:0] i_req,
+
+    // Prefetch hints, one per bank, and their outcomes
+    input  logic          [CACHE_BANKS-1:0] i_hint_valid,
+    output logic          [CACHE_BANKS-1:0] o_hint_ready,
+    input  hint_req_t     [CACHE_BANKS-1:0] i_hint,
+    output logic          [CACHE_BANKS-1:0] o_hint_outcome_valid,
+    output hint_outcome_t [CACHE_BANKS-1:0] o_hint_outcome,
 
     // Hit data into the ROB
     output logic       [CACHE_BANKS-1:0] o_hit_valid,
@@ -28,7 +36,9 @@ module nh_cache
     // Reset walk done
     output logic o_init_done,
 
-    // MSHR allocation: a candidate per bank, taken at the decision
+    // MSHR allocation: a candidate per bank, taken at the decision, and the
+    // registered count of free MSHRs
+    input  logic        [       MSHR_W:0]             i_mshr_free,
     input  logic        [CACHE_BANKS-1:0]             i_alloc_ok,
     input  logic        [CACHE_BANKS-1:0][MSHR_W-1:0] i_alloc_idx,
     output logic        [CACHE_BANKS-1:0]             o_alloc_take,
@@ -115,6 +125,45 @@ module nh_cache
     end
   end
 
+  // Hint reserve. A hint decided in cycle C may allocate only if at least
+  // PF_RESERVE + 1 MSHRs are free after every allocation decided before it,
+  // and the other bank may allocate in C as well. i_mshr_free in C - 1 counts
+  // the free vector of C - 2, so the takes of C - 2 and C - 1 come off it. We
+  // compare against the three possible take counts of C - 1 a cycle ahead and
+  // pick with the registered count in C, which keeps the subtract off the
+  // decide stage. Frees since C - 2 are not counted, so a hint is dropped a
+  // little early rather than late.
+  localparam int TAKE_W = $clog2(CACHE_BANKS + 1);
+
+  logic [   TAKE_W-1:0] take_count;
+  logic [   TAKE_W-1:0] take_count_r;
+  logic [CACHE_BANKS:0] room_nxt;
+  logic [CACHE_BANKS:0] room_r;
+  logic                 hint_room;
+
+  always_comb begin
+    take_count = '0;
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      take_count = take_count + TAKE_W'(o_alloc_take[bank]);
+    end
+    for (int taken = 0; taken <= CACHE_BANKS; taken++) begin
+      room_nxt[taken] = int'(i_mshr_free)
+          >= PF_RESERVE + 1 + (CACHE_BANKS - 1) + taken + int'(take_count_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_count_r <= '0;
+      room_r <= '0;
+    end else begin
+      take_count_r <= take_count;
+      room_r <= room_nxt;
+    end
+  end
+
+  assign hint_room = room_r[take_count_r];
+
   // Fill data goes to the bank of its set
   always_comb begin
     for (int bank = 0; bank < CACHE_BANKS; bank++) begin
@@ -149,46 +198,52 @@ module nh_cache
     ) u_bank (
         .i_clk,
         .i_rst_n,
-        .i_req_valid      (i_req_valid[bank]),
-        .o_req_ready      (o_req_ready[bank]),
-        .i_req            (i_req[bank]),
-        .o_hit_valid      (o_hit_valid[bank]),
-        .i_hit_ready      (i_hit_ready[bank]),
-        .o_hit            (o_hit[bank]),
-        .i_inv_start      (inv_start),
-        .i_inv            (i_inv),
-        .o_inv_done       (bank_inv_done[bank]),
-        .o_init_done      (bank_init_done[bank]),
-        .i_alloc_ok       (i_alloc_ok[bank]),
-        .i_alloc_idx      (i_alloc_idx[bank]),
-        .o_alloc_take     (o_alloc_take[bank]),
-        .o_alloc_valid    (o_alloc_valid[bank]),
-        .o_alloc          (o_alloc[bank]),
-        .o_merge_valid    (o_merge_valid[bank]),
-        .o_merge          (o_merge[bank]),
-        .i_merge_ok       (i_merge_ok[bank]),
-        .i_tagop_valid    (i_tagop_valid[bank]),
-        .o_tagop_ready    (o_tagop_ready[bank]),
-        .i_tagop          (i_tagop[bank]),
-        .o_tagop_done     (o_tagop_done[bank]),
-        .o_tagop_done_mshr(o_tagop_done_mshr[bank]),
-        .i_fill_valid     (bank_fill_valid[bank]),
-        .o_fill_ready     (bank_fill_ready[bank]),
-        .i_fill           (i_fill_wr),
-        .o_landed_valid   (o_landed_valid[bank*HALVES+:HALVES]),
-        .o_landed_mshr    (o_landed_mshr[bank*HALVES+:HALVES]),
-        .o_lookup_count   (o_lookup_count[bank]),
-        .o_err_valid      (bank_err_valid[bank]),
-        .i_err_ready      (bank_err_ready[bank]),
-        .o_err_event      (bank_err_event[bank]),
-        .o_ecc_single     (bank_single[bank]),
-        .o_ecc_double     (bank_double[bank]),
-        .o_tag_we         (bank_tag_we[bank]),
-        .i_tag_flip       (bank_tag_flip),
-        .o_lru_we         (bank_lru_we[bank]),
-        .i_lru_flip       (bank_lru_flip),
-        .o_data_we        (bank_data_we[bank]),
-        .i_data_flip      (bank_data_flip)
+        .i_req_valid         (i_req_valid[bank]),
+        .o_req_ready         (o_req_ready[bank]),
+        .i_req               (i_req[bank]),
+        .i_hint_valid        (i_hint_valid[bank]),
+        .o_hint_ready        (o_hint_ready[bank]),
+        .i_hint              (i_hint[bank]),
+        .i_hint_room         (hint_room),
+        .o_hint_outcome_valid(o_hint_outcome_valid[bank]),
+        .o_hint_outcome      (o_hint_outcome[bank]),
+        .o_hit_valid         (o_hit_valid[bank]),
+        .i_hit_ready         (i_hit_ready[bank]),
+        .o_hit               (o_hit[bank]),
+        .i_inv_start         (inv_start),
+        .i_inv               (i_inv),
+        .o_inv_done          (bank_inv_done[bank]),
+        .o_init_done         (bank_init_done[bank]),
+        .i_alloc_ok          (i_alloc_ok[bank]),
+        .i_alloc_idx         (i_alloc_idx[bank]),
+        .o_alloc_take        (o_alloc_take[bank]),
+        .o_alloc_valid       (o_alloc_valid[bank]),
+        .o_alloc             (o_alloc[bank]),
+        .o_merge_valid       (o_merge_valid[bank]),
+        .o_merge             (o_merge[bank]),
+        .i_merge_ok          (i_merge_ok[bank]),
+        .i_tagop_valid       (i_tagop_valid[bank]),
+        .o_tagop_ready       (o_tagop_ready[bank]),
+        .i_tagop             (i_tagop[bank]),
+        .o_tagop_done        (o_tagop_done[bank]),
+        .o_tagop_done_mshr   (o_tagop_done_mshr[bank]),
+        .i_fill_valid        (bank_fill_valid[bank]),
+        .o_fill_ready        (bank_fill_ready[bank]),
+        .i_fill              (i_fill_wr),
+        .o_landed_valid      (o_landed_valid[bank*HALVES+:HALVES]),
+        .o_landed_mshr       (o_landed_mshr[bank*HALVES+:HALVES]),
+        .o_lookup_count      (o_lookup_count[bank]),
+        .o_err_valid         (bank_err_valid[bank]),
+        .i_err_ready         (bank_err_ready[bank]),
+        .o_err_event         (bank_err_event[bank]),
+        .o_ecc_single        (bank_single[bank]),
+        .o_ecc_double        (bank_double[bank]),
+        .o_tag_we            (bank_tag_we[bank]),
+        .i_tag_flip          (bank_tag_flip),
+        .o_lru_we            (bank_lru_we[bank]),
+        .i_lru_flip          (bank_lru_flip),
+        .o_data_we           (bank_data_we[bank]),
+        .i_data_flip         (bank_data_flip)
     );
   end
 
@@ -312,6 +367,24 @@ module nh_cache
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_err_valid && !i_err_ready |=> o_err_valid)
   else $error("nh_cache: error event withdrawn");
+
+  // The reserve against the count the MSHRs report: what was free in C - 1,
+  // less every take of C - 1 and C, the hint's own included
+  logic [TAKE_W-1:0] sva_fetch_count;
+
+  always_comb begin
+    sva_fetch_count = '0;
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      sva_fetch_count = sva_fetch_count + TAKE_W'(o_hint_outcome_valid[bank]
+          && o_hint_outcome[bank].fetched);
+    end
+  end
+
+  a_hint_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_fetch_count != '0 |-> $past(
+      int'(i_mshr_free) - int'(take_count_r) - int'(take_count)
+  ) >= PF_RESERVE)
+  else $error("nh_cache: hint allocation left fewer than PF_RESERVE MSHRs free");
 
   a_no_inv_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_start |-> o_init_done)

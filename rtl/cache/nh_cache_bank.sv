@@ -4,6 +4,7 @@
 // takes the newest of the last four decisions to the same set in place of the
 // RAM words. A lookup that cannot proceed goes around again through the replay
 // FIFO instead of stalling the pipeline, so error-fill tag updates always get in.
+// Prefetch hints take only the cycles in which nothing else enters the bank.
 module nh_cache_bank
   import nh_pkg::*;
   import nh_secded_pkg::*;
@@ -18,6 +19,14 @@ module nh_cache_bank
     input  logic        i_req_valid,
     output logic        o_req_ready,
     input  sector_req_t i_req,
+
+    // Prefetch hints, the reserve check of the MSHRs, and the outcomes
+    input  logic          i_hint_valid,
+    output logic          o_hint_ready,
+    input  hint_req_t     i_hint,
+    input  logic          i_hint_room,
+    output logic          o_hint_outcome_valid,
+    output hint_outcome_t o_hint_outcome,
 
     // Hit data
     output logic       o_hit_valid,
@@ -205,7 +214,8 @@ module nh_cache_bank
   assign data_event_pop = !tag_event_valid && data_event_valid && i_err_ready;
 
   // ---------------------------------------------------------------------------
-  // Input: error-fill tag op, scrub op, invalidate walk, retry, replay, new request
+  // Input: error-fill tag op, scrub op, invalidate walk, retry, replay, new
+  // request, hint
 
   op_t        s1_op_r;
   logic       s1_valid_r;
@@ -219,6 +229,7 @@ module nh_cache_bank
   logic       take_scrub;
   logic       take_replay;
   logic       take_req;
+  logic       take_hint;
   logic       room_for_new;
   op_t        in_op;
   logic       in_valid;
@@ -245,6 +256,11 @@ module nh_cache_bank
       && !retry_valid && !replay_valid && room_for_new && !i_inv_start;
   assign take_req = i_req_valid && o_req_ready;
   assign replay_pop = take_replay;
+
+  // A hint needs no replay room, but the room check also keeps a place in
+  // the tag event FIFO for its tag or LRU error, so it is kept
+  assign o_hint_ready = o_req_ready && !i_req_valid;
+  assign take_hint = i_hint_valid && o_hint_ready;
 
   always_comb begin
     in_op = '0;
@@ -283,6 +299,12 @@ module nh_cache_bank
       in_op.rob_slot = i_req.rob_slot;
       in_op.queue = i_req.queue;
       in_op.ways = i_req.ways;
+    end else if (take_hint) begin
+      in_op.kind = OP_HINT;
+      in_op.set = i_hint.sector[SET_W-1:1];
+      in_op.sector = i_hint.sector;
+      in_op.queue = i_hint.queue;
+      in_op.ways = i_hint.ways;
     end else begin
       in_valid = 1'b0;
     end
@@ -450,6 +472,7 @@ module nh_cache_bank
       .i_alloc_idx  (i_alloc_idx),
       .i_hit_credit (hit_credit),
       .i_fill_full  (fill_full[s3_op_r.set[0]]),
+      .i_hint_room  (i_hint_room),
       .o_kind       (dec_kind),
       .o_way        (dec_way),
       .o_mshr       (dec_mshr),
@@ -575,7 +598,7 @@ module nh_cache_bank
   logic [SECTOR_ADDR_W-1:0] refetch_sector;
   logic [   ROB_SLOT_W-1:0] refetch_slot;
 
-  assign s4_alloc = s4_valid_r && (s4_r.kind == DEC_ALLOC || s4_r.kind == DEC_BYPASS);
+  assign s4_alloc = s4_valid_r && s4_r.kind inside {DEC_ALLOC, DEC_BYPASS, DEC_FETCH};
   assign o_alloc_take = decide_take || refetch_take;
   assign o_alloc_valid = s4_alloc || refetch_take;
 
@@ -586,6 +609,7 @@ module nh_cache_bank
       o_alloc.way = '0;
       o_alloc.bypass = 1'b1;
       o_alloc.refetch = 1'b1;
+      o_alloc.hint = 1'b0;
       o_alloc.rob_slot = refetch_slot;
     end else begin
       o_alloc.mshr = s4_r.mshr;
@@ -593,6 +617,7 @@ module nh_cache_bank
       o_alloc.way = s4_r.way;
       o_alloc.bypass = s4_r.kind == DEC_BYPASS;
       o_alloc.refetch = 1'b0;
+      o_alloc.hint = s4_r.kind == DEC_FETCH;
       o_alloc.rob_slot = s4_r.rob_slot;
     end
   end
@@ -642,6 +667,12 @@ module nh_cache_bank
   end
 
   assign o_lookup_count = lookup_count_r;
+
+  // Hint outcomes, one per hint, from the write stage
+  assign o_hint_outcome_valid = s4_valid_r && s4_r.kind inside {DEC_PRESENT, DEC_FETCH, DEC_DROP};
+  assign o_hint_outcome.present = s4_valid_r && s4_r.kind == DEC_PRESENT;
+  assign o_hint_outcome.fetched = s4_valid_r && s4_r.kind == DEC_FETCH;
+  assign o_hint_outcome.dropped = s4_valid_r && s4_r.kind == DEC_DROP;
 
   // Tag and LRU error events carry the sector of the lookup. A walk or tag op
   // has a zero sector, which gives the set's lowest sector.
@@ -756,6 +787,40 @@ module nh_cache_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s4_lookup_r && !s4_r.retry && !replay_push |-> lookup_count_nxt.hit || lookup_count_nxt.miss)
   else $error("nh_cache_bank: final lookup outcome not counted");
+
+  a_hint_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hint_valid |-> i_hint.sector[0] == 1'(BANK))
+  else $error("nh_cache_bank: hint for the other bank");
+
+  a_hint_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_hint |-> !i_req_valid && !take_tagop && !take_scrub && !take_inv && !take_retry
+      && !take_replay && !i_inv_start)
+  else $error("nh_cache_bank: hint entered beside another op");
+
+  a_hint_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_hint |-> ##LOOKUP_STAGES o_hint_outcome_valid)
+  else $error("nh_cache_bank: accepted hint gave no outcome");
+
+  a_hint_outcome_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hint_outcome_valid |-> $past(
+      take_hint, LOOKUP_STAGES
+  ))
+  else $error("nh_cache_bank: hint outcome without a hint");
+
+  a_hint_outcome_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hint_outcome_valid |-> $onehot(
+      o_hint_outcome
+  ))
+  else $error("nh_cache_bank: hint outcome not one-hot");
+
+  a_hint_no_replay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r && s4_r.kind inside {DEC_PRESENT, DEC_FETCH, DEC_DROP}
+      |-> !replay_push && !hit_in_s4 && !o_merge_valid)
+  else $error("nh_cache_bank: hint went round again, read data or merged");
 
   a_no_lookup_during_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

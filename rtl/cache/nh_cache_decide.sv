@@ -2,6 +2,7 @@
 // four decisions to that set, which the stage keeps, else the decoded RAM
 // words. A lookup hits, merges into the MSHR of a filling line, allocates a
 // victim way among the ways its queue may use, bypasses, or goes round again.
+// A hint is present, fetched into a victim way or dropped, all in one pass.
 // Error-fill tag updates and invalidate ops rewrite the set.
 module nh_cache_decide
   import nh_pkg::*;
@@ -29,6 +30,7 @@ module nh_cache_decide
     input logic [MSHR_W-1:0] i_alloc_idx,
     input logic              i_hit_credit,
     input logic              i_fill_full,
+    input logic              i_hint_room,
 
     // Decision
     output dec_kind_e                  o_kind,
@@ -52,7 +54,7 @@ module nh_cache_decide
   logic     [     LRU_W-1:0] base_ages;
   logic     [     TAG_W-1:0] tag;
   logic     [CACHE_WAYS-1:0] match;
-  logic     [CACHE_WAYS-1:0] view_valid;
+  logic     [CACHE_WAYS-1:0] kept_valid;
   logic     [CACHE_WAYS-1:0] victim_onehot;
   logic                      victim_found;
   logic     [     WAY_W-1:0] victim;
@@ -97,7 +99,7 @@ module nh_cache_decide
     for (int way = 0; way < CACHE_WAYS; way++) begin
       match[way] = view_tags[way].valid && view_tags[way].tag == tag
           && !(o_tag_double && i_tag_double[way]);
-      view_valid[way] = view_tags[way].valid;
+      kept_valid[way] = view_tags[way].valid && !(o_tag_double && i_tag_double[way]);
     end
   end
 
@@ -112,10 +114,12 @@ module nh_cache_decide
 
   assign hit_settled = hit_found && !i_filling[hit_way];
 
-  // Victim among the ways the lookup may allocate
+  // Victim among the ways the lookup may allocate. A way with a tag double
+  // error counts as empty, since it is written back invalid. Only a hint can
+  // allocate with a tag double error, a demand lookup bypasses.
   nh_cache_victim u_victim (
       .i_allowed(i_op.ways),
-      .i_valid  (view_valid),
+      .i_valid  (kept_valid),
       .i_filling(i_filling),
       .i_ages   (base_ages),
       .o_found  (victim_found),
@@ -207,6 +211,26 @@ module nh_cache_decide
             o_alloc_take = 1'b1;
           end
         end
+        OP_HINT: begin
+          if (hit_found) begin
+            // Landed or filling, either way the sector is on its way in
+            o_kind = DEC_PRESENT;
+            o_way = hit_way;
+            new_ages = lru_touch(base_ages, hit_way);
+            o_write_lru = 1'b1;
+          end else if (i_alloc_ok && i_hint_room && victim_found) begin
+            o_kind = DEC_FETCH;
+            o_way = victim;
+            o_alloc_take = 1'b1;
+            new_tags[victim] = '{valid: 1'b1, tag: tag, mshr: i_alloc_idx};
+            new_ages = lru_touch(base_ages, victim);
+            o_write_tag = 1'b1;
+            o_write_lru = 1'b1;
+            o_filling_add[victim] = 1'b1;
+          end else begin
+            o_kind = DEC_DROP;
+          end
+        end
         OP_TAG: begin
           o_kind = DEC_TAG;
           o_way  = i_op.way;
@@ -255,7 +279,8 @@ module nh_cache_decide
     end else begin
       fwd_valid_r <= {
         fwd_valid_r[FWD_DEPTH-2:0],
-        (o_kind != DEC_NONE && o_kind != DEC_REPLAY) || o_write_tag || o_write_lru
+        (o_kind != DEC_NONE && o_kind != DEC_REPLAY && o_kind != DEC_DROP) || o_write_tag
+            || o_write_lru
       };
     end
   end
@@ -284,12 +309,12 @@ module nh_cache_decide
 `ifndef SYNTHESIS
   a_victim_not_filling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_kind == DEC_ALLOC |-> !i_filling[o_way])
+      o_kind inside {DEC_ALLOC, DEC_FETCH} |-> !i_filling[o_way])
   else $error("nh_cache_decide: a filling way was allocated");
 
   a_one_line_per_sector :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_op.kind == OP_LOOKUP |-> $onehot0(
+      i_valid && i_op.kind inside {OP_LOOKUP, OP_HINT} |-> $onehot0(
       match
   ))
   else $error("nh_cache_decide: two valid ways hold one sector");
@@ -305,7 +330,7 @@ module nh_cache_decide
   logic [CACHE_WAYS-1:0] sva_younger;
 
   assign sva_candidates = i_op.ways & ~i_filling;
-  assign sva_empty = sva_candidates & ~view_valid;
+  assign sva_empty = sva_candidates & ~kept_valid;
 
   // Ways used after the chosen victim, the victim itself included
   always_comb begin
@@ -316,18 +341,19 @@ module nh_cache_decide
 
   a_alloc_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_kind == DEC_ALLOC |-> i_op.ways[o_way] && !i_filling[o_way])
+      o_kind inside {DEC_ALLOC, DEC_FETCH} |-> i_op.ways[o_way] && !i_filling[o_way])
   else $error("nh_cache_decide: allocated a way outside the mask or filling");
 
   a_alloc_lowest_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_kind == DEC_ALLOC && sva_empty != '0 |-> sva_empty[o_way]
+      o_kind inside {DEC_ALLOC, DEC_FETCH} && sva_empty != '0 |-> sva_empty[o_way]
       && (sva_empty & ((CACHE_WAYS'(1) << o_way) - 1'b1)) == '0)
   else $error("nh_cache_decide: victim is not the lowest empty candidate");
 
   a_alloc_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_kind == DEC_ALLOC && sva_empty == '0 |-> (sva_candidates & ~sva_younger) == '0)
+      o_kind inside {DEC_ALLOC, DEC_FETCH} && sva_empty == '0
+      |-> (sva_candidates & ~sva_younger) == '0)
   else $error("nh_cache_decide: victim is younger than another candidate");
 
   a_bypass_without_candidate :
@@ -335,6 +361,39 @@ module nh_cache_decide
       o_kind == DEC_BYPASS && i_op.kind == OP_LOOKUP && !i_op.retry && !o_tag_double
       |-> sva_candidates == '0)
   else $error("nh_cache_decide: bypass while a candidate was free");
+
+  // Hints
+  logic sva_hint;
+
+  assign sva_hint = i_valid && i_op.kind == OP_HINT;
+
+  a_hint_decided_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_hint |-> o_kind inside {DEC_PRESENT, DEC_FETCH, DEC_DROP})
+  else $error("nh_cache_decide: hint bypassed, replayed or read data");
+
+  a_hint_only_kinds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_kind inside {DEC_PRESENT, DEC_FETCH, DEC_DROP} |-> sva_hint)
+  else $error("nh_cache_decide: hint outcome for a demand op");
+
+  a_hint_fetch_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_kind == DEC_FETCH |-> i_hint_room && i_alloc_ok && match == '0)
+  else $error("nh_cache_decide: hint fetched without room in the reserve");
+
+  a_hint_drop_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_kind == DEC_DROP |-> !o_alloc_take && o_filling_add == '0
+      && o_write_tag == (o_tag_single || o_tag_double)
+      && o_write_lru == (o_lru_single || o_lru_double) && new_ages == base_ages)
+  else $error("nh_cache_decide: dropped hint wrote a tag or the ages");
+
+  a_hint_present_no_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_kind == DEC_PRESENT |-> !o_alloc_take && o_filling_add == '0
+      && o_write_tag == (o_tag_single || o_tag_double))
+  else $error("nh_cache_decide: present hint changed a line");
 
   a_take_needs_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_take |-> i_alloc_ok)

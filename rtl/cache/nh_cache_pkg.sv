@@ -39,11 +39,12 @@ package nh_cache_pkg;
   localparam int AR_WAIT_W = $clog2(AR_BLOCK_CYCLES + 1);
 
   // Ops in a bank's lookup pipeline
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OP_LOOKUP,
     OP_TAG,
     OP_INV,
-    OP_SCRUB
+    OP_SCRUB,
+    OP_HINT
   } op_kind_e;
 
   typedef struct packed {
@@ -59,7 +60,9 @@ package nh_cache_pkg;
     logic [CACHE_WAYS-1:0] ways;  // ways the lookup may allocate
   } op_t;
 
-  typedef enum logic [2:0] {
+  // The three hint outcomes follow the demand kinds, so the demand encodings
+  // keep their values
+  typedef enum logic [3:0] {
     DEC_NONE,
     DEC_HIT,
     DEC_MERGE,
@@ -67,7 +70,10 @@ package nh_cache_pkg;
     DEC_BYPASS,
     DEC_REPLAY,
     DEC_TAG,
-    DEC_INV
+    DEC_INV,
+    DEC_PRESENT,
+    DEC_FETCH,
+    DEC_DROP
   } dec_kind_e;
 
   // A decision's set contents, forwarded to younger lookups of that set
@@ -85,6 +91,7 @@ package nh_cache_pkg;
     logic [WAY_W-1:0] way;
     logic bypass;
     logic refetch;  // data double error, loads AR without waiting for the pick
+    logic hint;  // no waiter, the read only fills the line
     logic [ROB_SLOT_W-1:0] rob_slot;
   } mshr_alloc_t;
 
