@@ -138,6 +138,9 @@ module nh_fv_mshr
       .o_fill_wr        (fill_wr),
       .i_landed_valid   (landed_valid),
       .i_landed_mshr    (landed_mshr),
+      .i_pf_ctx         ('0),
+      .o_free_count     (),
+      .o_hint_end       (),
       .o_err_valid      (err_valid),
       .i_err_ready      (i_err_ready),
       .o_err_event      (err_event)
@@ -189,6 +192,8 @@ module nh_fv_mshr
       alloc[bank] = i_alloc_raw[bank];
       alloc[bank].mshr = MSHR_W'(alloc_mshr[bank]);
       alloc[bank].refetch = refetch_go[bank];
+      // Hint reads are not in this harness
+      alloc[bank].hint = 1'b0;
       if (refetch_go[bank]) begin
         alloc[bank].way = '0;
         alloc[bank].bypass = 1'b1;

@@ -5,7 +5,9 @@
 // watchdog retirement) are replayed to every waiter. An R beat answers a read
 // only on the port the read was issued on, decided in the cycle R takes it,
 // and the age starts again when the read is presented on AR and when AR takes
-// it, so the watchdog's window can be seen at the ports.
+// it, so the watchdog's window can be seen at the ports. A prefetch hint's
+// MSHR starts with no waiter and only fills its line, and when its read fails
+// it writes one error record for the running prefetch command.
 // State is in flops so that every MSHR ages and retires in parallel.
 module nh_mshr
   import nh_pkg::*;
@@ -68,7 +70,12 @@ module nh_mshr
     input  logic        [CACHE_BANKS*HALVES-1:0]             i_landed_valid,
     input  logic        [CACHE_BANKS*HALVES-1:0][MSHR_W-1:0] i_landed_mshr,
 
-    // Errors (late responses, counted)
+    // Prefetch hints: the running command, free MSHRs and hint MSHRs freed
+    input  pf_ctx_t                i_pf_ctx,
+    output logic    [    MSHR_W:0] o_free_count,
+    output logic    [PF_END_W-1:0] o_hint_end,
+
+    // Errors (late responses, counted, and failed hint reads)
     output logic       o_err_valid,
     input  logic       i_err_ready,
     output err_event_t o_err_event
@@ -114,6 +121,8 @@ module nh_mshr
   logic        [     NUM_MSHRS-1:0]                    tag_done_nxt;
   logic        [     NUM_MSHRS-1:0]                    reserved_r;
   logic        [     NUM_MSHRS-1:0]                    reserved_nxt;
+  logic        [     NUM_MSHRS-1:0]                    hint_r;
+  logic        [     NUM_MSHRS-1:0]                    hint_nxt;
   logic        [    ROB_SLOT_W-1:0]                    head_r        [NUM_MSHRS];
   logic        [    ROB_SLOT_W-1:0]                    head_nxt      [NUM_MSHRS];
   logic        [    ROB_SLOT_W-1:0]                    tail_r        [NUM_MSHRS];
@@ -146,6 +155,10 @@ module nh_mshr
   logic        [         PORTS-1:0]                    head_pop;
   logic        [         PORTS-1:0]                    head_done;
   logic        [         PORTS-1:0]                    head_to_land;
+  rd_err_e     [         PORTS-1:0]                    head_err;
+  logic        [         PORTS-1:0]                    rec_want;
+  logic        [         PORTS-1:0]                    rec_grant;
+  logic        [         PORTS-1:0][      INDEX_W-1:0] rec_index;
   logic        [         PORTS-1:0]                    tagop_want;
   logic        [         PORTS-1:0]                    tagop_grant;
   logic        [         PORTS-1:0]                    ar_load;
@@ -188,6 +201,27 @@ module nh_mshr
   assign o_alloc_ok  = cand_valid;
   assign o_alloc_idx = cand_idx;
 
+  // Free MSHRs for the hint reserve, registered
+  logic [MSHR_W:0] free_count;
+  logic [MSHR_W:0] free_count_r;
+
+  nh_popcount #(
+      .N(NUM_MSHRS)
+  ) u_free_count (
+      .i_vec  (free_vec),
+      .o_count(free_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_count_r <= '0;
+    end else begin
+      free_count_r <= free_count;
+    end
+  end
+
+  assign o_free_count = free_count_r;
+
   // Port choice: fewer reads outstanding, ties to port 0, and two allocations
   // in one cycle take one port each. While one port alone is marked blocked,
   // every new read goes to the other.
@@ -224,6 +258,7 @@ module nh_mshr
   // still owns that set and way
 
   logic [CACHE_BANKS-1:0] merge_accept;
+  logic [CACHE_BANKS-1:0] merge_link;
 
   always_comb begin
     for (int bank = 0; bank < CACHE_BANKS; bank++) begin
@@ -366,6 +401,9 @@ module nh_mshr
         && gen_r[r_mshr[port]] == i_m_rd_rid[port][READ_ID_W-1:MSHR_W];
     assign r_claim[port] = i_m_rd_rvalid[port] && o_m_rd_rready[port] && r_match[port];
 
+    // A hint record names the sector's byte address
+    assign rec_index[port] = INDEX_W'({sector_r[head_mshr[port]], SECTOR_OFFSET_W'(0)});
+
     nh_mshr_port u_port (
         .i_clk,
         .i_rst_n,
@@ -401,6 +439,8 @@ module nh_mshr
         .i_late_grant   (late_grant[port]),
         .o_head_valid   (head_valid[port]),
         .o_head_mshr    (head_mshr[port]),
+        .o_head_err     (head_err[port]),
+        .i_head_hint    (hint_r[head_mshr[port]]),
         .i_head_count   (count_r[head_mshr[port]]),
         .i_head_slot    (head_r[head_mshr[port]]),
         .i_head_bypass  (bypass_r[head_mshr[port]]),
@@ -417,6 +457,8 @@ module nh_mshr
         .o_fill_wr      (o_fill_wr[port]),
         .o_tagop_want   (tagop_want[port]),
         .i_tagop_grant  (tagop_grant[port]),
+        .o_rec_want     (rec_want[port]),
+        .i_rec_grant    (rec_grant[port]),
         .o_fill_valid   (o_fill_valid[port]),
         .i_fill_ready   (i_fill_ready[port]),
         .o_fill         (o_fill[port])
@@ -464,28 +506,119 @@ module nh_mshr
     end
   end
 
-  // Late responses: counted through the error port, ports in turn
-  logic late_turn_r;
-  logic late_pick;
+  // Error port: late responses (counted only) and hint read records, each
+  // kind with its ports in turn. Late events all look the same, but records
+  // differ, so a record offered and not taken is held until it is taken.
+  logic       late_turn_r;
+  logic       late_pick;
+  logic       rec_turn_r;
+  logic       rec_pick;
+  logic       rec_hold_r;
+  logic       rec_hold_port_r;
+  logic       rec_port;
+  logic       show_rec;
+  err_event_t rec_event;
+  logic       unused_pf_ctx;
 
-  assign late_pick   = rx_late[1] && (!rx_late[0] || late_turn_r);
-  assign o_err_valid = |rx_late;
+  assign unused_pf_ctx = ^{i_pf_ctx.tdesc, i_pf_ctx.cache_ways};
+
+  assign late_pick = rx_late[1] && (!rx_late[0] || late_turn_r);
+  assign rec_pick = rec_want[1] && (!rec_want[0] || rec_turn_r);
+  assign rec_port = rec_hold_r ? rec_hold_port_r : rec_pick;
+  assign show_rec = rec_hold_r || (!(|rx_late) && |rec_want);
+  assign o_err_valid = |rx_late || |rec_want;
+
   always_comb begin
-    o_err_event = '0;
-    o_err_event.reason = ERR_LATE_RESPONSE;
+    rec_event = '0;
+    unique case (head_err[rec_port])
+      RD_SLVERR: rec_event.reason = ERR_ROW_SLVERR;
+      RD_DECERR: rec_event.reason = ERR_ROW_DECERR;
+      default:   rec_event.reason = ERR_ROW_TIMEOUT;
+    endcase
+    rec_event.queue = i_pf_ctx.queue;
+    rec_event.job_tag = i_pf_ctx.tag;
+    rec_event.table_id = i_pf_ctx.table_id;
+    rec_event.index = rec_index[rec_port];
+  end
+
+  always_comb begin
     late_grant = '0;
-    if (|rx_late && i_err_ready) begin
-      late_grant[late_pick] = 1'b1;
+    rec_grant  = '0;
+    if (show_rec) begin
+      o_err_event = rec_event;
+      rec_grant[rec_port] = i_err_ready;
+    end else begin
+      o_err_event = '0;
+      o_err_event.reason = ERR_LATE_RESPONSE;
+      if (|rx_late && i_err_ready) begin
+        late_grant[late_pick] = 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       late_turn_r <= 1'b0;
-    end else if (o_err_valid && i_err_ready) begin
-      late_turn_r <= !late_pick;
+      rec_turn_r <= 1'b0;
+      rec_hold_r <= 1'b0;
+      rec_hold_port_r <= 1'b0;
+    end else begin
+      if (!show_rec && |rx_late && i_err_ready) begin
+        late_turn_r <= !late_pick;
+      end
+      if (show_rec && i_err_ready && &rec_want) begin
+        rec_turn_r <= !rec_port;
+      end
+      rec_hold_r <= show_rec && !i_err_ready;
+      rec_hold_port_r <= rec_port;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Hint MSHRs freed: straight from their replay, or when the fill lands
+  // after it. Up to six can free in a cycle and the notice carries three, so
+  // the rest wait in a count. The notice is registered, a cycle after the free.
+  localparam int FREE_LANES = PORTS + CACHE_BANKS * HALVES;
+  localparam int LANE_COUNT_W = $clog2(FREE_LANES + 1);
+
+  logic [  FREE_LANES-1:0] hint_free;
+  logic [LANE_COUNT_W-1:0] hint_free_count;
+  logic [        MSHR_W:0] end_total;
+  logic [        MSHR_W:0] end_backlog_r;
+  logic [    PF_END_W-1:0] end_send;
+  logic [    PF_END_W-1:0] hint_end_r;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      hint_free[port] = head_done[port] && !head_to_land[port] && hint_r[head_mshr[port]];
+    end
+    for (int lane = 0; lane < CACHE_BANKS * HALVES; lane++) begin
+      hint_free[PORTS+lane] = i_landed_valid[lane] && state_r[i_landed_mshr[lane]] == M_LAND
+          && hint_r[i_landed_mshr[lane]];
+    end
+  end
+
+  nh_popcount #(
+      .N(FREE_LANES)
+  ) u_hint_free (
+      .i_vec  (hint_free),
+      .o_count(hint_free_count)
+  );
+
+  assign end_total = end_backlog_r + (MSHR_W + 1)'(hint_free_count);
+  assign end_send = (int'(end_total) > PF_HINT_ENDS) ? PF_END_W'(PF_HINT_ENDS) : PF_END_W'(end_total);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_backlog_r <= '0;
+      hint_end_r <= '0;
+    end else begin
+      end_backlog_r <= end_total - (MSHR_W + 1)'(end_send);
+      hint_end_r <= end_send;
+    end
+  end
+
+  assign o_hint_end = hint_end_r;
 
   // ---------------------------------------------------------------------------
   // Next state of every MSHR
@@ -505,6 +638,7 @@ module nh_mshr
       landed_nxt[mshr] = landed_r[mshr];
       tag_done_nxt[mshr] = tag_done_r[mshr];
       reserved_nxt[mshr] = reserved_r[mshr];
+      hint_nxt[mshr] = hint_r[mshr];
       head_nxt[mshr] = head_r[mshr];
       tail_nxt[mshr] = tail_r[mshr];
       count_nxt[mshr] = count_r[mshr];
@@ -545,9 +679,10 @@ module nh_mshr
         landed_nxt[i_alloc[bank].mshr] = 1'b0;
         tag_done_nxt[i_alloc[bank].mshr] = 1'b0;
         reserved_nxt[i_alloc[bank].mshr] = 1'b0;
+        hint_nxt[i_alloc[bank].mshr] = i_alloc[bank].hint;
         head_nxt[i_alloc[bank].mshr] = i_alloc[bank].rob_slot;
         tail_nxt[i_alloc[bank].mshr] = i_alloc[bank].rob_slot;
-        count_nxt[i_alloc[bank].mshr] = WAITER_COUNT_W'(1);
+        count_nxt[i_alloc[bank].mshr] = i_alloc[bank].hint ? '0 : WAITER_COUNT_W'(1);
       end
     end
 
@@ -581,6 +716,7 @@ module nh_mshr
       end
     end
     for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      merge_link[bank] = merge_accept[bank] && count_nxt[i_merge[bank].mshr] != '0;
       if (merge_accept[bank]) begin
         if (count_nxt[i_merge[bank].mshr] == '0) begin
           head_nxt[i_merge[bank].mshr] = i_merge[bank].rob_slot;
@@ -629,6 +765,7 @@ module nh_mshr
       landed_r <= '0;
       tag_done_r <= '0;
       reserved_r <= '0;
+      hint_r <= '0;
     end else begin
       for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
         state_r[mshr] <= state_nxt[mshr];
@@ -644,6 +781,7 @@ module nh_mshr
       landed_r <= landed_nxt;
       tag_done_r <= tag_done_nxt;
       reserved_r <= reserved_nxt;
+      hint_r <= hint_nxt;
     end
   end
 
@@ -657,10 +795,12 @@ module nh_mshr
     end
   end
 
-  // Links through the ROB slots: an append writes the old tail's link
+  // Links through the ROB slots: an append writes the old tail's link. An
+  // empty list has no tail, and a hint's list starts empty with a tail that
+  // names some other read's slot, so its first append must not write there.
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < CACHE_BANKS; bank++) begin
-      if (merge_accept[bank]) begin
+      if (merge_link[bank]) begin
         link_r[tail_r[i_merge[bank].mshr]] <= i_merge[bank].rob_slot;
       end
     end
@@ -704,6 +844,63 @@ module nh_mshr
   a_late_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && !i_err_ready |=> o_err_valid)
   else $error("nh_mshr: late-response event withdrawn");
+
+  a_err_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && !i_err_ready |=> $stable(
+      o_err_event
+  ))
+  else $error("nh_mshr: error event changed while waiting");
+
+  // Hint MSHRs
+  logic [LANE_COUNT_W-1:0] sva_hint_frees;
+  int                      sva_hint_live;
+  int                      sva_hint_allocs;
+
+  always_comb begin
+    sva_hint_frees = '0;
+    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+      sva_hint_frees = sva_hint_frees + LANE_COUNT_W'(hint_r[mshr] && state_r[mshr] != M_FREE
+          && state_nxt[mshr] == M_FREE);
+    end
+    sva_hint_allocs = 0;
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      sva_hint_allocs += int'(i_alloc_valid[bank] && i_alloc[bank].hint);
+    end
+  end
+
+  // Hint MSHRs allocated and not yet reported ended
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_hint_live <= 0;
+    end else begin
+      sva_hint_live <= sva_hint_live + sva_hint_allocs - int'(o_hint_end);
+    end
+  end
+
+  a_hint_free_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_hint_frees == hint_free_count)
+  else $error("nh_mshr: hint MSHR freed without its end notice, or counted twice");
+
+  a_hint_end_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_hint_live >= int'(o_hint_end))
+  else $error("nh_mshr: more hint end notices than hint MSHRs");
+
+  a_hint_backlog :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(end_total) <= NUM_MSHRS)
+  else $error("nh_mshr: hint end backlog overflow");
+
+  for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_hint_checks
+    a_hint_alloc_reserve :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_alloc_valid[bank] && i_alloc[bank].hint |-> int'(free_count) >= PF_RESERVE)
+    else $error("nh_mshr: hint allocation left fewer than PF_RESERVE MSHRs free");
+
+    a_hint_alloc_plain :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_alloc_valid[bank] && i_alloc[bank].hint |-> !i_alloc[bank].bypass
+        && !i_alloc[bank].refetch)
+    else $error("nh_mshr: hint allocation as a bypass or refetch");
+  end
 `endif
 
 endmodule

@@ -3,7 +3,8 @@
 // nh_mshr in the cycle R hands it over, and the skid carries that decision
 // with the beat. The head answer sends its fill write or error tag update
 // once, then one waiter a cycle to the ROB, and ends in a cycle with no merge
-// for its MSHR. MSHR state stays in nh_mshr.
+// for its MSHR. A failed hint read also waits for its own error record to go
+// out before it ends. MSHR state stays in nh_mshr.
 module nh_mshr_port
   import nh_pkg::*;
   import nh_cache_pkg::*;
@@ -48,19 +49,21 @@ module nh_mshr_port
     input  logic              i_late_grant,
 
     // Head answer and its MSHR
-    output logic                      o_head_valid,
-    output logic [        MSHR_W-1:0] o_head_mshr,
-    input  logic [WAITER_COUNT_W-1:0] i_head_count,
-    input  logic [    ROB_SLOT_W-1:0] i_head_slot,
-    input  logic                      i_head_bypass,
-    input  logic [         SET_W-1:0] i_head_set,
-    input  logic [         WAY_W-1:0] i_head_way,
-    input  logic                      i_head_tag_done,
-    input  logic                      i_head_landed,
-    input  logic                      i_head_merged,
-    output logic                      o_head_pop,
-    output logic                      o_head_done,
-    output logic                      o_head_to_land,
+    output logic                         o_head_valid,
+    output logic    [        MSHR_W-1:0] o_head_mshr,
+    output rd_err_e                      o_head_err,
+    input  logic                         i_head_hint,
+    input  logic    [WAITER_COUNT_W-1:0] i_head_count,
+    input  logic    [    ROB_SLOT_W-1:0] i_head_slot,
+    input  logic                         i_head_bypass,
+    input  logic    [         SET_W-1:0] i_head_set,
+    input  logic    [         WAY_W-1:0] i_head_way,
+    input  logic                         i_head_tag_done,
+    input  logic                         i_head_landed,
+    input  logic                         i_head_merged,
+    output logic                         o_head_pop,
+    output logic                         o_head_done,
+    output logic                         o_head_to_land,
 
     // Fill write to the cache and error-fill tag update
     output logic        o_fill_wr_valid,
@@ -68,6 +71,10 @@ module nh_mshr_port
     output fill_write_t o_fill_wr,
     output logic        o_tagop_want,
     input  logic        i_tagop_grant,
+
+    // Error record of a failed hint read
+    output logic o_rec_want,
+    input  logic i_rec_grant,
 
     // Replay into the ROB
     output logic       o_fill_valid,
@@ -223,8 +230,11 @@ module nh_mshr_port
   logic tagop_sent_r;
   logic fill_wr_done;
   logic tag_ready;
+  logic rec_sent_r;
+  logic rec_ready;
 
   assign o_head_mshr = rec_head.mshr;
+  assign o_head_err = rec_head.err;
   assign head_ok = rec_head.err == RD_OK;
 
   // Fill write, once
@@ -239,6 +249,10 @@ module nh_mshr_port
   assign o_tagop_want = o_head_valid && !head_ok && !i_head_bypass && !tagop_sent_r;
   assign tag_ready = head_ok || i_head_bypass || i_head_tag_done;
 
+  // Hint error record, once
+  assign o_rec_want = o_head_valid && !head_ok && i_head_hint && !rec_sent_r;
+  assign rec_ready = head_ok || !i_head_hint || rec_sent_r || i_rec_grant;
+
   // One waiter a cycle
   assign o_fill_valid = o_head_valid && i_head_count != '0;
   assign o_fill.slot = i_head_slot;
@@ -249,19 +263,22 @@ module nh_mshr_port
   // Done once the list is empty with no merge arriving in this cycle
   assign o_head_done = o_head_valid && !i_head_merged
       && (i_head_count == (o_head_pop ? WAITER_COUNT_W'(1) : '0))
-      && (head_ok ? (i_head_bypass || fill_wr_done) : tag_ready);
+      && (head_ok ? (i_head_bypass || fill_wr_done) : tag_ready) && rec_ready;
   assign o_head_to_land = head_ok && !i_head_bypass && !i_head_landed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_sent_r  <= 1'b0;
       tagop_sent_r <= 1'b0;
+      rec_sent_r   <= 1'b0;
     end else if (o_head_done) begin
       fill_sent_r  <= 1'b0;
       tagop_sent_r <= 1'b0;
+      rec_sent_r   <= 1'b0;
     end else begin
       fill_sent_r  <= fill_wr_done;
       tagop_sent_r <= tagop_sent_r || i_tagop_grant;
+      rec_sent_r   <= rec_sent_r || i_rec_grant;
     end
   end
 
@@ -304,6 +321,15 @@ module nh_mshr_port
       o_fill_wr
   ))
   else $error("nh_mshr_port: fill write changed before it was taken");
+
+  a_rec_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_grant |-> o_rec_want)
+  else $error("nh_mshr_port: hint error record granted without a request");
+
+  a_rec_before_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_head_done && i_head_hint && !head_ok |-> rec_sent_r || i_rec_grant)
+  else $error("nh_mshr_port: failed hint read ended without its record");
 
   a_tagop_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tagop_grant |-> o_tagop_want)
