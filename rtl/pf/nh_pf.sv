@@ -58,8 +58,9 @@ module nh_pf
 );
 
   localparam int BANK_COUNT_W = $clog2(CACHE_BANKS + 1);
-  localparam int DROP_EMIT_W = PF_COUNT_W + 1;
-  localparam logic [PF_OWED_W-1:0] DROP_EMIT_MAX = PF_OWED_W'({DROP_EMIT_W{1'b1}});
+  localparam int DROP_LEVELS = $clog2(NUM_QUEUES + 3);
+  localparam int DROP_TERMS = 1 << DROP_LEVELS;
+  localparam int UNITS_W = PF_OWED_W - PF_COUNT_W;
 
   // Pending commands, one per queue, and their hand-off order
   logic          [  NUM_QUEUES-1:0]                 pend_valid_r;
@@ -68,10 +69,10 @@ module nh_pf
   logic          [  NUM_QUEUES-1:0]                 queue_drop;
   logic          [  NUM_QUEUES-1:0]                 pend_drop;
   logic          [  NUM_QUEUES-1:0]                 oldest;
-  logic          [  NUM_QUEUES-1:0]                 start_pick;
   logic                                             in_drop;
   logic                                             in_keep;
   logic                                             start;
+  logic                                             start_drop;
   pf_cmd_t                                          start_cmd;
 
   // Running command
@@ -81,12 +82,15 @@ module nh_pf
   logic                                             unused_start_dropped;
   logic                                             dropped_r;
   logic                                             flush_r;
+  logic                                             cut_r;
   logic                                             record_done_r;
   logic                                             run_drop;
   logic          [  PF_COUNT_W-1:0]                 taken_r;
   logic          [  PF_COUNT_W-1:0]                 reported_r;
   logic          [  PF_COUNT_W-1:0]                 limit_r;
   logic          [  PF_COUNT_W-1:0]                 limit_nxt;
+  logic          [  PF_COUNT_W-1:0]                 left_r;
+  logic          [  PF_COUNT_W-1:0]                 left_nxt;
   logic                                             row_take;
   logic                                             mshr_ok;
   logic                                             finish;
@@ -96,6 +100,13 @@ module nh_pf
   logic                                             fail_valid;
   logic          [  PF_COUNT_W-1:0]                 fail_pos;
   err_reason_e                                      fail_reason;
+  logic                                             fail_valid_r;
+  logic          [  PF_COUNT_W-1:0]                 fail_pos_r;
+  err_reason_e                                      fail_reason_r;
+  logic          [  PF_COUNT_W-1:0]                 limit_eff;
+  logic                                             fail_apply;
+  logic                                             fail_apply_r;
+  logic          [  PF_COUNT_W-1:0]                 fail_cut_r;
   logic                                             reads_open;
   logic                                             rows_held;
 
@@ -114,9 +125,14 @@ module nh_pf
   logic          [BANK_COUNT_W-1:0]                 present_count;
   logic          [BANK_COUNT_W-1:0]                 fetched_count;
   logic          [BANK_COUNT_W-1:0]                 bank_dropped_count;
-  logic          [   PF_OWED_W-1:0]                 owed_r;
-  logic          [   PF_OWED_W-1:0]                 owed_sum;
-  logic          [   PF_OWED_W-1:0]                 drop_emit;
+  logic          [     UNITS_W-1:0]                 owed_units_r;
+  logic                                             owed_unit;
+  logic          [  DROP_TERMS-1:0][ PF_OWED_W-1:0] drop_terms;
+  logic          [   PF_OWED_W-1:0]                 drop_rows;
+  logic          [  NUM_QUEUES-1:0]                 drop_mask_r;
+  logic          [  PF_COUNT_W-1:0]                 replaced_count_r;
+  logic          [  PF_COUNT_W-1:0]                 in_count_r;
+  logic          [  PF_COUNT_W-1:0]                 run_cut;
   pf_count_t                                        count_r;
 
   // Error record
@@ -154,13 +170,16 @@ module nh_pf
     end
   end
 
-  assign start_pick = oldest & ~pend_drop;
-  assign start = !run_valid_r && start_pick != '0;
+  // The oldest command starts even when a drop meets it in the same cycle,
+  // and is then dropped as it starts. This keeps the drop inputs off the
+  // start enables.
+  assign start = !run_valid_r && oldest != '0;
+  assign start_drop = start && (oldest & pend_drop) != '0;
 
   always_comb begin
     start_cmd = '0;
     for (int entry = 0; entry < NUM_QUEUES; entry++) begin
-      if (start_pick[entry]) begin
+      if (oldest[entry]) begin
         start_cmd = start_cmd | pend_cmd_r[entry];
       end
     end
@@ -172,7 +191,7 @@ module nh_pf
       pend_valid_r <= '0;
       older_r <= '0;
     end else begin
-      pend_valid_r <= pend_valid_r & ~pend_drop & ~(start ? start_pick : '0);
+      pend_valid_r <= pend_valid_r & ~pend_drop & ~(start ? oldest : '0);
       if (in_keep) begin
         pend_valid_r[i_cmd.queue] <= 1'b1;
         for (int entry = 0; entry < NUM_QUEUES; entry++) begin
@@ -197,15 +216,36 @@ module nh_pf
   assign row_take = o_row_valid && i_row_ready;
 
   // Rows are limited by the first failed list read, and cut to the rows
-  // taken in the cycle after a drop, when no row can be taken
+  // taken in the cycle after a drop, when no row can be taken. left_r is the
+  // limit less the rows taken. A failed read is compared with the limit as
+  // it will be once an earlier failure still in its register has applied, and
+  // a failure seen after a drop changes nothing.
+  assign limit_eff = fail_apply_r ? fail_pos_r : limit_r;
+  assign fail_apply = fail_valid && !dropped_r && fail_pos < limit_eff;
+
   always_comb begin
     limit_nxt = limit_r;
+    left_nxt  = left_r - PF_COUNT_W'(row_take);
     if (start) begin
       limit_nxt = start_cmd.count;
-    end else if (flush_r) begin
+      left_nxt  = start_cmd.count;
+    end else if (cut_r) begin
       limit_nxt = taken_r;
-    end else if (fail_valid && fail_pos < limit_r) begin
-      limit_nxt = fail_pos;
+      left_nxt  = '0;
+    end else if (fail_apply_r) begin
+      limit_nxt = fail_pos_r;
+      left_nxt  = left_r - fail_cut_r - PF_COUNT_W'(row_take);
+    end
+  end
+
+  // Rows cut from the running command. A start comes only while no command
+  // runs, so the cut does not wait for the start decision.
+  always_comb begin
+    run_cut = '0;
+    if (cut_r) begin
+      run_cut = left_r;
+    end else if (fail_apply_r) begin
+      run_cut = fail_cut_r;
     end
   end
 
@@ -248,8 +288,8 @@ module nh_pf
 
   // Finish: every row taken or dropped and reported, nothing in nh_agen, no
   // sector outstanding, no list read open and the record gone
-  assign finish = run_valid_r && !flush_r && taken_r == limit_r && reported_r == taken_r
-      && inputs_idle && sectors_r == '0 && !reads_open && !rows_held && !err_valid_r;
+  assign finish = run_valid_r && !cut_r && left_r == '0 && reported_r == taken_r
+      && inputs_idle && sectors_r == '0 && !reads_open && !rows_held && !fail_valid_r && !err_valid_r;
 
   // Running command
   always_ff @(posedge i_clk) begin
@@ -257,18 +297,22 @@ module nh_pf
       run_valid_r <= 1'b0;
       dropped_r <= 1'b0;
       flush_r <= 1'b0;
+      cut_r <= 1'b0;
       record_done_r <= 1'b0;
       taken_r <= '0;
       reported_r <= '0;
       limit_r <= '0;
+      left_r <= '0;
       sectors_r <= '0;
     end else begin
-      flush_r   <= run_drop;
-      limit_r   <= limit_nxt;
+      flush_r <= run_drop;
+      cut_r <= run_drop || start_drop;
+      limit_r <= limit_nxt;
+      left_r <= left_nxt;
       sectors_r <= sectors_r + sectors_added - sectors_ended;
       if (start) begin
         run_valid_r <= 1'b1;
-        dropped_r <= 1'b0;
+        dropped_r <= start_drop;
         record_done_r <= 1'b0;
         taken_r <= '0;
         reported_r <= '0;
@@ -279,7 +323,7 @@ module nh_pf
         if (run_drop) begin
           dropped_r <= 1'b1;
         end
-        if (fail_valid) begin
+        if (fail_valid_r) begin
           record_done_r <= 1'b1;
         end
         taken_r <= taken_r + PF_COUNT_W'(row_take);
@@ -288,9 +332,13 @@ module nh_pf
     end
   end
 
-  // Context held from start to finish
+  // Context held from start to finish. It is reset because other units
+  // read it without looking at o_running.
   always_ff @(posedge i_clk) begin
-    if (start) begin
+    if (!i_rst_n) begin
+      run_ctx_r   <= '0;
+      run_count_r <= '0;
+    end else if (start) begin
       run_ctx_r.queue <= start_cmd.queue;
       run_ctx_r.tag <= start_cmd.tag;
       run_ctx_r.table_id <= start_cmd.table_id;
@@ -335,36 +383,84 @@ module nh_pf
       .o_rows_held     (rows_held)
   );
 
-  // Rows owed to PF_ROWS_DROPPED: pending and incoming commands dropped this
-  // cycle, and the rows the running command will not send. The counter port
-  // takes at most two full commands a cycle, so a larger sum drains over a
-  // few cycles while o_busy stays high.
-  always_comb begin
-    owed_sum = owed_r + PF_OWED_W'(limit_r - limit_nxt);
-    if (start) begin
-      owed_sum = owed_r;
+  // A failed list read takes effect in the next cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fail_valid_r <= 1'b0;
+      fail_pos_r <= '0;
+      fail_reason_r <= ERR_NONE;
+      fail_apply_r <= 1'b0;
+      fail_cut_r <= '0;
+    end else begin
+      fail_apply_r <= fail_apply;
+      fail_cut_r <= limit_eff - fail_pos;
+      fail_valid_r <= fail_valid;
+      fail_pos_r <= fail_pos;
+      fail_reason_r <= fail_reason;
     end
-    if (i_cmd_valid && in_drop) begin
-      owed_sum = owed_sum + PF_OWED_W'(i_cmd.count);
-    end
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      if (pend_drop[queue]) begin
-        owed_sum = owed_sum + PF_OWED_W'(pend_cmd_r[queue].count);
+  end
+
+  // Dropped pending and incoming commands, whose counts are summed in the
+  // next cycle. A replaced command's count is kept apart, since its entry
+  // is overwritten.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_mask_r <= '0;
+      replaced_count_r <= '0;
+      in_count_r <= '0;
+    end else begin
+      drop_mask_r <= pend_drop & ~(start ? oldest : '0);
+      replaced_count_r <= '0;
+      in_count_r <= '0;
+      if (in_keep) begin
+        drop_mask_r[i_cmd.queue] <= 1'b0;
+        if (pend_valid_r[i_cmd.queue] && !(start && oldest[i_cmd.queue])) begin
+          replaced_count_r <= pend_cmd_r[i_cmd.queue].count;
+        end
+      end
+      if (i_cmd_valid && in_drop) begin
+        in_count_r <= i_cmd.count;
       end
     end
-    drop_emit = (owed_sum > DROP_EMIT_MAX) ? DROP_EMIT_MAX : owed_sum;
   end
+
+  // Rows dropped, summed in a tree: those commands, and the rows the running
+  // command will no longer send
+  always_comb begin
+    drop_terms = '0;
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      if (drop_mask_r[queue]) begin
+        drop_terms[queue] = PF_OWED_W'(pend_cmd_r[queue].count);
+      end
+    end
+    drop_terms[NUM_QUEUES]   = PF_OWED_W'(replaced_count_r);
+    drop_terms[NUM_QUEUES+1] = PF_OWED_W'(in_count_r);
+    drop_terms[NUM_QUEUES+2] = PF_OWED_W'(run_cut);
+    for (int level = 0; level < DROP_LEVELS; level++) begin
+      for (int node = 0; node < (DROP_TERMS >> (level + 1)); node++) begin
+        drop_terms[node] = drop_terms[2*node] + drop_terms[2*node+1];
+      end
+    end
+    drop_rows = drop_terms[0];
+  end
+
+  // The counter port takes 17 bits a cycle. We send the low 16 bits of each
+  // sum at once and keep its higher bits as units of 65,536 rows, sent one a
+  // cycle in bit 16, so that no wide adder follows the tree. A drop of more
+  // than one full command therefore reaches the counter over a few cycles,
+  // while o_busy stays high.
+  assign owed_unit = owed_units_r != '0;
 
   // Counter increments
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owed_r  <= '0;
+      owed_units_r <= '0;
       count_r <= '0;
     end else begin
-      owed_r <= owed_sum - drop_emit;
+      owed_units_r <= owed_units_r - UNITS_W'(owed_unit) + drop_rows[PF_OWED_W-1:PF_COUNT_W];
       count_r.rows <= acct_r.looked_up;
       count_r.skipped <= acct_r.skipped;
-      count_r.rows_dropped <= DROP_EMIT_W'(drop_emit);
+      count_r.rows_dropped <= {owed_unit, drop_rows[PF_COUNT_W-1:0]};
       count_r.present <= 2'(present_count);
       count_r.fetched <= 2'(fetched_count);
       count_r.dropped <= (ROW_SECTORS_W + 1)'(acct_r.sectors_flushed)
@@ -373,21 +469,22 @@ module nh_pf
   end
 
   assign o_count = count_r;
-  assign o_busy  = pend_valid_r != '0 || run_valid_r || owed_r != '0;
+  assign o_busy  = pend_valid_r != '0 || run_valid_r || drop_mask_r != '0
+      || replaced_count_r != '0 || in_count_r != '0 || owed_unit;
 
   // One record per command, for its first failed list read to end
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
       err_r <= '0;
-    end else if (fail_valid && run_valid_r && !record_done_r) begin
+    end else if (fail_valid_r && !record_done_r) begin
       err_valid_r <= 1'b1;
-      err_r.reason <= fail_reason;
+      err_r.reason <= fail_reason_r;
       err_r.queue <= run_ctx_r.queue;
       err_r.job_tag <= run_ctx_r.tag;
       err_r.bag <= '0;
       err_r.table_id <= run_ctx_r.table_id;
-      err_r.index <= INDEX_W'(fail_pos);
+      err_r.index <= INDEX_W'(fail_pos_r);
     end else if (i_err_ready) begin
       err_valid_r <= 1'b0;
     end
@@ -397,6 +494,12 @@ module nh_pf
   assign o_err_event = err_r;
 
 `ifndef SYNTHESIS
+  a_oldest_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      oldest
+  ) && (pend_valid_r != '0) == (oldest != '0))
+  else $error("nh_pf: hand-off order names no single oldest command");
+
   a_one_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !run_valid_r)
   else $error("nh_pf: a command started beside the running one");
@@ -420,6 +523,10 @@ module nh_pf
       !run_valid_r |-> sectors_r == '0 && sectors_added == '0 && sectors_ended == '0)
   else $error("nh_pf: hint sector activity with no running command");
 
+  a_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_valid_r |-> left_r == limit_r - taken_r)
+  else $error("nh_pf: rows left disagree with the limit and the rows taken");
+
   a_rows_accounted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       run_valid_r |-> reported_r <= taken_r && taken_r <= limit_r && limit_r <= run_count_r)
@@ -439,6 +546,10 @@ module nh_pf
   a_no_row_after_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_drop |=> !o_row_valid && o_flush)
   else $error("nh_pf: row sent after a drop, or no flush");
+
+  a_no_row_after_start_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_drop |=> !o_row_valid && !o_flush)
+  else $error("nh_pf: row sent by a command dropped as it started");
 
   a_flush_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> run_valid_r && dropped_r)
@@ -477,7 +588,7 @@ module nh_pf
 
   a_owed_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      owed_r < PF_OWED_W'(NUM_QUEUES + 2) * PF_OWED_W'({PF_COUNT_W{1'b1}}))
+      int'(owed_units_r) + int'(drop_rows[PF_OWED_W-1:PF_COUNT_W]) < 1 << UNITS_W)
   else $error("nh_pf: dropped rows owed beyond what the unit can hold");
 
   a_busy_idle :

@@ -48,6 +48,7 @@ module nh_pf_list
   localparam int READ_COUNT_W = $clog2(READS + 1);
   localparam int BURST_W = $clog2(BURST_BEATS + 1);
   localparam int BEAT_ADDR_W = ADDR_W - PF_BEAT_BYTES_W;
+  localparam int PAGE_W = BEAT_ADDR_W - PF_PAGE_BEAT_W;
   localparam int LIST_BEATS_W = PF_COUNT_W;
   localparam int END_W = PF_COUNT_W + 4;
   localparam int POS_W = PF_COUNT_W + 1;
@@ -72,6 +73,8 @@ module nh_pf_list
   ctrl_rd_req_t                                    req_r;
   logic         [       END_W-1:0]                 list_end;
   logic         [PF_PAGE_BEAT_W:0]                 to_page;
+  logic         [PF_PAGE_BEAT_W:0]                 page_beat_end;
+  logic         [      PAGE_W-1:0]                 next_page;
   logic         [     BURST_W-1:0]                 burst;
   logic         [       POS_W-1:0]                 burst_lanes;
   logic         [      USED_W-1:0]                 free;
@@ -135,6 +138,10 @@ module nh_pf_list
       burst = BURST_W'(to_page);
     end
   end
+
+  // The page number steps only when a read ends its page
+  assign page_beat_end = {1'b0, req_addr_r[PF_PAGE_BEAT_W-1:0]} + (PF_PAGE_BEAT_W + 1)'(burst);
+  assign next_page = req_addr_r[BEAT_ADDR_W-1:PF_PAGE_BEAT_W] + 1'b1;
 
   always_comb begin
     burst_lanes = idx64_r ? (POS_W'(burst) << 2) : (POS_W'(burst) << 3);
@@ -261,7 +268,11 @@ module nh_pf_list
       end
     end else begin
       if (req_form) begin
-        req_addr_r <= req_addr_r + BEAT_ADDR_W'(burst);
+        if (page_beat_end[PF_PAGE_BEAT_W]) begin
+          req_addr_r <= {next_page, PF_PAGE_BEAT_W'(0)};
+        end else begin
+          req_addr_r[PF_PAGE_BEAT_W-1:0] <= page_beat_end[PF_PAGE_BEAT_W-1:0];
+        end
         req_left_r <= req_left_r - LIST_BEATS_W'(burst);
         req_pos_r <= req_pos_r + burst_lanes;
         req_first_r <= 1'b0;
