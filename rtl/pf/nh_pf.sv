@@ -158,7 +158,7 @@ module nh_pf
       || (i_commit_valid && run_ctx_r.table_id == i_commit_table)
       || (i_cmd_valid && i_cmd.queue == run_ctx_r.queue));
 
-  // Oldest pending command: no other pending command was handed off before it
+  // Oldest pending command
   always_comb begin
     for (int entry = 0; entry < NUM_QUEUES; entry++) begin
       oldest[entry] = pend_valid_r[entry];
@@ -210,7 +210,7 @@ module nh_pf
     end
   end
 
-  // Rows go out only while the reserve of MSHRs is free
+  // Rows to nh_agen
   assign mshr_ok = i_mshr_free >= (MSHR_W + 1)'(PF_RESERVE);
   assign o_row_valid = list_row_valid && run_valid_r && !dropped_r && mshr_ok;
   assign row_take = o_row_valid && i_row_ready;
@@ -238,8 +238,8 @@ module nh_pf
     end
   end
 
-  // Rows cut from the running command. A start comes only while no command
-  // runs, so the cut does not wait for the start decision.
+  // Rows cut from the running command. The cut ignores start, which comes
+  // only while no command runs.
   always_comb begin
     run_cut = '0;
     if (cut_r) begin
@@ -286,8 +286,7 @@ module nh_pf
   assign sectors_ended = PF_SECTORS_W'(present_count) + PF_SECTORS_W'(bank_dropped_count)
       + PF_SECTORS_W'(hint_end_r);
 
-  // Finish: every row taken or dropped and reported, nothing in nh_agen, no
-  // sector outstanding, no list read open and the record gone
+  // Finish
   assign finish = run_valid_r && !cut_r && left_r == '0 && reported_r == taken_r
       && inputs_idle && sectors_r == '0 && !reads_open && !rows_held && !fail_valid_r && !err_valid_r;
 
@@ -424,8 +423,7 @@ module nh_pf
     end
   end
 
-  // Rows dropped, summed in a tree: those commands, and the rows the running
-  // command will no longer send
+  // Dropped rows, summed in a tree
   always_comb begin
     drop_terms = '0;
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
@@ -472,7 +470,7 @@ module nh_pf
   assign o_busy  = pend_valid_r != '0 || run_valid_r || drop_mask_r != '0
       || replaced_count_r != '0 || in_count_r != '0 || owed_unit;
 
-  // One record per command, for its first failed list read to end
+  // List read record
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_valid_r <= 1'b0;
