@@ -1,9 +1,9 @@
-// Read side of the control master. Descriptor fetches and nh_csr's reads share
-// the AR channel and sixteen transaction slots taken in rotation, and R beats
-// are routed back by slot and generation. A read that outlives the watchdog is
-// retired and ends with a timeout, as a RD_TIMEOUT beat to nh_csr or a failed
-// fetch. Retirement waits for a cycle without an R beat in hand, so a slot is
-// never ended twice.
+// Read side of the control master. Descriptor fetches, nh_csr's reads and the
+// list reads of nh_pf share the AR channel by round-robin and sixteen
+// transaction slots taken in rotation, and R beats are routed back by slot and
+// generation. A read that outlives the watchdog is retired and ends with a
+// timeout, as a RD_TIMEOUT beat to its reader or a failed fetch. Retirement
+// waits for a cycle without an R beat in hand, so a slot is never ended twice.
 module nh_qmgr_rd
   import nh_pkg::*;
   import nh_qmgr_pkg::*;
@@ -11,8 +11,11 @@ module nh_qmgr_rd
     // Proofs run with fewer slots. The names hide the packages' on purpose.
     /* verilator lint_off VARHIDDEN */
     parameter int RD_SLOTS   = nh_qmgr_pkg::RD_SLOTS,
-    parameter int CTRL_TXN_W = nh_pkg::CTRL_TXN_W
+    parameter int CTRL_TXN_W = nh_pkg::CTRL_TXN_W,
     /* verilator lint_on VARHIDDEN */
+    // The read-side proof harness instances this unit without the list port,
+    // so the port is off unless asked for
+    parameter bit LIST_READS = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -41,6 +44,13 @@ module nh_qmgr_rd
     output logic         o_ctrl_rd_rsp_valid,
     output ctrl_rd_rsp_t o_ctrl_rd_rsp,
 
+    // List reads of nh_pf, whose beats are never held
+    input  logic         i_list_req_valid,
+    output logic         o_list_req_ready,
+    input  ctrl_rd_req_t i_list_req,
+    output logic         o_list_rsp_valid,
+    output ctrl_rd_rsp_t o_list_rsp,
+
     // Descriptor fetches
     input  logic               i_fetch_valid,
     output logic               o_fetch_ready,
@@ -61,9 +71,15 @@ module nh_qmgr_rd
 );
 
   localparam int SLOT_W = $clog2(RD_SLOTS);
+  localparam int NUM_READERS = 3;
+  localparam int READER_FETCH = 0;
+  localparam int READER_CSR = 1;
+  localparam int READER_LIST = 2;
+  localparam int READER_W = 2;
 
   // Slot owners
   logic         [   RD_SLOTS-1:0]                 owner_fetch_r;
+  logic         [   RD_SLOTS-1:0]                 owner_list;
   logic         [   RD_SLOTS-1:0][CTRL_TAG_W-1:0] owner_tag_r;
   logic         [   RD_SLOTS-1:0]                 second_beat_r;
   logic         [   RD_SLOTS-1:0]                 fetch_error_r;
@@ -80,7 +96,12 @@ module nh_qmgr_rd
   logic                                           active_r;
   logic                                           ar_load;
   logic                                           pick_fetch;
-  logic                                           fetch_first_r;
+  logic                                           pick_list;
+  logic                                           list_valid;
+  logic         [NUM_READERS-1:0]                 reader_req;
+  logic         [NUM_READERS-1:0]                 reader_pick;
+  logic         [   READER_W-1:0]                 last_reader_r;
+  logic         [   READER_W-1:0]                 pick_reader;
   logic         [     SLOT_W-1:0]                 alloc_ptr_r;
   logic         [   RD_SLOTS-1:0]                 free_rotated;
   logic                                           free_found;
@@ -100,6 +121,7 @@ module nh_qmgr_rd
   logic                                           r_match;
   logic                                           r_done;
   logic                                           rsp_valid_r;
+  logic                                           list_rsp_valid_r;
   ctrl_rd_rsp_t                                   rsp_r;
 
   // Free slot search from the rotation pointer
@@ -116,18 +138,64 @@ module nh_qmgr_rd
 
   assign alloc_slot = alloc_ptr_r + free_offset;
 
-  // AR arbitration alternates between fetches and nh_csr when both wait. The
-  // skid buffer keeps arready away from the request handshakes.
-  assign pick_fetch = i_fetch_valid && (!i_ctrl_rd_req_valid || fetch_first_r);
-  assign ar_load = active_r && ar_room && free_found && (i_fetch_valid || i_ctrl_rd_req_valid);
+  // AR arbitration is round-robin over the three readers: the first waiting
+  // one after the last served, in the order fetch, nh_csr, list. The skid
+  // buffer keeps arready away from the request handshakes.
+  assign list_valid = LIST_READS && i_list_req_valid;
+  assign reader_req[READER_FETCH] = i_fetch_valid;
+  assign reader_req[READER_CSR] = i_ctrl_rd_req_valid;
+  assign reader_req[READER_LIST] = list_valid;
+
+  always_comb begin
+    reader_pick = '0;
+    pick_reader = READER_W'(READER_LIST);
+    unique case (last_reader_r)
+      READER_W'(READER_FETCH): begin
+        if (reader_req[READER_CSR]) begin
+          pick_reader = READER_W'(READER_CSR);
+        end else if (reader_req[READER_LIST]) begin
+          pick_reader = READER_W'(READER_LIST);
+        end else begin
+          pick_reader = READER_W'(READER_FETCH);
+        end
+      end
+      READER_W'(READER_CSR): begin
+        if (reader_req[READER_LIST]) begin
+          pick_reader = READER_W'(READER_LIST);
+        end else if (reader_req[READER_FETCH]) begin
+          pick_reader = READER_W'(READER_FETCH);
+        end else begin
+          pick_reader = READER_W'(READER_CSR);
+        end
+      end
+      default: begin
+        if (reader_req[READER_FETCH]) begin
+          pick_reader = READER_W'(READER_FETCH);
+        end else if (reader_req[READER_CSR]) begin
+          pick_reader = READER_W'(READER_CSR);
+        end else begin
+          pick_reader = READER_W'(READER_LIST);
+        end
+      end
+    endcase
+    reader_pick[pick_reader] = reader_req[pick_reader];
+  end
+
+  assign pick_fetch = reader_pick[READER_FETCH];
+  assign pick_list = reader_pick[READER_LIST];
+  assign ar_load = active_r && ar_room && free_found && reader_req != '0;
   assign o_fetch_ready = ar_load && pick_fetch;
-  assign o_ctrl_rd_req_ready = ar_load && !pick_fetch;
+  assign o_ctrl_rd_req_ready = ar_load && reader_pick[READER_CSR];
+  assign o_list_req_ready = ar_load && pick_list;
 
   always_comb begin
     ar_in.id = {slot_gen[alloc_slot], alloc_slot};
     if (pick_fetch) begin
       ar_in.addr = i_fetch_addr;
       ar_in.len  = 8'd1;
+    end else if (pick_list) begin
+      ar_in.addr = i_list_req.addr;
+      ar_in.len  = i_list_req.len;
     end else begin
       ar_in.addr = i_ctrl_rd_req.addr;
       ar_in.len  = i_ctrl_rd_req.len;
@@ -145,13 +213,11 @@ module nh_qmgr_rd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fetch_first_r <= 1'b0;
+      last_reader_r <= READER_W'(READER_LIST);
       alloc_ptr_r   <= '0;
     end else if (ar_load) begin
-      alloc_ptr_r <= alloc_slot + 1'b1;
-      if (i_fetch_valid && i_ctrl_rd_req_valid) begin
-        fetch_first_r <= !pick_fetch;
-      end
+      alloc_ptr_r   <= alloc_slot + 1'b1;
+      last_reader_r <= pick_reader;
     end
   end
 
@@ -178,7 +244,13 @@ module nh_qmgr_rd
     end else begin
       if (ar_load) begin
         owner_fetch_r[alloc_slot] <= pick_fetch;
-        owner_tag_r[alloc_slot]   <= pick_fetch ? CTRL_TAG_W'(i_fetch_queue) : i_ctrl_rd_req.tag;
+        if (pick_fetch) begin
+          owner_tag_r[alloc_slot] <= CTRL_TAG_W'(i_fetch_queue);
+        end else if (pick_list) begin
+          owner_tag_r[alloc_slot] <= i_list_req.tag;
+        end else begin
+          owner_tag_r[alloc_slot] <= i_ctrl_rd_req.tag;
+        end
         second_beat_r[alloc_slot] <= 1'b0;
         fetch_error_r[alloc_slot] <= 1'b0;
       end
@@ -187,6 +259,24 @@ module nh_qmgr_rd
         fetch_error_r[r_slot] <= fetch_error_r[r_slot] || r_resp_r[1];
       end
     end
+  end
+
+  // Without the list port no slot is a list read's, also in a proof that
+  // starts from any state
+  if (LIST_READS) begin : g_list_owner
+    logic [RD_SLOTS-1:0] owner_list_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        owner_list_r <= '0;
+      end else if (ar_load) begin
+        owner_list_r[alloc_slot] <= pick_list;
+      end
+    end
+
+    assign owner_list = owner_list_r;
+  end else begin : g_no_list_owner
+    assign owner_list = '0;
   end
 
   assign o_m_ctrl_arid = ar_out.id;
@@ -245,13 +335,17 @@ module nh_qmgr_rd
   // Dropped bursts count once, on their last beat
   assign o_late = r_valid_r && !r_match && r_last_r;
 
-  // Beats for nh_csr, or its timeout beat
+  // Beats for nh_csr and nh_pf, or a timeout beat. Both readers share the
+  // beat register, and each has its own valid.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_valid_r <= 1'b0;
+      list_rsp_valid_r <= 1'b0;
     end else begin
-      rsp_valid_r <= (r_valid_r && r_match && !owner_fetch_r[r_slot])
-          || (retire_valid && !owner_fetch_r[retire_slot]);
+      rsp_valid_r <= (r_valid_r && r_match && !owner_fetch_r[r_slot] && !owner_list[r_slot])
+          || (retire_valid && !owner_fetch_r[retire_slot] && !owner_list[retire_slot]);
+      list_rsp_valid_r <= (r_valid_r && r_match && owner_list[r_slot])
+          || (retire_valid && owner_list[retire_slot]);
     end
   end
 
@@ -271,6 +365,8 @@ module nh_qmgr_rd
 
   assign o_ctrl_rd_rsp_valid = rsp_valid_r;
   assign o_ctrl_rd_rsp = rsp_r;
+  assign o_list_rsp_valid = list_rsp_valid_r;
+  assign o_list_rsp = rsp_r;
 
   // Fetch beats and ends
   always_comb begin
@@ -322,6 +418,30 @@ module nh_qmgr_rd
   ))
   else $error("nh_qmgr_rd: fetch request changed before it was accepted");
 
+  a_list_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      list_valid && !o_list_req_ready |=> i_list_req_valid && $stable(
+      i_list_req
+  ))
+  else $error("nh_qmgr_rd: list request changed before it was accepted");
+
+  a_list_req_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      list_valid |-> i_list_req.len < 8'd16 && i_list_req.addr[4:0] == '0
+      && {1'b0, i_list_req.addr[11:5]} + {1'b0, i_list_req.len[6:0]} < 8'd128)
+  else $error("nh_qmgr_rd: list read longer than 16 beats, unaligned or across 4 KiB");
+
+  a_one_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) $onehot0(
+      reader_pick
+  ) && (reader_pick != '0) == (reader_req != '0) && (reader_pick & ~reader_req) == '0)
+  else $error("nh_qmgr_rd: read arbitration picked other than one waiting reader");
+
+  a_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      (owner_fetch_r & owner_list & slot_busy) == '0)
+  else $error("nh_qmgr_rd: slot owned by a fetch and a list read at once");
+
   a_csr_req_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
       i_ctrl_rd_req_valid |-> i_ctrl_rd_req.len < 8'd16 && i_ctrl_rd_req.addr[4:0] == '0)
@@ -337,7 +457,7 @@ module nh_qmgr_rd
 
   a_no_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n && reset_seen |=> !o_m_ctrl_arvalid && !o_m_ctrl_rready
-      && !o_ctrl_rd_rsp_valid)
+      && !o_ctrl_rd_rsp_valid && !o_list_rsp_valid && !o_list_req_ready)
   else $error("nh_qmgr_rd: valid or ready high in reset");
 `endif
 
