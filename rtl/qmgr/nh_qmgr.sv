@@ -1,7 +1,8 @@
 // Queue manager. Each of the eight rings keeps one fetched descriptor in a
 // holding register (nh_qmgr_ring), and queues with one ready take turns in
 // nh_qmgr_disp, which checks each job, gives it a job slot (nh_qmgr_slots) and
-// sends it to nh_csr, rejected jobs too, so that they complete in order.
+// sends it to nh_csr, rejected jobs too, so that they complete in order. A
+// PREFETCH that passes goes to nh_pf and its slot is marked done here.
 // Invalidate commands wait for their queue to drain and run in nh_qmgr_cmd.
 // This module keeps the per-queue counts, pause and reset, and merges the
 // error events.
@@ -79,6 +80,19 @@ module nh_qmgr
     output logic         o_ctrl_rd_rsp_valid,
     output ctrl_rd_rsp_t o_ctrl_rd_rsp,
 
+    // PREFETCH hand-off, drops and list reads of nh_pf
+    output logic                          o_pf_cmd_valid,
+    output pf_cmd_t                       o_pf_cmd,
+    output logic         [NUM_QUEUES-1:0] o_pf_drop_queue,
+    input  logic         [NUM_QUEUES-1:0] i_ways_write,
+    input  logic                          i_commit_valid,
+    input  logic         [   TABLE_W-1:0] i_commit_table,
+    input  logic                          i_list_req_valid,
+    output logic                          o_list_req_ready,
+    input  ctrl_rd_req_t                  i_list_req,
+    output logic                          o_list_rsp_valid,
+    output ctrl_rd_rsp_t                  o_list_rsp,
+
     // Job outcome
     input job_end_t  [NUM_JOB_SLOTS-1:0]              i_csr_job_end,
     input logic      [NUM_JOB_SLOTS-1:0][COUNT_W-1:0] i_agen_skipped,
@@ -148,6 +162,21 @@ module nh_qmgr
   logic        [NUM_JOB_SLOTS-1:0][              3:0] slot_opcode;
   logic        [NUM_JOB_SLOTS-1:0]                    slot_reject;
   err_reason_e [NUM_JOB_SLOTS-1:0]                    slot_reason;
+  logic                                               slot_abort_valid;
+  logic        [   JOB_SLOT_W-1:0]                    slot_abort;
+
+  // PREFETCH slots, which nh_csr, nh_fin and nh_out never see
+  logic        [NUM_JOB_SLOTS-1:0]                    slot_pf_r;
+  logic        [NUM_JOB_SLOTS-1:0]                    pf_done_r;
+  logic                                               pf_done_found;
+  logic        [   JOB_SLOT_W-1:0]                    pf_done_slot;
+  logic        [NUM_JOB_SLOTS-1:0]                    pf_done_onehot;
+  logic                                               pf_done_take;
+  logic                                               done_valid;
+  job_done_t                                          done;
+  job_end_t    [NUM_JOB_SLOTS-1:0]                    cpl_job_end;
+  logic        [NUM_JOB_SLOTS-1:0][      COUNT_W-1:0] cpl_skipped;
+  fin_job_t    [NUM_JOB_SLOTS-1:0]                    cpl_fin_job;
 
   // Commands and completion
   logic                                               cmd_idle;
@@ -243,7 +272,9 @@ module nh_qmgr
   );
 
   // Control reads
-  nh_qmgr_rd u_rd (
+  nh_qmgr_rd #(
+      .LIST_READS(1'b1)
+  ) u_rd (
       .i_clk,
       .i_rst_n,
       .o_m_ctrl_arvalid,
@@ -265,6 +296,11 @@ module nh_qmgr
       .i_ctrl_rd_req,
       .o_ctrl_rd_rsp_valid,
       .o_ctrl_rd_rsp,
+      .i_list_req_valid,
+      .o_list_req_ready,
+      .i_list_req,
+      .o_list_rsp_valid,
+      .o_list_rsp,
       .i_fetch_valid      (fetch_valid),
       .o_fetch_ready      (fetch_ready),
       .i_fetch_queue      (fetch_queue),
@@ -289,6 +325,10 @@ module nh_qmgr
       .i_hold_reason (hold_reason),
       .i_hold_is_cmd (hold_is_cmd),
       .i_cache_ways  (queue_ways),
+      .i_abort_req   (abort_req),
+      .i_ways_write,
+      .i_commit_valid,
+      .i_commit_table,
       .i_slot_found  (slot_found),
       .i_free_slot   (free_slot),
       .o_take_job    (take_job),
@@ -308,6 +348,8 @@ module nh_qmgr
       .o_slot_opcode (slot_opcode),
       .o_slot_reject (slot_reject),
       .o_slot_reason (slot_reason),
+      .o_pf_cmd_valid,
+      .o_pf_cmd,
       .o_reject_valid(reject_valid),
       .i_reject_ready(err_load),
       .o_reject_event(reject_event)
@@ -329,8 +371,8 @@ module nh_qmgr
       .i_retire     (job_retire),
       .i_retire_slot(job_retire_slot),
       .i_abort_req  (abort_req),
-      .o_abort_valid,
-      .o_abort_slot,
+      .o_abort_valid(slot_abort_valid),
+      .o_abort_slot (slot_abort),
       .o_busy       (slot_busy),
       .o_sent       (slot_sent)
   );
@@ -383,11 +425,11 @@ module nh_qmgr
       .i_slot_opcode    (slot_opcode),
       .i_slot_reject    (slot_reject),
       .i_slot_reason    (slot_reason),
-      .i_csr_job_end,
-      .i_agen_skipped,
-      .i_fin_job,
-      .i_job_done_valid,
-      .i_job_done,
+      .i_csr_job_end    (cpl_job_end),
+      .i_agen_skipped   (cpl_skipped),
+      .i_fin_job        (cpl_fin_job),
+      .i_job_done_valid (done_valid),
+      .i_job_done       (done),
       .i_cmd_valid      (cmd_valid),
       .o_cmd_ready      (cmd_ready),
       .i_cmd_queue      (cmd_queue),
@@ -406,6 +448,70 @@ module nh_qmgr
       .o_late           (late_wr),
       .i_late_hold      (late_wr_hold_r)
   );
+
+  // PREFETCH slots
+  //
+  // A PREFETCH that passed has no job in nh_csr, so its slot takes no abort,
+  // its record fields read as zero and its done is made here. The done waits
+  // for a cycle in which nh_out reports none, at least one cycle after the
+  // slot was pushed, so nh_qmgr_cpl sees it after the push.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_pf_r <= '0;
+      pf_done_r <= '0;
+    end else begin
+      if (o_job_start_valid) begin
+        slot_pf_r[o_job_start_slot] <= o_pf_cmd_valid;
+      end
+      if (o_pf_cmd_valid) begin
+        pf_done_r[o_job_start_slot] <= 1'b1;
+      end
+      if (pf_done_take) begin
+        pf_done_r[pf_done_slot] <= 1'b0;
+      end
+    end
+  end
+
+  nh_find_first #(
+      .N(NUM_JOB_SLOTS)
+  ) u_pf_done (
+      .i_vec   (pf_done_r),
+      .o_found (pf_done_found),
+      .o_idx   (pf_done_slot),
+      .o_onehot(pf_done_onehot)
+  );
+
+  assign pf_done_take = pf_done_found && !i_job_done_valid;
+  assign done_valid   = i_job_done_valid || pf_done_take;
+
+  always_comb begin
+    done = i_job_done;
+    if (!i_job_done_valid) begin
+      done = '0;
+      done.slot = pf_done_slot;
+      done.write_reason = ERR_NONE;
+    end
+    for (int slot = 0; slot < NUM_JOB_SLOTS; slot++) begin
+      cpl_job_end[slot] = i_csr_job_end[slot];
+      cpl_skipped[slot] = i_agen_skipped[slot];
+      cpl_fin_job[slot] = i_fin_job[slot];
+      if (slot_pf_r[slot]) begin
+        cpl_job_end[slot] = '0;
+        cpl_job_end[slot].status = STATUS_OK;
+        cpl_job_end[slot].reason = ERR_NONE;
+        cpl_skipped[slot] = '0;
+        cpl_fin_job[slot] = '0;
+        cpl_fin_job[slot].first_reason = ERR_NONE;
+      end
+    end
+  end
+
+  assign o_abort_valid = slot_abort_valid && !slot_pf_r[slot_abort];
+  assign o_abort_slot = slot_abort;
+
+  // An abort or reset drops the queue's PREFETCH commands in nh_pf in the
+  // same cycle it reaches the job slots
+  assign o_pf_drop_queue = abort_req;
 
   // Per-queue state
   always_ff @(posedge i_clk) begin
@@ -506,6 +612,9 @@ module nh_qmgr
     end
   end
 
+  logic unused_pf;
+  assign unused_pf = ^pf_done_onehot;
+
 `ifndef SYNTHESIS
   // A simulator may see a clock edge before reset is applied, so the checks
   // start with the first reset edge
@@ -532,6 +641,26 @@ module nh_qmgr
       32'(jobs_r[5]) + 32'(jobs_r[6]) + 32'(jobs_r[7]))
   else $error("nh_qmgr: busy job slots and per-queue job counts disagree");
 
+  a_job_done_not_pf :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      i_job_done_valid |-> !slot_pf_r[i_job_done.slot])
+  else $error("nh_qmgr: job done from nh_out for PREFETCH slot %0d", i_job_done.slot);
+
+  a_pf_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      pf_done_take |-> slot_busy[pf_done_slot] && slot_sent[pf_done_slot] && slot_pf_r[pf_done_slot])
+  else $error("nh_qmgr: PREFETCH done for slot %0d, which holds no PREFETCH", pf_done_slot);
+
+  a_pf_no_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      o_abort_valid |-> !slot_pf_r[o_abort_slot])
+  else $error("nh_qmgr: abort sent to nh_csr for a PREFETCH slot");
+
+  a_pf_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      o_pf_cmd_valid |-> o_job_start_valid && !pf_done_r[o_job_start_slot])
+  else $error("nh_qmgr: PREFETCH handed off outside a job start");
+
   a_late_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) late_rd_r != '1 && late_wr_r != '1)
   else $error("nh_qmgr: late response count about to wrap");
@@ -552,7 +681,7 @@ module nh_qmgr
   a_no_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n && reset_seen |=> !o_dispatch_valid && !o_tdesc_req_valid
       && !o_inv_valid && !o_abort_valid && !o_err_valid && !o_job_start_valid
-      && !o_ctrl_rd_req_ready)
+      && !o_ctrl_rd_req_ready && !o_pf_cmd_valid && !o_list_req_ready && !o_list_rsp_valid)
   else $error("nh_qmgr: valid or ready high in reset");
 `endif
 

@@ -1,8 +1,10 @@
 // Dispatch. Queues with a descriptor ready are served by weighted round-robin,
 // one job or command at a time. A job takes a free job slot, looks up its
 // table, is checked against its fields and the table, and goes to nh_csr with
-// its verdict, so rejected jobs complete in order with the rest. A rejection
-// is also held as an error event until the error register takes it.
+// its verdict, so rejected jobs complete in order with the rest. A PREFETCH
+// takes the same path, but once it passes it is handed to nh_pf instead of
+// nh_csr and its slot completes on its own. A rejection is also held as an
+// error event until the error register takes it.
 module nh_qmgr_disp
   import nh_pkg::*;
   import nh_qmgr_pkg::*;
@@ -17,6 +19,12 @@ module nh_qmgr_disp
     input err_reason_e [NUM_QUEUES-1:0]                   i_hold_reason,
     input logic        [NUM_QUEUES-1:0]                   i_hold_is_cmd,
     input logic        [NUM_QUEUES-1:0][  CACHE_WAYS-1:0] i_cache_ways,
+
+    // Events that make a PREFETCH snapshot stale
+    input logic [NUM_QUEUES-1:0] i_abort_req,
+    input logic [NUM_QUEUES-1:0] i_ways_write,
+    input logic                  i_commit_valid,
+    input logic [   TABLE_W-1:0] i_commit_table,
 
     // Grant
     input  logic                  i_slot_found,
@@ -42,6 +50,10 @@ module nh_qmgr_disp
     output logic        [NUM_JOB_SLOTS-1:0][3:0] o_slot_opcode,
     output logic        [NUM_JOB_SLOTS-1:0]      o_slot_reject,
     output err_reason_e [NUM_JOB_SLOTS-1:0]      o_slot_reason,
+
+    // Hand-off of a PREFETCH that passed, in the cycle of its job start
+    output logic    o_pf_cmd_valid,
+    output pf_cmd_t o_pf_cmd,
 
     // Rejection events
     output logic       o_reject_valid,
@@ -81,6 +93,13 @@ module nh_qmgr_disp
   logic                                 reject_pend_r;
   err_event_t                           reject_event_r;
   logic                                 reject_load;
+  logic                                 is_prefetch;
+  logic                                 list_bad;
+  logic                                 pf_send_r;
+  pf_cmd_t                              pf_cmd_r;
+  logic                                 snapped_r;
+  logic                                 pf_stale_r;
+  logic                                 stale_now;
 
   // Dispatch arbitration
   nh_wrr_arb #(
@@ -113,14 +132,24 @@ module nh_qmgr_disp
   assign delta_bad = disp_desc_r.delta
       && (code_w_e'(disp_desc_r.code_w) == CODE_INVALID || disp_desc_r.bases_addr[1:0] != '0);
 
+  // A PREFETCH uses only TABLE, IDX64, JOB_TAG, COUNT and LIST, and its only
+  // field check is the alignment of LIST (words 4 and 5, where a job keeps
+  // INDICES)
+  assign is_prefetch = disp_desc_r.opcode == OP_PREFETCH;
+  assign list_bad = (disp_desc_r.indices_addr[2:0] & elem_mask) != '0;
+
   always_ff @(posedge i_clk) begin
-    field_bad_r <= disp_desc_r.opcode != OP_JOB || disp_desc_r.out_fmt == 2'd3
-        || (disp_desc_r.offsets_addr[2:0] & elem_mask) != '0
-        || (disp_desc_r.indices_addr[2:0] & index_mask) != '0 || delta_bad
-        || (disp_desc_r.pool == POOL_WSUM && disp_desc_r.weights_addr[1:0] != '0)
-        || (disp_desc_r.dest == DEST_MEM
-            && (disp_desc_r.out_base[1:0] != '0 || disp_desc_r.out_stride[1:0] != '0));
-    no_weights_r <= disp_desc_r.pool == POOL_WSUM && !disp_desc_r.has_weights;
+    if (is_prefetch) begin
+      field_bad_r <= list_bad;
+    end else begin
+      field_bad_r <= disp_desc_r.opcode != OP_JOB || disp_desc_r.out_fmt == 2'd3
+          || (disp_desc_r.offsets_addr[2:0] & elem_mask) != '0
+          || (disp_desc_r.indices_addr[2:0] & index_mask) != '0 || delta_bad
+          || (disp_desc_r.pool == POOL_WSUM && disp_desc_r.weights_addr[1:0] != '0)
+          || (disp_desc_r.dest == DEST_MEM
+              && (disp_desc_r.out_base[1:0] != '0 || disp_desc_r.out_stride[1:0] != '0));
+    end
+    no_weights_r <= !is_prefetch && disp_desc_r.pool == POOL_WSUM && !disp_desc_r.has_weights;
 
     // Bag count times stride in two 16-bit halves, summed the cycle after
     row_span_lo_r <= last_bag * disp_desc_r.out_stride[15:0];
@@ -132,7 +161,7 @@ module nh_qmgr_disp
   // Size checks need the table's dimension and are skipped when the lookup failed
   assign out_row_bytes = (disp_desc_r.out_fmt == OUT_FP32)
       ? {tdesc_rsp_r.desc.dim, 2'b00} : {1'b0, tdesc_rsp_r.desc.dim, 1'b0};
-  assign size_bad = disp_desc_r.dest == DEST_MEM && tdesc_rsp_r.ok
+  assign size_bad = !is_prefetch && disp_desc_r.dest == DEST_MEM && tdesc_rsp_r.ok
       && (disp_desc_r.out_stride < OUT_STRIDE_W'(out_row_bytes)
           || (disp_desc_r.num_bags != '0
               && last_row_start_r + (ADDR_W + 2)'(out_row_bytes) > (ADDR_W + 2)'(1) << ADDR_W));
@@ -182,7 +211,7 @@ module nh_qmgr_disp
           end
         end
         DISP_SEND: begin
-          if (i_dispatch_ready) begin
+          if (pf_send_r || i_dispatch_ready) begin
             disp_state_r <= DISP_IDLE;
           end
         end
@@ -221,19 +250,65 @@ module nh_qmgr_disp
       ctx_r[disp_slot_r] <= job_ctx_from_desc(
           disp_queue_r, disp_ways_r, disp_desc_r, tdesc_rsp_r.desc
       );
+      pf_cmd_r.queue <= disp_queue_r;
+      pf_cmd_r.tag <= disp_desc_r.tag;
+      pf_cmd_r.table_id <= disp_desc_r.table_id;
+      pf_cmd_r.tdesc <= tdesc_rsp_r.desc;
+      pf_cmd_r.idx64 <= disp_desc_r.idx64;
+      pf_cmd_r.list_addr <= disp_desc_r.indices_addr;
+      pf_cmd_r.count <= disp_desc_r.num_bags;
+      pf_cmd_r.cache_ways <= disp_ways_r;
+      pf_cmd_r.dropped <= 1'b0;
+    end
+  end
+
+  // PREFETCH staleness. A CACHE_WAYS write or a commit of the table is marked
+  // from the cycle after the snapshot, since a pulse in the snapshot cycle
+  // means the snapshot already holds the new value. An abort or reset of the
+  // queue counts from the take, so a command caught anywhere in dispatch is
+  // dropped. The hand-off cycle itself is included through stale_now.
+  assign stale_now = i_abort_req[disp_queue_r] || snapped_r && (i_ways_write[disp_queue_r]
+      || i_commit_valid && i_commit_table == disp_desc_r.table_id);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pf_send_r  <= 1'b0;
+      snapped_r  <= 1'b0;
+      pf_stale_r <= 1'b0;
+    end else begin
+      if (o_take_job) begin
+        snapped_r  <= 1'b0;
+        pf_stale_r <= i_abort_req[o_grant_queue];
+      end else if (disp_state_r != DISP_IDLE) begin
+        pf_stale_r <= pf_stale_r || stale_now;
+        if (o_tdesc_req_valid && i_tdesc_req_ready) begin
+          snapped_r <= 1'b1;
+        end
+      end
+      if (disp_state_r == DISP_CHECK) begin
+        pf_send_r <= is_prefetch && !check_reject;
+      end
     end
   end
 
   assign o_tdesc_req_valid = disp_state_r == DISP_LOOKUP;
   assign o_tdesc_req_table = disp_desc_r.table_id;
-  assign o_dispatch_valid = disp_state_r == DISP_SEND;
+  // A PREFETCH that passed starts its slot without nh_csr. Its completion
+  // record goes through the job path with zero counts.
+  assign o_dispatch_valid = disp_state_r == DISP_SEND && !pf_send_r;
   assign o_dispatch = dispatch_r;
-  assign o_job_start_valid = disp_state_r == DISP_SEND && i_dispatch_ready;
+  assign o_job_start_valid = disp_state_r == DISP_SEND && (pf_send_r || i_dispatch_ready);
+  assign o_pf_cmd_valid = disp_state_r == DISP_SEND && pf_send_r;
   assign o_job_start_slot = dispatch_r.slot;
   assign o_job_ctx = ctx_r;
   assign o_slot_opcode = slot_opcode_r;
   assign o_slot_reject = slot_reject_r;
   assign o_slot_reason = slot_reason_r;
+
+  always_comb begin
+    o_pf_cmd = pf_cmd_r;
+    o_pf_cmd.dropped = pf_stale_r || stale_now;
+  end
 
   // Rejection event, one at a time. A second rejection waits in DISP_CHECK.
   assign reject_load = disp_state_r == DISP_CHECK && check_reject && !reject_pend_r;
@@ -310,6 +385,28 @@ module nh_qmgr_disp
       disp_ways_r
   ))
   else $error("nh_qmgr_disp: job context missed its CACHE_WAYS snapshot");
+
+  a_pf_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      o_pf_cmd_valid |-> o_job_start_valid && !o_dispatch_valid && !dispatch_r.reject
+      && slot_opcode_r[dispatch_r.slot] == OP_PREFETCH)
+  else $error("nh_qmgr_disp: PREFETCH handed off without passing its checks");
+
+  a_pf_rejected_to_csr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      disp_state_r == DISP_SEND && dispatch_r.reject |-> !pf_send_r && o_dispatch_valid)
+  else $error("nh_qmgr_disp: rejected PREFETCH kept from nh_csr");
+
+  a_pf_snapshot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      o_pf_cmd_valid |-> o_pf_cmd.cache_ways == disp_ways_r && o_pf_cmd.tdesc == tdesc_rsp_r.desc
+      && o_pf_cmd.queue == disp_queue_r)
+  else $error("nh_qmgr_disp: PREFETCH handed off with another snapshot");
+
+  a_pf_abort_marks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      o_pf_cmd_valid && i_abort_req[o_pf_cmd.queue] |-> o_pf_cmd.dropped)
+  else $error("nh_qmgr_disp: PREFETCH handed off unmarked in the cycle of an abort");
 
   a_ways_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
