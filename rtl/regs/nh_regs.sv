@@ -5,6 +5,8 @@
 // address is decoded in the cycle it is accepted and the data leaves on the
 // next. A table commit holds the write response until the descriptor is in its
 // RAM, and a read of the error-log head waits until the head record is loaded.
+// A CACHE_WAYS write and a table commit each raise a pulse for nh_pf in the
+// first cycle in which a dispatch reads the new value.
 module nh_regs
   import nh_pkg::*;
 (
@@ -39,6 +41,11 @@ module nh_regs
     input  queue_status_t [NUM_QUEUES-1:0] i_queue_status,
     input  logic          [NUM_QUEUES-1:0] i_cpl_event,
 
+    // Snapshot changes for the PREFETCH drops
+    output logic [NUM_QUEUES-1:0] o_ways_write,
+    output logic                  o_commit_valid,
+    output logic [   TABLE_W-1:0] o_commit_table,
+
     // Table descriptor lookup
     input  logic                     i_tdesc_req_valid,
     output logic                     o_tdesc_req_ready,
@@ -61,9 +68,11 @@ module nh_regs
 
     // Status
     input logic i_cache_ready,
+    input logic i_pf_busy,
 
-    // Cache lookup outcomes
+    // Cache lookup outcomes and prefetch counts
     input lookup_count_t [CACHE_BANKS-1:0] i_lookup_count,
+    input pf_count_t                       i_pf_count,
 
     output logic [NUM_QUEUES-1:0] o_irq
 );
@@ -95,6 +104,8 @@ module nh_regs
   localparam logic [15:0] REG_ERR_COUNT = 16'h0100;
   localparam logic [15:0] REG_ECC_COUNT = 16'h0180;
   localparam logic [15:0] REG_CACHE_COUNT = 16'h0200;
+  localparam logic [15:0] REG_PF_COUNT = 16'h0240;
+  localparam int PF_COUNTERS = 6;
   localparam logic [15:0] REG_QUEUE = 16'h1000;
 
   // Queue register offsets within a queue's 64 bytes
@@ -166,6 +177,7 @@ module nh_regs
   logic [NUM_QUEUES-1:0] reset_r;
   logic [NUM_QUEUES-1:0] resetting_prev_r;
   logic [NUM_QUEUES-1:0][CACHE_WAYS-1:0] cache_ways_r;
+  logic [NUM_QUEUES-1:0] ways_write_r;
 
   // Sub-blocks
   logic commit_start;
@@ -198,6 +210,8 @@ module nh_regs
   logic [NUM_QUEUES-1:0] clear_cache_miss;
   logic [NUM_QUEUES-1:0][COUNT_W-1:0] cache_hit;
   logic [NUM_QUEUES-1:0][COUNT_W-1:0] cache_miss;
+  logic [PF_COUNTERS-1:0] clear_pf;
+  logic [PF_COUNTERS-1:0][COUNT_W-1:0] pf_count;
 
   // Decoded write
   logic [15:0] waddr;
@@ -239,6 +253,7 @@ module nh_regs
         [REG_ERR_COUNT : REG_ERR_COUNT + 16'h007C]: write_ok = 1'b1;
         [REG_ECC_COUNT : REG_ECC_COUNT + 16'(8 * NUM_RAMS - 4)]: write_ok = 1'b1;
         [REG_CACHE_COUNT : REG_CACHE_COUNT + 16'(8 * NUM_QUEUES - 4)]: write_ok = 1'b1;
+        [REG_PF_COUNT : REG_PF_COUNT + 16'(4 * PF_COUNTERS - 4)]: write_ok = 1'b1;
         default: write_ok = 1'b0;
       endcase
     end
@@ -358,9 +373,11 @@ module nh_regs
       reset_r <= '0;
       resetting_prev_r <= '0;
       cache_ways_r <= {NUM_QUEUES{CACHE_WAYS'('1)}};
+      ways_write_r <= '0;
     end else begin
       abort_r <= '0;
       reset_r <= '0;
+      ways_write_r <= '0;
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
         resetting_prev_r[queue] <= i_queue_status[queue].resetting;
         if (i_cpl_event[queue]) begin
@@ -392,7 +409,10 @@ module nh_regs
             reset_r[wq]  <= wdata[3];
           end
           Q_IRQ_EN: irq_en_r[wq] <= wdata[0];
-          Q_CACHE_WAYS: cache_ways_r[wq] <= wdata[CACHE_WAYS-1:0];
+          Q_CACHE_WAYS: begin
+            cache_ways_r[wq] <= wdata[CACHE_WAYS-1:0];
+            ways_write_r[wq] <= 1'b1;
+          end
           Q_IRQ_STATUS: begin
             if (wdata[0] && !i_cpl_event[wq]) begin
               irq_status_r[wq] <= 1'b0;
@@ -419,6 +439,8 @@ module nh_regs
     end
   end
 
+  // The pulse comes with the new value and with the write response
+  assign o_ways_write = ways_write_r;
   assign o_queue_abort = abort_r;
   assign o_queue_reset = reset_r;
   assign o_irq = irq_status_r & irq_en_r;
@@ -450,6 +472,8 @@ module nh_regs
       .i_commit_desc(staged_r),
       .o_commit_done(commit_done),
       .o_commit_ok(commit_ok),
+      .o_commit_pulse(o_commit_valid),
+      .o_commit_pulse_table(o_commit_table),
       .i_req_valid(i_tdesc_req_valid),
       .o_req_ready(o_tdesc_req_ready),
       .i_req_table(i_tdesc_req_table),
@@ -546,6 +570,23 @@ module nh_regs
       .o_miss      (cache_miss)
   );
 
+  // Prefetch counters
+  always_comb begin
+    clear_pf = '0;
+    if (write_fire && write_ok && !wq_hit && waddr[15:5] == REG_PF_COUNT[15:5]
+        && waddr[4:2] < 3'(PF_COUNTERS)) begin
+      clear_pf[waddr[4:2]] = 1'b1;
+    end
+  end
+
+  nh_regs_pf u_pf_count (
+      .i_clk,
+      .i_rst_n,
+      .i_pf_count,
+      .i_clear(clear_pf),
+      .o_count(pf_count)
+  );
+
   // Read decode
   logic [15:0] raddr;
   logic rq_hit;
@@ -607,7 +648,7 @@ module nh_regs
       unique case (raddr) inside
         REG_ID: read_value = ID_VALUE;
         REG_VERSION: read_value = VERSION_VALUE;
-        REG_STATUS: read_value = {31'b0, i_cache_ready};
+        REG_STATUS: read_value = {30'b0, i_pf_busy, i_cache_ready};
         REG_WDOG_CTRL: read_value = 32'(wdog_ctrl_r);
         REG_WDOG_RD0: read_value = 32'(wdog_rd0_r);
         REG_WDOG_RD1: read_value = 32'(wdog_rd1_r);
@@ -637,6 +678,7 @@ module nh_regs
         [REG_ECC_COUNT : REG_ECC_COUNT + 16'(8 * NUM_RAMS - 4)]: read_value = ecc_read;
         [REG_CACHE_COUNT : REG_CACHE_COUNT + 16'(8 * NUM_QUEUES - 4)]:
         read_value = raddr[2] ? cache_miss[raddr[5:3]] : cache_hit[raddr[5:3]];
+        [REG_PF_COUNT : REG_PF_COUNT + 16'(4 * PF_COUNTERS - 4)]: read_value = pf_count[raddr[4:2]];
         default: read_hit = 1'b0;
       endcase
     end
@@ -689,6 +731,14 @@ module nh_regs
       cache_ways_r
   ))
   else $error("CACHE_WAYS changed without a write to it");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ways_write_r != '0 |-> o_s_axil_bvalid)
+  else $error("CACHE_WAYS pulse without its write response");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_wait_r |-> !o_s_axil_bvalid)
+  else $error("commit response sent before its pulse");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_wait_r && commit_done |-> $past(
+      o_commit_valid, 2
+  ))
+  else $error("commit finished without its pulse");
 `endif
 
 endmodule

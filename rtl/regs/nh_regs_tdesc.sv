@@ -4,7 +4,9 @@
 // product needs its own stage) and then writes it with its check bits. The
 // valid bit of every table lives in flops, so an unwritten table is rejected
 // without reading the RAM. Lookups read the RAM, decode in a separate stage and
-// answer three cycles after they are accepted; commits take the RAM first.
+// answer three cycles after they are accepted. While a commit runs no lookup is
+// taken, so the commit pulse in its first cycle splits the lookups cleanly
+// into those of the old descriptor and those of the new one.
 module nh_regs_tdesc
   import nh_pkg::*;
   import nh_secded_pkg::*;
@@ -19,6 +21,8 @@ module nh_regs_tdesc
     input  table_desc_t               i_commit_desc,
     output logic                      o_commit_done,
     output logic                      o_commit_ok,
+    output logic                      o_commit_pulse,
+    output logic        [TABLE_W-1:0] o_commit_pulse_table,
 
     // Lookup from nh_qmgr
     input  logic                     i_req_valid,
@@ -71,8 +75,6 @@ module nh_regs_tdesc
   logic [TABLE_W-1:0] lookup_table_s1_r;
   logic [TABLE_W-1:0] lookup_table_s2_r;
   logic lookup_valid_s2_r;
-  logic lookup_renewed_s2_r;
-  logic commit_hits_s2;
   logic [CODE_W-1:0] lookup_code_r;
   table_desc_t dec_desc;
   logic dec_single;
@@ -129,9 +131,15 @@ module nh_regs_tdesc
   end
 
   assign o_commit_done = (commit_state_r == COMMIT_WRITE);
-  assign o_commit_ok   = commit_ok_r;
+  assign o_commit_ok = commit_ok_r;
 
-  // Valid bits
+  // Every lookup taken from this cycle on sees the commit
+  assign o_commit_pulse = (commit_state_r == COMMIT_PRODUCT);
+  assign o_commit_pulse_table = commit_table_r;
+
+  // Valid bits. A lookup of a table's old word has decoded before the commit
+  // of that table writes, because no lookup is taken while a commit runs, so
+  // the commit's valid bit always lands last.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
@@ -139,21 +147,17 @@ module nh_regs_tdesc
       if (commit_state_r == COMMIT_WRITE) begin
         valid_r[commit_table_r] <= commit_ok_r;
       end
-      if (lookup_valid_s2_r && dec_double && !lookup_renewed_s2_r && !commit_hits_s2) begin
+      if (lookup_valid_s2_r && dec_double) begin
         valid_r[lookup_table_s2_r] <= 1'b0;
       end
     end
   end
 
-  // A lookup that read the RAM before a commit of its table wrote it must not
-  // clear the valid bit that commit sets, so a commit in either later stage
-  // cancels the clear
-  assign commit_hits_s2 = (commit_state_r == COMMIT_WRITE) && (commit_table_r == lookup_table_s2_r);
-
   assign o_valid_bits = valid_r;
 
   // RAM port
-  assign o_req_ready = (commit_state_r != COMMIT_WRITE);
+  // Lookups wait out the commit, which keeps its pulse ahead of its first reader
+  assign o_req_ready = (commit_state_r == COMMIT_IDLE);
   assign req_fire = i_req_valid && o_req_ready;
   assign ram_we = (commit_state_r == COMMIT_WRITE) && commit_ok_r;
   assign ram_en = ram_we || req_fire;
@@ -200,7 +204,6 @@ module nh_regs_tdesc
       lookup_table_s1_r <= '0;
       lookup_table_s2_r <= '0;
       lookup_valid_s2_r <= 1'b0;
-      lookup_renewed_s2_r <= 1'b0;
       rsp_valid_r <= 1'b0;
     end else begin
       lookup_s1_r <= req_fire;
@@ -212,11 +215,8 @@ module nh_regs_tdesc
       if (lookup_s1_r) begin
         lookup_table_s2_r <= lookup_table_s1_r;
         lookup_valid_s2_r <= valid_r[lookup_table_s1_r];
-        lookup_renewed_s2_r <= (commit_state_r == COMMIT_WRITE)
-            && (commit_table_r == lookup_table_s1_r);
       end else begin
-        lookup_valid_s2_r   <= 1'b0;
-        lookup_renewed_s2_r <= 1'b0;
+        lookup_valid_s2_r <= 1'b0;
       end
     end
   end
@@ -281,6 +281,9 @@ module nh_regs_tdesc
       commit_table_r, 2
   )])
   else $error("a lookup of the old word cleared the valid bit of a new commit");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   req_fire |-> commit_state_r == COMMIT_IDLE)
+  else $error("lookup taken while a commit runs");
 `endif
 
 endmodule

@@ -37,6 +37,7 @@ class Bench:
         self.responses = []
         self.commit_cycles = []
         self.fire_cycles = []
+        self.pulses = []
 
     async def monitor(self):
         dut = self.dut
@@ -52,6 +53,8 @@ class Bench:
                 self.commit_cycles.append(self.cycle)
             if int(dut.i_req_valid.value) and int(dut.o_req_ready.value):
                 self.fire_cycles.append(self.cycle)
+            if int(dut.o_commit_pulse.value):
+                self.pulses.append((self.cycle, dut.o_commit_pulse_table.value.to_unsigned()))
 
     async def reset(self):
         dut = self.dut
@@ -194,10 +197,12 @@ async def ecc_counts(dut):
 
 @cocotb.test()
 async def lookup_meets_commit(dut):
-    """A lookup of a word with a double error taken from 3 cycles before a clean commit of its table to 8 after.
+    """A lookup of a word with a double error asked for from 3 cycles before a clean commit of its table to 8 after.
 
-    The lookup takes the old word (TABLE_ECC) or the new descriptor, and the commit's valid bit holds either way,
-    also when the lookup decodes the old word the cycle after the commit wrote the RAM.
+    No lookup is taken while the commit runs. A lookup taken up to the commit's own cycle gets the old word
+    (TABLE_ECC) and one taken after gets the new descriptor, and the commit's valid bit holds either way, also
+    when the old word's double error is decoded the cycle before the commit writes. The commit pulse comes in
+    the cycle after the commit is taken, ahead of every lookup that sees the new descriptor.
     """
     bench = await start(dut)
     rng = random.Random(SEED + 2)
@@ -224,6 +229,11 @@ async def lookup_meets_commit(dut):
         for _ in range(4):
             await FallingEdge(dut.i_clk)
         distance = fire - bench.commit_cycles[commits_before]
+        pulse_cycle, pulse_table = bench.pulses[-1]
+        assert pulse_cycle == bench.commit_cycles[commits_before] + 1 and pulse_table == table, \
+            f"commit pulse {bench.pulses[-1]} for a commit of table {table} in cycle {bench.commit_cycles[-1]}"
+        assert not 1 <= distance <= 3, f"lookup taken {distance} cycles into a commit"
+        assert (distance <= 0) == (fire < pulse_cycle), f"distance {distance}: lookup on the wrong side of the pulse"
         if rsp["ok"]:
             expect_desc(rsp, new, table)
             outcome = "new"
@@ -236,7 +246,10 @@ async def lookup_meets_commit(dut):
         expect_desc((await bench.lookup(table))[0], new, table)
         seen[distance] = outcome
     dut._log.info("outcome by cycles from the commit to the lookup: %s", seen)
-    # The RAM is written three cycles after the commit is taken, and a lookup taken one cycle before that
-    # decodes the old word the cycle after the write
-    assert seen.get(2) == "old", f"the lookup one cycle ahead of the commit's write was not reached: {seen}"
-    assert seen.get(3) == "new" or seen.get(4) == "new", f"no lookup after the commit's write: {seen}"
+    # A lookup in the commit's own cycle decodes the old word's double error the cycle before the write, and
+    # the first lookup after the commit is taken the cycle after the write
+    assert all((outcome == "old") == (distance <= 0) for distance, outcome in seen.items()), f"outcomes {seen}"
+    assert seen.get(0) == "old", f"no lookup in the cycle of the commit: {seen}"
+    assert seen.get(4) == "new", f"no lookup taken right after the commit: {seen}"
+    assert len(bench.pulses) == len(bench.commit_cycles), \
+        f"{len(bench.pulses)} pulses for {len(bench.commit_cycles)} commits"
