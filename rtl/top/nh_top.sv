@@ -1,4 +1,4 @@
-// Nuthatch-SLS top level: the eleven units connected by name
+// Nuthatch-SLS top level: the twelve units connected by name
 module nh_top
   import nh_pkg::*;
   import nh_cache_pkg::*;
@@ -252,6 +252,40 @@ module nh_top
   logic out_ready;
   out_beat_t out_beat;
 
+  // Prefetch commands and drops
+  logic pf_cmd_valid;
+  pf_cmd_t pf_cmd;
+  logic [NUM_QUEUES-1:0] pf_drop_queue;
+  logic [NUM_QUEUES-1:0] ways_write;
+  logic commit_valid;
+  logic [TABLE_W-1:0] commit_table;
+  pf_count_t pf_count;
+  logic pf_busy;
+
+  // Prefetch list reads
+  logic list_req_valid;
+  logic list_req_ready;
+  ctrl_rd_req_t list_req;
+  logic list_rsp_valid;
+  ctrl_rd_rsp_t list_rsp;
+
+  // Hint rows and sectors
+  logic pf_running;
+  pf_ctx_t pf_ctx;
+  logic hint_row_valid;
+  logic hint_row_ready;
+  hint_row_t hint_row;
+  logic hint_flush;
+  hint_acct_t hint_acct;
+  logic agen_hint_busy;
+  logic [CACHE_BANKS-1:0] hint_valid;
+  logic [CACHE_BANKS-1:0] hint_ready;
+  hint_req_t [CACHE_BANKS-1:0] hint;
+  logic [CACHE_BANKS-1:0] hint_outcome_valid;
+  hint_outcome_t [CACHE_BANKS-1:0] hint_outcome;
+  logic [MSHR_W:0] mshr_free;
+  logic [PF_END_W-1:0] hint_end;
+
   // Errors and ECC
   logic [NUM_ERR_SRCS-1:0] err_valid;
   logic [NUM_ERR_SRCS-1:0] err_ready;
@@ -344,6 +378,11 @@ module nh_top
       .i_ecc_inject_done(ecc_inject_done),
       .i_cache_ready(cache_init_done),
       .i_lookup_count(lookup_count),
+      .o_ways_write(ways_write),
+      .o_commit_valid(commit_valid),
+      .o_commit_table(commit_table),
+      .i_pf_count(pf_count),
+      .i_pf_busy(pf_busy),
       .o_irq
   );
 
@@ -412,6 +451,17 @@ module nh_top
       .i_inv_ready(inv_ready),
       .o_inv(inv),
       .i_inv_done(inv_done),
+      .i_ways_write(ways_write),
+      .i_commit_valid(commit_valid),
+      .i_commit_table(commit_table),
+      .o_pf_cmd_valid(pf_cmd_valid),
+      .o_pf_cmd(pf_cmd),
+      .o_pf_drop_queue(pf_drop_queue),
+      .i_list_req_valid(list_req_valid),
+      .o_list_req_ready(list_req_ready),
+      .i_list_req(list_req),
+      .o_list_rsp_valid(list_rsp_valid),
+      .o_list_rsp(list_rsp),
       .o_err_valid(err_valid[SRC_QMGR]),
       .i_err_ready(err_ready[SRC_QMGR]),
       .o_err_event(err_event[SRC_QMGR])
@@ -462,6 +512,17 @@ module nh_top
       .i_meta_ready(meta_ready),
       .o_meta(meta),
       .o_job_skipped(agen_skipped),
+      .i_pf_running(pf_running),
+      .i_pf_ctx(pf_ctx),
+      .i_hint_row_valid(hint_row_valid),
+      .o_hint_row_ready(hint_row_ready),
+      .i_hint_row(hint_row),
+      .i_hint_flush(hint_flush),
+      .o_hint_valid(hint_valid),
+      .i_hint_ready(hint_ready),
+      .o_hint(hint),
+      .o_hint_acct(hint_acct),
+      .o_hint_busy(agen_hint_busy),
       .o_err_valid(err_valid[SRC_AGEN]),
       .i_err_ready(err_ready[SRC_AGEN]),
       .o_err_event(err_event[SRC_AGEN]),
@@ -485,6 +546,12 @@ module nh_top
       .o_inv_done(inv_done),
       .o_init_done(cache_init_done),
       .o_lookup_count(lookup_count),
+      .i_hint_valid(hint_valid),
+      .o_hint_ready(hint_ready),
+      .i_hint(hint),
+      .o_hint_outcome_valid(hint_outcome_valid),
+      .o_hint_outcome(hint_outcome),
+      .i_mshr_free(mshr_free),
       .i_alloc_ok(alloc_ok),
       .i_alloc_idx(alloc_idx),
       .o_alloc_take(alloc_take),
@@ -550,9 +617,45 @@ module nh_top
       .o_fill_wr(fill_wr),
       .i_landed_valid(landed_valid),
       .i_landed_mshr(landed_mshr),
+      .i_pf_ctx(pf_ctx),
+      .o_free_count(mshr_free),
+      .o_hint_end(hint_end),
       .o_err_valid(err_valid[SRC_MSHR]),
       .i_err_ready(err_ready[SRC_MSHR]),
       .o_err_event(err_event[SRC_MSHR])
+  );
+
+  nh_pf u_pf (
+      .i_clk,
+      .i_rst_n,
+      .i_cmd_valid(pf_cmd_valid),
+      .i_cmd(pf_cmd),
+      .i_drop_queue(pf_drop_queue),
+      .i_ways_write(ways_write),
+      .i_commit_valid(commit_valid),
+      .i_commit_table(commit_table),
+      .o_list_req_valid(list_req_valid),
+      .i_list_req_ready(list_req_ready),
+      .o_list_req(list_req),
+      .i_list_rsp_valid(list_rsp_valid),
+      .i_list_rsp(list_rsp),
+      .o_row_valid(hint_row_valid),
+      .i_row_ready(hint_row_ready),
+      .o_row(hint_row),
+      .o_running(pf_running),
+      .o_ctx(pf_ctx),
+      .o_flush(hint_flush),
+      .i_acct(hint_acct),
+      .i_agen_busy(agen_hint_busy),
+      .i_outcome_valid(hint_outcome_valid),
+      .i_outcome(hint_outcome),
+      .i_mshr_free(mshr_free),
+      .i_hint_end(hint_end),
+      .o_count(pf_count),
+      .o_busy(pf_busy),
+      .o_err_valid(err_valid[SRC_PF]),
+      .i_err_ready(err_ready[SRC_PF]),
+      .o_err_event(err_event[SRC_PF])
   );
 
   nh_rob u_rob (
