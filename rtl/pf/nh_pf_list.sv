@@ -102,6 +102,7 @@ module nh_pf_list
   logic         [      READ_W-1:0]                 rsp_slot;
   logic                                            rsp_gen;
   logic                                            rsp_bad;
+  logic                                            land;
   logic         [      RING_W-1:0]                 land_entry;
   err_reason_e                                     rsp_reason;
 
@@ -171,19 +172,23 @@ module nh_pf_list
   assign o_list_req_valid = req_valid_r;
   assign o_list_req = req_r;
 
-  // Beats land by tag at the next place of their read
+  // Beats land by tag at the next place of their read. A beat that names
+  // no read of this command is left out (and caught by a_land_reserved).
   assign rsp_slot = i_list_rsp.tag[READ_W-1:0];
   assign rsp_gen = i_list_rsp.tag[READ_W];
   assign rsp_bad = i_list_rsp.err != RD_OK;
   assign land_entry = slot_start_r[rsp_slot] + RING_W'(slot_landed_r[rsp_slot]);
   assign rsp_reason = (i_list_rsp.err == RD_TIMEOUT) ? ERR_CSR_TIMEOUT : ERR_CSR_READ;
 
-  assign o_fail_valid = i_list_rsp_valid && i_list_rsp.last && (slot_failed_r[rsp_slot] || rsp_bad);
+  assign land = i_list_rsp_valid && active_r && rsp_gen == gen_r && slot_busy_r[rsp_slot]
+      && !slot_ended_r[rsp_slot];
+
+  assign o_fail_valid = land && i_list_rsp.last && (slot_failed_r[rsp_slot] || rsp_bad);
   assign o_fail_pos = slot_pos_r[rsp_slot];
   assign o_fail_reason = slot_failed_r[rsp_slot] ? slot_reason_r[rsp_slot] : rsp_reason;
 
   always_ff @(posedge i_clk) begin
-    if (i_list_rsp_valid && !rsp_bad) begin
+    if (land && !rsp_bad) begin
       ring_r[land_entry] <= i_list_rsp.data;
     end
   end
@@ -288,7 +293,7 @@ module nh_pf_list
         slot_tail_r <= slot_tail_r + 1'b1;
       end
 
-      if (i_list_rsp_valid) begin
+      if (land) begin
         slot_landed_r[rsp_slot] <= slot_landed_r[rsp_slot] + 1'b1;
         if (rsp_bad && !slot_failed_r[rsp_slot]) begin
           slot_failed_r[rsp_slot] <= 1'b1;
