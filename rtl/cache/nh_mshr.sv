@@ -255,7 +255,9 @@ module nh_mshr
 
   // ---------------------------------------------------------------------------
   // Merges: accepted while the MSHR still waits for, or holds, its data and
-  // still owns that set and way
+  // still owns that set and way. A hint's MSHR takes merges only while it
+  // waits for its answer. From the cycle after, a merge goes round again and
+  // hits once the fill has landed, or misses after an error fill.
 
   logic [CACHE_BANKS-1:0] merge_accept;
   logic [CACHE_BANKS-1:0] merge_link;
@@ -265,8 +267,8 @@ module nh_mshr
       logic [MSHR_W-1:0] mshr;
       logic              live;
       mshr = i_merge[bank].mshr;
-      live = state_r[mshr] == M_WAIT || state_r[mshr] == M_PEND
-          || (state_r[mshr] == M_DONE && (err_r[mshr] == RD_OK || !tag_done_r[mshr]));
+      live = state_r[mshr] == M_WAIT || (!hint_r[mshr] && (state_r[mshr] == M_PEND
+          || (state_r[mshr] == M_DONE && (err_r[mshr] == RD_OK || !tag_done_r[mshr]))));
       o_merge_ok[bank] = live && !bypass_r[mshr]
           && sector_r[mshr][SET_W-1:0] == {i_merge[bank].set, 1'(bank)}
           && way_r[mshr] == i_merge[bank].way && int'(count_r[mshr]) < MAX_WAITERS;
@@ -894,6 +896,11 @@ module nh_mshr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_alloc_valid[bank] && i_alloc[bank].hint |-> int'(free_count) >= PF_RESERVE)
     else $error("nh_mshr: hint allocation left fewer than PF_RESERVE MSHRs free");
+
+    a_hint_merge_waiting :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        merge_accept[bank] && hint_r[i_merge[bank].mshr] |-> state_r[i_merge[bank].mshr] == M_WAIT)
+    else $error("nh_mshr: merge into a hint MSHR after its answer");
 
     a_hint_alloc_plain :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
