@@ -125,30 +125,34 @@ module nh_cache
     end
   end
 
-  // Hint reserve. A hint decided in cycle C may allocate only if at least
-  // PF_RESERVE + 1 MSHRs are free after every allocation decided before it,
-  // and the other bank may allocate in C as well. i_mshr_free in C - 1 counts
-  // the free vector of C - 2, so the takes of C - 2 and C - 1 come off it. We
-  // compare against the three possible take counts of C - 1 a cycle ahead and
-  // pick with the registered count in C, which keeps the subtract off the
-  // decide stage. Frees since C - 2 are not counted, so a hint is dropped a
-  // little early rather than late.
+  // Hint reserve. A hint decided in cycle C allocates only while at least
+  // PF_RESERVE + 1 MSHRs are free after every allocation decided before C.
+  // i_mshr_free in C - 1 counts the free vector of C - 2, so the takes of
+  // C - 2 and C - 1 come off it. We compare a cycle ahead against each take
+  // count C - 1 can have and pick with the registered count in C, which keeps
+  // the subtract off the decide stage. Frees of the last two cycles are not
+  // counted yet, so a hint is only ever dropped early, never late.
+  //
+  // When both banks decide a hint in one cycle, bank 1 counts the bank 0 hint
+  // as taken whatever it turns out to be. A same-cycle demand miss counts as
+  // after the hint, since demand may take the reserve.
   localparam int TAKE_W = $clog2(CACHE_BANKS + 1);
+  localparam int ROOM_CASES = CACHE_BANKS + 2;
 
-  logic [   TAKE_W-1:0] take_count;
-  logic [   TAKE_W-1:0] take_count_r;
-  logic [CACHE_BANKS:0] room_nxt;
-  logic [CACHE_BANKS:0] room_r;
-  logic                 hint_room;
+  logic [     TAKE_W-1:0] take_count;
+  logic [     TAKE_W-1:0] take_count_r;
+  logic [ ROOM_CASES-1:0] room_nxt;
+  logic [ ROOM_CASES-1:0] room_r;
+  logic [CACHE_BANKS-1:0] hint_deciding;
+  logic [CACHE_BANKS-1:0] hint_room;
 
   always_comb begin
     take_count = '0;
     for (int bank = 0; bank < CACHE_BANKS; bank++) begin
       take_count = take_count + TAKE_W'(o_alloc_take[bank]);
     end
-    for (int taken = 0; taken <= CACHE_BANKS; taken++) begin
-      room_nxt[taken] = int'(i_mshr_free)
-          >= PF_RESERVE + 1 + (CACHE_BANKS - 1) + taken + int'(take_count_r);
+    for (int taken = 0; taken < ROOM_CASES; taken++) begin
+      room_nxt[taken] = int'(i_mshr_free) >= PF_RESERVE + 1 + taken + int'(take_count_r);
     end
   end
 
@@ -162,7 +166,8 @@ module nh_cache
     end
   end
 
-  assign hint_room = room_r[take_count_r];
+  assign hint_room[0] = room_r[take_count_r];
+  assign hint_room[1] = room_r[take_count_r+TAKE_W'(&hint_deciding)];
 
   // Fill data goes to the bank of its set
   always_comb begin
@@ -204,7 +209,8 @@ module nh_cache
         .i_hint_valid        (i_hint_valid[bank]),
         .o_hint_ready        (o_hint_ready[bank]),
         .i_hint              (i_hint[bank]),
-        .i_hint_room         (hint_room),
+        .o_hint_deciding     (hint_deciding[bank]),
+        .i_hint_room         (hint_room[bank]),
         .o_hint_outcome_valid(o_hint_outcome_valid[bank]),
         .o_hint_outcome      (o_hint_outcome[bank]),
         .o_hit_valid         (o_hit_valid[bank]),
@@ -368,8 +374,7 @@ module nh_cache
       o_err_valid && !i_err_ready |=> o_err_valid)
   else $error("nh_cache: error event withdrawn");
 
-  // The reserve against the count the MSHRs report: what was free in C - 1,
-  // less every take of C - 1 and C, the hint's own included
+  // Hint reserve
   logic [TAKE_W-1:0] sva_fetch_count;
 
   always_comb begin
@@ -380,10 +385,11 @@ module nh_cache
     end
   end
 
+  // The hints of one cycle in bank order, the last one's own take included
   a_hint_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_fetch_count != '0 |-> $past(
-      int'(i_mshr_free) - int'(take_count_r) - int'(take_count)
-  ) >= PF_RESERVE)
+      int'(i_mshr_free) - int'(take_count_r)
+  ) - int'(sva_fetch_count) >= PF_RESERVE)
   else $error("nh_cache: hint allocation left fewer than PF_RESERVE MSHRs free");
 
   a_no_inv_before_init :

@@ -24,6 +24,7 @@ module nh_cache_bank
     input  logic          i_hint_valid,
     output logic          o_hint_ready,
     input  hint_req_t     i_hint,
+    output logic          o_hint_deciding,
     input  logic          i_hint_room,
     output logic          o_hint_outcome_valid,
     output hint_outcome_t o_hint_outcome,
@@ -667,6 +668,9 @@ module nh_cache_bank
   end
 
   assign o_lookup_count = lookup_count_r;
+
+  // A hint in the decide stage, for the reserve of the other bank
+  assign o_hint_deciding = s3_valid_r && s3_op_r.kind == OP_HINT;
 
   // Hint outcomes, one per hint, from the write stage
   assign o_hint_outcome_valid = s4_valid_r && s4_r.kind inside {DEC_PRESENT, DEC_FETCH, DEC_DROP};

@@ -853,10 +853,12 @@ module nh_mshr
   ))
   else $error("nh_mshr: error event changed while waiting");
 
-  // Hint MSHRs
+  // Hint MSHRs. A demand miss decided in the cycle of a hint may take the
+  // reserve, so its allocation counts as free in the reserve check.
   logic [LANE_COUNT_W-1:0] sva_hint_frees;
   int                      sva_hint_live;
   int                      sva_hint_allocs;
+  int                      sva_demand_allocs;
 
   always_comb begin
     sva_hint_frees = '0;
@@ -864,9 +866,12 @@ module nh_mshr
       sva_hint_frees = sva_hint_frees + LANE_COUNT_W'(hint_r[mshr] && state_r[mshr] != M_FREE
           && state_nxt[mshr] == M_FREE);
     end
-    sva_hint_allocs = 0;
+    sva_hint_allocs   = 0;
+    sva_demand_allocs = 0;
     for (int bank = 0; bank < CACHE_BANKS; bank++) begin
       sva_hint_allocs += int'(i_alloc_valid[bank] && i_alloc[bank].hint);
+      sva_demand_allocs += int'(i_alloc_valid[bank] && !i_alloc[bank].hint
+          && !i_alloc[bank].refetch);
     end
   end
 
@@ -894,7 +899,8 @@ module nh_mshr
   for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_hint_checks
     a_hint_alloc_reserve :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_alloc_valid[bank] && i_alloc[bank].hint |-> int'(free_count) >= PF_RESERVE)
+        i_alloc_valid[bank] && i_alloc[bank].hint |-> int'(free_count) + sva_demand_allocs
+        >= PF_RESERVE)
     else $error("nh_mshr: hint allocation left fewer than PF_RESERVE MSHRs free");
 
     a_hint_merge_waiting :
