@@ -258,8 +258,8 @@ module nh_cache_bank
   assign take_req = i_req_valid && o_req_ready;
   assign replay_pop = take_replay;
 
-  // A hint needs no replay room, but the room check also keeps a place in
-  // the tag event FIFO for its tag or LRU error, so it is kept
+  // Hints share the room check of new requests, which also holds a place in
+  // the tag event FIFO for a hint's tag or LRU error
   assign o_hint_ready = o_req_ready && !i_req_valid;
   assign take_hint = i_hint_valid && o_hint_ready;
 
