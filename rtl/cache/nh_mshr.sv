@@ -255,7 +255,9 @@ module nh_mshr
 
   // ---------------------------------------------------------------------------
   // Merges: accepted while the MSHR still waits for, or holds, its data and
-  // still owns that set and way
+  // still owns that set and way. A hint's MSHR takes merges only while it
+  // waits for its answer. From the cycle after, a merge goes round again and
+  // hits once the fill has landed, or misses after an error fill.
 
   logic [CACHE_BANKS-1:0] merge_accept;
   logic [CACHE_BANKS-1:0] merge_link;
@@ -265,8 +267,8 @@ module nh_mshr
       logic [MSHR_W-1:0] mshr;
       logic              live;
       mshr = i_merge[bank].mshr;
-      live = state_r[mshr] == M_WAIT || state_r[mshr] == M_PEND
-          || (state_r[mshr] == M_DONE && (err_r[mshr] == RD_OK || !tag_done_r[mshr]));
+      live = state_r[mshr] == M_WAIT || (!hint_r[mshr] && (state_r[mshr] == M_PEND
+          || (state_r[mshr] == M_DONE && (err_r[mshr] == RD_OK || !tag_done_r[mshr]))));
       o_merge_ok[bank] = live && !bypass_r[mshr]
           && sector_r[mshr][SET_W-1:0] == {i_merge[bank].set, 1'(bank)}
           && way_r[mshr] == i_merge[bank].way && int'(count_r[mshr]) < MAX_WAITERS;
@@ -851,10 +853,12 @@ module nh_mshr
   ))
   else $error("nh_mshr: error event changed while waiting");
 
-  // Hint MSHRs
+  // Hint MSHRs. A demand miss decided in the cycle of a hint may take the
+  // reserve, so its allocation counts as free in the reserve check.
   logic [LANE_COUNT_W-1:0] sva_hint_frees;
   int                      sva_hint_live;
   int                      sva_hint_allocs;
+  int                      sva_demand_allocs;
 
   always_comb begin
     sva_hint_frees = '0;
@@ -862,9 +866,12 @@ module nh_mshr
       sva_hint_frees = sva_hint_frees + LANE_COUNT_W'(hint_r[mshr] && state_r[mshr] != M_FREE
           && state_nxt[mshr] == M_FREE);
     end
-    sva_hint_allocs = 0;
+    sva_hint_allocs   = 0;
+    sva_demand_allocs = 0;
     for (int bank = 0; bank < CACHE_BANKS; bank++) begin
       sva_hint_allocs += int'(i_alloc_valid[bank] && i_alloc[bank].hint);
+      sva_demand_allocs += int'(i_alloc_valid[bank] && !i_alloc[bank].hint
+          && !i_alloc[bank].refetch);
     end
   end
 
@@ -892,8 +899,14 @@ module nh_mshr
   for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_hint_checks
     a_hint_alloc_reserve :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_alloc_valid[bank] && i_alloc[bank].hint |-> int'(free_count) >= PF_RESERVE)
+        i_alloc_valid[bank] && i_alloc[bank].hint |-> int'(free_count) + sva_demand_allocs
+        >= PF_RESERVE)
     else $error("nh_mshr: hint allocation left fewer than PF_RESERVE MSHRs free");
+
+    a_hint_merge_waiting :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        merge_accept[bank] && hint_r[i_merge[bank].mshr] |-> state_r[i_merge[bank].mshr] == M_WAIT)
+    else $error("nh_mshr: merge into a hint MSHR after its answer");
 
     a_hint_alloc_plain :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
