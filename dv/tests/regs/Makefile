@@ -1,4 +1,4 @@
-# nh_regs_tdesc bench: make -C dv/tests/regs
+# nh_regs_tdesc and nh_regs bench: make -C dv/tests/regs
 ROOT := $(abspath ../../..)
 
 SIM ?= verilator
@@ -11,10 +11,10 @@ ifneq ($(.SHELLSTATUS),0)
 $(error the design file lists could not be read)
 endif
 endif
-VERILOG_SOURCES = $(DESIGN_FILES)
+VERILOG_SOURCES = $(DESIGN_FILES) $(CURDIR)/tb_regs.sv
 
-COCOTB_TOPLEVEL = nh_regs_tdesc
-COCOTB_TEST_MODULES = test_tdesc
+COCOTB_TOPLEVEL = tb_regs
+COCOTB_TEST_MODULES = test_tdesc,test_regs
 export PYTHONPATH := $(CURDIR):$(ROOT)/dv/tests/red:$(PYTHONPATH)
 
 SIM_BUILD ?= $(ROOT)/build/regs/sim_tdesc

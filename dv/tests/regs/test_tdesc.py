@@ -1,4 +1,4 @@
-"""nh_regs_tdesc bench: commits, lookups, SECDED errors and lookups that meet a commit of their table."""
+"""nh_regs_tdesc tests: commits, lookups, SECDED errors and lookups that meet a commit of their table."""
 
 import os
 import random
@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from nh_structs import Record
+from test_regs import REGS_INPUTS, idle_inputs
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -68,6 +69,7 @@ class Bench:
         dut.i_inject_arm.value = 0
         dut.i_inject_double.value = 0
         dut.i_inject_bit.value = 0
+        idle_inputs(dut, REGS_INPUTS)
         for _ in range(3):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1

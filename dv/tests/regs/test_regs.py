@@ -1,0 +1,334 @@
+"""nh_regs bench: the prefetch counters, STATUS.PF_BUSY and the CACHE_WAYS and TD_COMMIT pulses, over AXI4-Lite."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+from nh_structs import Record
+
+SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+REG_STATUS = 0x0008
+REG_TD_BASE_LO = 0x0040
+REG_TD_LAST_ROW = 0x0048
+REG_TD_CFG = 0x004C
+REG_TD_COMMIT = 0x0050
+REG_PF_COUNT = 0x0240
+PF_NAMES = ["PF_ROWS", "PF_SKIPPED", "PF_ROWS_DROPPED", "PF_PRESENT", "PF_FETCHED", "PF_DROPPED"]
+PF_FIELDS = ["rows", "skipped", "rows_dropped", "present", "fetched", "dropped"]
+NUM_QUEUES = 8
+Q_CACHE_WAYS = 0x3C
+RESP_OKAY, RESP_SLVERR = 0, 2
+FMT_FP32 = 0
+
+PF_COUNT = Record("pf_count_t", [("rows", 1), ("skipped", 1), ("rows_dropped", 17), ("present", 2), ("fetched", 2),
+                                 ("dropped", 7)])
+QUEUE_CFG = Record("queue_cfg_t", [("ring_base", 48), ("ring_size_log2", 5), ("ring_tail", 16), ("cpl_base", 48),
+                                   ("cpl_size_log2", 5), ("cpl_head", 16), ("weight", 8), ("enable", 1),
+                                   ("pause", 1), ("cache_ways", 8)])
+TABLE_DESC = Record("table_desc_t", [("base", 48), ("last_row", 32), ("stride", 16), ("dim", 10), ("fmt", 3)])
+TDESC_RSP = Record("tdesc_rsp_t", [("desc", TABLE_DESC.width), ("ok", 1), ("reason", 5)])
+
+# The tdesc unit beside nh_regs in the bench top stays idle here
+TDESC_INPUTS = ["i_commit_valid", "i_commit_disable", "i_commit_table", "i_commit_desc", "i_req_valid",
+                "i_req_table", "i_inject_arm", "i_inject_double", "i_inject_bit"]
+REGS_INPUTS = ["i_s_axil_awvalid", "i_s_axil_awaddr", "i_s_axil_wvalid", "i_s_axil_wdata", "i_s_axil_wstrb",
+               "i_s_axil_bready", "i_s_axil_arvalid", "i_s_axil_araddr", "i_s_axil_rready", "i_tdesc_req_valid",
+               "i_tdesc_req_table", "i_cache_ready", "i_pf_busy", "i_pf_count"]
+
+
+def idle_inputs(dut, names):
+    for name in names:
+        getattr(dut, name).value = 0
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.w_cycles = []
+        self.b_cycles = []
+        self.ways_pulses = []
+        self.commit_pulses = []
+        self.lookups = []
+        self.responses = []
+
+    async def monitor(self):
+        """Cycle numbers of the W handshakes, write responses, pulses and table lookups taken."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.i_clk)
+            self.cycle += 1
+            if int(dut.i_s_axil_wvalid.value) and int(dut.o_s_axil_wready.value):
+                self.w_cycles.append(self.cycle)
+            if int(dut.o_s_axil_bvalid.value) and int(dut.i_s_axil_bready.value):
+                self.b_cycles.append(self.cycle)
+            ways = dut.o_ways_write.value.to_unsigned()
+            if ways:
+                self.ways_pulses.append((self.cycle, ways))
+            if int(dut.o_commit_valid.value):
+                self.commit_pulses.append((self.cycle, dut.o_commit_table.value.to_unsigned()))
+            if int(dut.i_tdesc_req_valid.value) and int(dut.o_tdesc_req_ready.value):
+                self.lookups.append(self.cycle)
+            if int(dut.o_tdesc_rsp_valid.value):
+                self.responses.append(TDESC_RSP.unpack(dut.o_tdesc_rsp.value.to_unsigned()))
+
+    async def write(self, addr, data, strobe=0xF):
+        """One write with AW and W offered together; returns the response code."""
+        dut = self.dut
+        dut.i_s_axil_awaddr.value = addr
+        dut.i_s_axil_wdata.value = data
+        dut.i_s_axil_wstrb.value = strobe
+        dut.i_s_axil_awvalid.value = 1
+        dut.i_s_axil_wvalid.value = 1
+        dut.i_s_axil_bready.value = 1
+        aw_done = w_done = False
+        while not (aw_done and w_done):
+            await RisingEdge(dut.i_clk)
+            aw_done = aw_done or bool(int(dut.o_s_axil_awready.value))
+            w_done = w_done or bool(int(dut.o_s_axil_wready.value))
+            await FallingEdge(dut.i_clk)
+            if aw_done:
+                dut.i_s_axil_awvalid.value = 0
+            if w_done:
+                dut.i_s_axil_wvalid.value = 0
+        for _ in range(20):
+            await RisingEdge(dut.i_clk)
+            if int(dut.o_s_axil_bvalid.value):
+                resp = dut.o_s_axil_bresp.value.to_unsigned()
+                await FallingEdge(dut.i_clk)
+                dut.i_s_axil_bready.value = 0
+                return resp
+        raise AssertionError(f"no write response for 0x{addr:04x}")
+
+    async def read(self, addr):
+        dut = self.dut
+        dut.i_s_axil_araddr.value = addr
+        dut.i_s_axil_arvalid.value = 1
+        dut.i_s_axil_rready.value = 1
+        while True:
+            await RisingEdge(dut.i_clk)
+            taken = int(dut.o_s_axil_arready.value)
+            await FallingEdge(dut.i_clk)
+            if taken:
+                break
+        dut.i_s_axil_arvalid.value = 0
+        for _ in range(5):
+            await RisingEdge(dut.i_clk)
+            if int(dut.o_s_axil_rvalid.value):
+                data = dut.o_s_axil_rdata.value.to_unsigned()
+                resp = dut.o_s_axil_rresp.value.to_unsigned()
+                await FallingEdge(dut.i_clk)
+                dut.i_s_axil_rready.value = 0
+                return data, resp
+        raise AssertionError(f"no read data for 0x{addr:04x}")
+
+    def queue_ways(self, queue):
+        cfg = self.dut.o_queue_cfg.value.to_unsigned() >> (QUEUE_CFG.width * queue)
+        return QUEUE_CFG.unpack(cfg & ((1 << QUEUE_CFG.width) - 1))["cache_ways"]
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start())
+    PF_COUNT.check_port(dut.i_pf_count)
+    QUEUE_CFG.check_port(dut.o_queue_cfg, NUM_QUEUES)
+    TDESC_RSP.check_port(dut.o_tdesc_rsp)
+    dut.i_rst_n.value = 0
+    idle_inputs(dut, TDESC_INPUTS + REGS_INPUTS)
+    for _ in range(3):
+        await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    await FallingEdge(dut.i_clk)
+    bench = Bench(dut)
+    cocotb.start_soon(bench.monitor())
+    return bench
+
+
+@cocotb.test()
+async def prefetch_counters(dut):
+    """Random increments add up in the six counters, and a clearing write keeps only the increments after it.
+
+    A write is taken two cycles after W (AW and W come together here), and its clear wins over an increment in
+    that cycle.
+    """
+    bench = await start(dut)
+    rng = random.Random(SEED + 10)
+    limits = [1, 1, (1 << 17) - 1, 2, 2, (1 << 7) - 1]
+    steps = {}
+    state = {"run": True}
+
+    # The increments driven after a falling edge are counted at the next rising edge
+    async def drive():
+        while state["run"]:
+            step = [rng.randint(1, limit) if rng.random() < 0.8 else 0 for limit in limits]
+            dut.i_pf_count.value = PF_COUNT.pack(**dict(zip(PF_FIELDS, step)))
+            steps[bench.cycle + 1] = step
+            await FallingEdge(dut.i_clk)
+        dut.i_pf_count.value = 0
+
+    driver = cocotb.start_soon(drive())
+    clears = {}
+    for _ in range(4):
+        for _ in range(rng.randint(20, 60)):
+            await FallingEdge(dut.i_clk)
+        index = rng.randrange(len(PF_FIELDS))
+        assert await bench.write(REG_PF_COUNT + 4 * index, rng.randrange(1 << 32)) == RESP_OKAY
+        clears[bench.w_cycles[-1] + 1] = index
+    state["run"] = False
+    await driver
+    await FallingEdge(dut.i_clk)
+
+    expected = [0] * len(PF_FIELDS)
+    clear_on_step = 0
+    for cycle in sorted(steps):
+        for index, step in enumerate(steps[cycle]):
+            if clears.get(cycle) == index:
+                expected[index] = 0
+                clear_on_step += step != 0
+            else:
+                expected[index] = (expected[index] + step) & 0xFFFFFFFF
+    assert clear_on_step > 0, "no clear met an increment of its counter"
+    for index, name in enumerate(PF_NAMES):
+        value, resp = await bench.read(REG_PF_COUNT + 4 * index)
+        assert resp == RESP_OKAY and value == expected[index], \
+            f"{name}: read {value} ({resp}), expected {expected[index]}"
+
+    # Every counter clears
+    for index in range(len(PF_NAMES)):
+        await bench.write(REG_PF_COUNT + 4 * index, 0)
+    for index, name in enumerate(PF_NAMES):
+        value, _ = await bench.read(REG_PF_COUNT + 4 * index)
+        assert value == 0, f"{name}: {value} after its clear"
+
+    # Past the last counter is not a register
+    for addr in (REG_PF_COUNT + 0x18, REG_PF_COUNT + 0x1C):
+        _, resp = await bench.read(addr)
+        assert resp == RESP_SLVERR, f"read of 0x{addr:04x} answered {resp}"
+        assert await bench.write(addr, 0) == RESP_SLVERR, f"write of 0x{addr:04x} accepted"
+
+
+@cocotb.test()
+async def counter_wrap(dut):
+    """A counter wraps at 32 bits: PF_ROWS_DROPPED crosses 2^32 with the largest increments."""
+    bench = await start(dut)
+    step = (1 << 17) - 1
+    cycles = (1 << 32) // step + 1
+    dut.i_pf_count.value = PF_COUNT.pack(rows_dropped=step, present=1)
+    await ClockCycles(dut.i_clk, cycles)
+    await FallingEdge(dut.i_clk)
+    dut.i_pf_count.value = 0
+    await FallingEdge(dut.i_clk)
+    value, _ = await bench.read(REG_PF_COUNT + 8)
+    assert value == (cycles * step) & 0xFFFFFFFF, f"PF_ROWS_DROPPED {value:#x} after {cycles} steps of {step}"
+    value, _ = await bench.read(REG_PF_COUNT + 12)
+    assert value == cycles, f"PF_PRESENT {value} after {cycles} cycles"
+
+
+@cocotb.test()
+async def status_pf_busy(dut):
+    """STATUS[1] follows PF_BUSY and STATUS[0] CACHE_READY."""
+    bench = await start(dut)
+    for busy, ready in ((0, 0), (1, 0), (1, 1), (0, 1)):
+        dut.i_pf_busy.value = busy
+        dut.i_cache_ready.value = ready
+        await FallingEdge(dut.i_clk)
+        value, resp = await bench.read(REG_STATUS)
+        assert resp == RESP_OKAY and value == (busy << 1 | ready), f"STATUS {value:#x} with PF_BUSY {busy}"
+
+
+@cocotb.test()
+async def ways_write_pulse(dut):
+    """A CACHE_WAYS write pulses its queue's bit for one cycle, two cycles after W, with the new value and the response.
+
+    A write of another register, and of CACHE_WAYS with a bad strobe, raises no pulse.
+    """
+    bench = await start(dut)
+    rng = random.Random(SEED + 11)
+    for queue in rng.sample(range(NUM_QUEUES), 4):
+        value = rng.randrange(256)
+        pulses = len(bench.ways_pulses)
+        assert await bench.write(0x1000 + 0x40 * queue + Q_CACHE_WAYS, value) == RESP_OKAY
+        await FallingEdge(dut.i_clk)
+        assert len(bench.ways_pulses) == pulses + 1, f"queue {queue}: {len(bench.ways_pulses) - pulses} pulses"
+        cycle, mask = bench.ways_pulses[-1]
+        assert mask == 1 << queue, f"queue {queue}: pulse mask {mask:#x}"
+        assert cycle == bench.w_cycles[-1] + 2, f"queue {queue}: pulse {cycle - bench.w_cycles[-1]} cycles after W"
+        assert bench.b_cycles[-1] >= cycle, f"queue {queue}: response {cycle - bench.b_cycles[-1]} cycles early"
+        assert bench.queue_ways(queue) == value
+    pulses = len(bench.ways_pulses)
+    assert await bench.write(0x1000 + Q_CACHE_WAYS - 4, 0) == RESP_OKAY
+    assert await bench.write(0x1000 + Q_CACHE_WAYS, 0, strobe=0x3) == RESP_SLVERR
+    for _ in range(4):
+        await FallingEdge(dut.i_clk)
+    assert len(bench.ways_pulses) == pulses, "pulse without a CACHE_WAYS write"
+
+
+@cocotb.test()
+async def commit_pulse(dut):
+    """A TD_COMMIT pulses with its table two cycles after W, ahead of its response and of every lookup that sees it.
+
+    Lookups asked for around the commit are taken before the pulse (old descriptor) or after the commit has
+    written (new descriptor), never in between. DISABLE pulses too and clears the valid bit.
+    """
+    bench = await start(dut)
+    rng = random.Random(SEED + 12)
+    table = rng.randrange(64)
+    old = dict(base=0x1000, last_row=100, stride=64, dim=16, fmt=FMT_FP32)
+    new = dict(base=0x8000, last_row=200, stride=128, dim=32, fmt=FMT_FP32)
+
+    async def stage(desc):
+        await bench.write(REG_TD_BASE_LO, desc["base"])
+        await bench.write(REG_TD_LAST_ROW, desc["last_row"])
+        await bench.write(REG_TD_CFG, desc["stride"] | desc["dim"] << 16 | desc["fmt"] << 28)
+
+    await stage(old)
+    assert await bench.write(REG_TD_COMMIT, table) == RESP_OKAY
+    await stage(new)
+
+    # Keep asking for lookups of the table while the commit runs
+    state = {"run": True}
+
+    async def looker():
+        dut.i_tdesc_req_table.value = table
+        while state["run"]:
+            dut.i_tdesc_req_valid.value = 1
+            await FallingEdge(dut.i_clk)
+        dut.i_tdesc_req_valid.value = 0
+
+    lookups_before = len(bench.lookups)
+    responses_before = len(bench.responses)
+    look = cocotb.start_soon(looker())
+    await FallingEdge(dut.i_clk)
+    assert await bench.write(REG_TD_COMMIT, table) == RESP_OKAY
+    for _ in range(3):
+        await FallingEdge(dut.i_clk)
+    state["run"] = False
+    await look
+    for _ in range(5):
+        await FallingEdge(dut.i_clk)
+
+    pulse_cycle, pulse_table = bench.commit_pulses[-1]
+    w_cycle = bench.w_cycles[-1]
+    assert pulse_table == table, f"pulse names table {pulse_table}, commit of {table}"
+    assert pulse_cycle == w_cycle + 2, f"commit pulse {pulse_cycle - w_cycle} cycles after W"
+    assert bench.b_cycles[-1] >= pulse_cycle, "commit response ahead of its pulse"
+    lookups = bench.lookups[lookups_before:]
+    responses = bench.responses[responses_before:]
+    assert len(lookups) == len(responses), f"{len(lookups)} lookups, {len(responses)} answers"
+    for cycle, rsp in zip(lookups, responses):
+        assert not pulse_cycle <= cycle < pulse_cycle + 3, f"lookup taken {cycle - pulse_cycle} cycles after the pulse"
+        got = TABLE_DESC.unpack(rsp["desc"])
+        want = old if cycle < pulse_cycle else new
+        assert rsp["ok"] == 1 and got == want, f"lookup in cycle {cycle - pulse_cycle} from the pulse: {rsp}"
+    assert any(cycle < pulse_cycle for cycle in lookups) and any(cycle > pulse_cycle for cycle in lookups), \
+        f"lookups {[cycle - pulse_cycle for cycle in lookups]} do not straddle the pulse"
+
+    # DISABLE pulses as well
+    pulses = len(bench.commit_pulses)
+    assert await bench.write(REG_TD_COMMIT, table | 1 << 31) == RESP_OKAY
+    assert len(bench.commit_pulses) == pulses + 1 and bench.commit_pulses[-1][1] == table
+    value, _ = await bench.read(REG_TD_COMMIT)
+    assert value == table, f"TD_COMMIT reads {value:#x} after DISABLE"
