@@ -119,11 +119,13 @@ Benches
      - ``fin_model.py`` on ``fp_model.py``
      - mean scaling, output formats, poison, packing, job counts, throughput
    * - regs
-     - ``nh_regs_tdesc``
-     - descriptors and outcomes written into the test
+     - ``tb_regs``: ``nh_regs_tdesc`` on its own ports and a whole
+       ``nh_regs`` beside it
+     - descriptors, outcomes and counts written into the test
      - commit checks, lookups, ECC counts, a double error clearing the valid
-       bit once, and a lookup of the old word taken from three cycles before
-       a commit of its table to eight after
+       bit once, a lookup of the old word asked for from three cycles before
+       a commit of its table to eight after, the prefetch counters,
+       STATUS.PF_BUSY and the CACHE_WAYS and TD_COMMIT pulses
    * - cache
      - ``nh_cache_tb``: ``nh_cache`` and ``nh_mshr`` wired together
      - a memory that keeps a version of every sector (``cache_env.py``), a
@@ -1191,12 +1193,19 @@ Unit test cases
        job counts, output rate
      - X3, X8, T3
    * - regs
-     - commits_and_lookups, ecc_counts, lookup_meets_commit
+     - commits_and_lookups, ecc_counts, lookup_meets_commit,
+       prefetch_counters, counter_wrap, status_pf_busy, ways_write_pulse,
+       commit_pulse
      - each commit check on its own, a table ending exactly at 2^48, DISABLE,
        unwritten tables, a single error counted on every lookup until the
-       next commit, a double error counted once and then TABLE_INVALID, and
-       the valid bit of a commit kept when a lookup of the old word decodes
-       in the cycle after the commit's RAM write
+       next commit, a double error counted once and then TABLE_INVALID, no
+       lookup taken while a commit runs and the valid bit of a commit kept
+       when a lookup in the commit's own cycle decodes the old word's double
+       error, the six prefetch counters under random increments with a clear
+       that beats an increment in its cycle and a 32-bit wrap, STATUS[1], and
+       each pulse two cycles after the write is accepted on W, no later than
+       the write response, with the new value or descriptor read from its
+       cycle on
      - E2, E5
    * - cache
      - the 21 tests of `Cache bench`_
