@@ -55,6 +55,7 @@ class Bench:
         self.commit_pulses = []
         self.lookups = []
         self.responses = []
+        self.ways_seen = None
 
     async def monitor(self):
         """Cycle numbers of the W handshakes, write responses, pulses and table lookups taken."""
@@ -69,6 +70,8 @@ class Bench:
             ways = dut.o_ways_write.value.to_unsigned()
             if ways:
                 self.ways_pulses.append((self.cycle, ways))
+            if self.ways_seen is not None:
+                self.ways_seen.append([self.queue_ways(queue) for queue in range(NUM_QUEUES)])
             if int(dut.o_commit_valid.value):
                 self.commit_pulses.append((self.cycle, dut.o_commit_table.value.to_unsigned()))
             if int(dut.i_tdesc_req_valid.value) and int(dut.o_tdesc_req_ready.value):
@@ -247,8 +250,10 @@ async def ways_write_pulse(dut):
     """
     bench = await start(dut)
     rng = random.Random(SEED + 11)
+    bench.ways_seen = [None] * bench.cycle
     for queue in rng.sample(range(NUM_QUEUES), 4):
-        value = rng.randrange(256)
+        old = bench.queue_ways(queue)
+        value = old ^ rng.randrange(1, 256)
         pulses = len(bench.ways_pulses)
         assert await bench.write(0x1000 + 0x40 * queue + Q_CACHE_WAYS, value) == RESP_OKAY
         await FallingEdge(dut.i_clk)
@@ -257,7 +262,9 @@ async def ways_write_pulse(dut):
         assert mask == 1 << queue, f"queue {queue}: pulse mask {mask:#x}"
         assert cycle == bench.w_cycles[-1] + 2, f"queue {queue}: pulse {cycle - bench.w_cycles[-1]} cycles after W"
         assert bench.b_cycles[-1] >= cycle, f"queue {queue}: response {cycle - bench.b_cycles[-1]} cycles early"
-        assert bench.queue_ways(queue) == value
+        # Dispatch reads the old value up to the cycle before the pulse and the new one from the pulse on
+        assert bench.ways_seen[cycle - 1][queue] == value, f"queue {queue}: CACHE_WAYS not new in the pulse cycle"
+        assert bench.ways_seen[cycle - 2][queue] == old, f"queue {queue}: CACHE_WAYS new before the pulse"
     pulses = len(bench.ways_pulses)
     assert await bench.write(0x1000 + Q_CACHE_WAYS - 4, 0) == RESP_OKAY
     assert await bench.write(0x1000 + Q_CACHE_WAYS, 0, strobe=0x3) == RESP_SLVERR
