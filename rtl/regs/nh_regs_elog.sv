@@ -51,7 +51,6 @@ module nh_regs_elog
   localparam int BIT_W = $clog2(CODE_W);
 
   logic [NUM_ERR_SRCS-1:0] grant;
-  logic [$clog2(NUM_ERR_SRCS)-1:0] grant_idx;
   logic grant_any;
   err_event_t event_taken;
   logic take;
@@ -90,13 +89,24 @@ module nh_regs_elog
       .i_req(i_err_valid),
       .i_take(take),
       .o_grant(grant),
-      .o_grant_idx(grant_idx),
+      .o_grant_idx(),
       .o_any(grant_any)
   );
 
   assign take = grant_any;
   assign o_err_ready = grant;
-  assign event_taken = i_err_event[grant_idx];
+
+  // The grant is one-hot, and selecting with it keeps the read inside the nine
+  // sources, which the index alone, at four bits, does not
+  always_comb begin
+    event_taken = '0;
+    for (int source = 0; source < NUM_ERR_SRCS; source++) begin
+      if (grant[source]) begin
+        event_taken = event_taken | i_err_event[source];
+      end
+    end
+  end
+
   assign log_write = i_rst_n && take && (event_taken.reason != ERR_LATE_RESPONSE)
       && (count_r != 6'(LOG_DEPTH) || pop_fire);
 
