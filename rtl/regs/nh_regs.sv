@@ -211,7 +211,7 @@ module nh_regs
   logic [NUM_QUEUES-1:0][COUNT_W-1:0] cache_hit;
   logic [NUM_QUEUES-1:0][COUNT_W-1:0] cache_miss;
   logic [PF_COUNTERS-1:0] clear_pf;
-  logic [PF_COUNTERS-1:0][COUNT_W-1:0] pf_count;
+  logic [COUNT_W-1:0] pf_read;
 
   // Decoded write
   logic [15:0] waddr;
@@ -570,23 +570,6 @@ module nh_regs
       .o_miss      (cache_miss)
   );
 
-  // Prefetch counters
-  always_comb begin
-    clear_pf = '0;
-    if (write_fire && write_ok && !wq_hit && waddr[15:5] == REG_PF_COUNT[15:5]
-        && waddr[4:2] < 3'(PF_COUNTERS)) begin
-      clear_pf[waddr[4:2]] = 1'b1;
-    end
-  end
-
-  nh_regs_pf u_pf_count (
-      .i_clk,
-      .i_rst_n,
-      .i_pf_count,
-      .i_clear(clear_pf),
-      .o_count(pf_count)
-  );
-
   // Read decode
   logic [15:0] raddr;
   logic rq_hit;
@@ -612,6 +595,24 @@ module nh_regs
       end
     end
   end
+
+  // Prefetch counters
+  always_comb begin
+    clear_pf = '0;
+    if (write_fire && write_ok && !wq_hit && waddr[15:5] == REG_PF_COUNT[15:5]
+        && waddr[4:2] < 3'(PF_COUNTERS)) begin
+      clear_pf[waddr[4:2]] = 1'b1;
+    end
+  end
+
+  nh_regs_pf u_pf_count (
+      .i_clk,
+      .i_rst_n,
+      .i_pf_count,
+      .i_clear     (clear_pf),
+      .i_read_index(raddr[4:2]),
+      .o_read_count(pf_read)
+  );
 
   always_comb begin
     read_hit   = 1'b1;
@@ -678,7 +679,7 @@ module nh_regs
         [REG_ECC_COUNT : REG_ECC_COUNT + 16'(8 * NUM_RAMS - 4)]: read_value = ecc_read;
         [REG_CACHE_COUNT : REG_CACHE_COUNT + 16'(8 * NUM_QUEUES - 4)]:
         read_value = raddr[2] ? cache_miss[raddr[5:3]] : cache_hit[raddr[5:3]];
-        [REG_PF_COUNT : REG_PF_COUNT + 16'(4 * PF_COUNTERS - 4)]: read_value = pf_count[raddr[4:2]];
+        [REG_PF_COUNT : REG_PF_COUNT + 16'(4 * PF_COUNTERS - 4)]: read_value = pf_read;
         default: read_hit = 1'b0;
       endcase
     end

@@ -6,7 +6,8 @@
 module nh_regs_pf
   import nh_pkg::*;
 #(
-    localparam int PF_COUNTERS = 6
+    localparam int PF_COUNTERS = 6,
+    localparam int COUNTER_W   = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -14,7 +15,9 @@ module nh_regs_pf
     input pf_count_t                   i_pf_count,
     input logic      [PF_COUNTERS-1:0] i_clear,
 
-    output logic [PF_COUNTERS-1:0][COUNT_W-1:0] o_count
+    // Register read, zero past the last counter
+    input  logic [COUNTER_W-1:0] i_read_index,
+    output logic [  COUNT_W-1:0] o_read_count
 );
 
   // Counter order, as the registers lie from PF_ROWS
@@ -51,19 +54,26 @@ module nh_regs_pf
     end
   end
 
-  assign o_count = count_r;
+  always_comb begin
+    o_read_count = '0;
+    for (int counter = 0; counter < PF_COUNTERS; counter++) begin
+      if (int'(i_read_index) == counter) begin
+        o_read_count = count_r[counter];
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   for (genvar counter = 0; counter < PF_COUNTERS; counter++) begin : g_counter_check
     a_cleared :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_clear[counter] |=> o_count[counter] == '0)
+        i_clear[counter] |=> count_r[counter] == '0)
     else $error("nh_regs_pf: counter %0d not cleared", counter);
 
     a_steps :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_clear[counter] |=> o_count[counter] - $past(
-        o_count[counter]
+        !i_clear[counter] |=> count_r[counter] - $past(
+        count_r[counter]
     ) == $past(
         step[counter]
     ))
