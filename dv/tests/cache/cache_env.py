@@ -12,6 +12,8 @@ from cocotb.triggers import ReadOnly, RisingEdge
 OKAY, SLVERR, DECERR = 0, 2, 3
 RD_OK, RD_SLVERR, RD_DECERR, RD_TIMEOUT = 0, 1, 2, 3
 ERR_CACHE_TAG_ECC, ERR_CACHE_DATA_ECC, ERR_LRU_ECC, ERR_LATE_RESPONSE = 20, 21, 22, 27
+ERR_ROW_SLVERR, ERR_ROW_DECERR, ERR_ROW_TIMEOUT = 15, 16, 17
+ROW_ERRORS = (ERR_ROW_SLVERR, ERR_ROW_DECERR, ERR_ROW_TIMEOUT)
 RAM_TAG, RAM_LRU, RAM_DATA = 3, 4, 5
 ROB_SLOTS = 512
 SETS = 512
@@ -136,6 +138,13 @@ class CacheBench:
         self.issue_log = {}
         self.allocs = []
 
+        # Hint lookups waiting for an idle bank cycle, and what the hint monitor
+        # is shown every cycle
+        self.hint_queues = [deque(), deque()]
+        self.hint_log = []
+        self.mshr_records = []
+        self.watchers = []
+
         self._idle_inputs()
         cocotb.start_soon(Clock(dut.i_clk, 2500, unit="ps").start(start_high=False))
 
@@ -174,6 +183,14 @@ class CacheBench:
         dut.inject_arm.value = 0
         dut.inject_double.value = 0
         dut.inject_bit.value = 0
+        dut.hint_valid.value = 0
+        for bank in range(2):
+            getattr(dut, f"hint_sector{bank}").value = 0
+            getattr(dut, f"hint_queue{bank}").value = 0
+            getattr(dut, f"hint_ways{bank}").value = 0xFF
+        dut.pf_queue.value = 0
+        dut.pf_tag.value = 0
+        dut.pf_table.value = 0
 
     async def reset(self, cycles=8, wait_init=True):
         self.dut.i_rst_n.value = 0
@@ -187,6 +204,8 @@ class CacheBench:
             port.current = None
             port.stall_start = None
         for queue in self.queues:
+            queue.clear()
+        for queue in self.hint_queues:
             queue.clear()
         self.outstanding.clear()
         self.free_slots = deque(range(ROB_SLOTS))
@@ -219,6 +238,10 @@ class CacheBench:
         self.outstanding[slot] = req
         self.queues[sector & 1].append(req)
         return slot
+
+    def hint(self, sector, queue=0, ways=0xFF):
+        """Queue one hint lookup on its bank. It is offered only in cycles without a demand request there."""
+        self.hint_queues[sector & 1].append((sector, queue, ways))
 
     def host_write(self, sector):
         self.version[sector] = self.version.get(sector, 0) + 1
@@ -288,6 +311,9 @@ class CacheBench:
         rid = [dut.rid0, dut.rid1]
         rdata = [dut.rdata0, dut.rdata1]
         rresp = [dut.rresp0, dut.rresp1]
+        hint_sector = [dut.hint_sector0, dut.hint_sector1]
+        hint_queue = [dut.hint_queue0, dut.hint_queue1]
+        hint_ways = [dut.hint_ways0, dut.hint_ways1]
         while True:
             await edge
             self.cycle += 1
@@ -307,6 +333,17 @@ class CacheBench:
                     req_ways[bank].value = head.ways
                     valid |= 1 << bank
             dut.req_valid.value = valid
+
+            # A hint only goes to a bank that has no demand request this cycle
+            hint_valid = 0
+            for bank in range(2):
+                if self.hint_queues[bank] and not (valid >> bank) & 1:
+                    sector, queue, ways = self.hint_queues[bank][0]
+                    hint_sector[bank].value = sector
+                    hint_queue[bank].value = queue
+                    hint_ways[bank].value = ways
+                    hint_valid |= 1 << bank
+            dut.hint_valid.value = hint_valid
             ready = 0
             for lane in range(4):
                 if self.rob_ready_prob >= 1.0 or self.rng.random() < self.rob_ready_prob:
@@ -343,6 +380,13 @@ class CacheBench:
                     self.issue_log.setdefault(head.sector, []).append(self.cycle)
                     self.accepted.append(self.cycle)
 
+            # Hints taken
+            hint_ready = int(dut.hint_ready.value)
+            for bank in range(2):
+                if (hint_valid >> bank) & 1 and (hint_ready >> bank) & 1:
+                    sector, queue, ways = self.hint_queues[bank].popleft()
+                    self.hint_log.append((self.cycle, bank, sector, queue, ways))
+
             # ROB writes
             rob_valid = int(dut.rob_valid.value)
             for lane in range(4):
@@ -366,14 +410,24 @@ class CacheBench:
             if err_valid & 1:
                 self.cache_events.append((self.cycle, int(dut.err_reason0.value), int(dut.err_index0.value)))
             if err_valid & 2:
-                if int(dut.err_reason1.value) != ERR_LATE_RESPONSE:
-                    self.fail(f"nh_mshr reported reason {int(dut.err_reason1.value)}")
-                self.late_events += 1
+                reason = int(dut.err_reason1.value)
+                if reason in ROW_ERRORS:
+                    self.mshr_records.append((self.cycle, reason, int(dut.err_queue1.value),
+                                              int(dut.err_tag1.value), int(dut.err_table1.value),
+                                              int(dut.err_bag1.value), int(dut.err_index1.value)))
+                    if not self.watchers:
+                        self.fail(f"nh_mshr wrote a {reason} record with no hint lookup in the test")
+                elif reason != ERR_LATE_RESPONSE:
+                    self.fail(f"nh_mshr reported reason {reason}")
+                else:
+                    self.late_events += 1
             for name in self.ecc:
                 self.ecc[name] += int(getattr(dut, f"ecc_{name}").value)
             self.inject_done |= int(dut.inject_done.value)
             if int(dut.inv_done.value):
                 self.inv_done_cycles.append(self.cycle)
+            for watcher in list(self.watchers):
+                watcher(hint_valid & hint_ready)
 
     def _check_steering(self, arvalid, arready):
         """A port is marked blocked from 32 cycles after its AR stall began until the
@@ -440,7 +494,7 @@ class CacheBench:
     async def drain(self, limit=20_000):
         """Every request answered, every response delivered and every MSHR and candidate free."""
         def idle():
-            return (not self.outstanding and not any(self.queues)
+            return (not self.outstanding and not any(self.queues) and not any(self.hint_queues)
                     and not any(port.pending or port.current for port in self.ports)
                     and int(self.dut.mshr_busy.value) == 0 and int(self.dut.mshr_reserved.value) == 0)
         await self.wait_for(idle, limit, "all requests answered and all MSHRs free")

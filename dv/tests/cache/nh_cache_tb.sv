@@ -63,21 +63,26 @@ module nh_cache_tb
     output logic                     init_done,
 
     // Errors and ECC
-    output logic [         1:0] err_valid,
-    input  logic [         1:0] err_ready,
-    output logic [         4:0] err_reason0,
-    output logic [         4:0] err_reason1,
-    output logic [ INDEX_W-1:0] err_index0,
-    output logic [         1:0] ecc_tag_single,
-    output logic [         1:0] ecc_tag_double,
-    output logic [         1:0] ecc_lru_single,
-    output logic [         1:0] ecc_lru_double,
-    output logic [         1:0] ecc_data_single,
-    output logic [         1:0] ecc_data_double,
-    input  logic [NUM_RAMS-1:0] inject_arm,
-    input  logic                inject_double,
-    input  logic [        10:0] inject_bit,
-    output logic [         2:0] inject_done,
+    output logic [          1:0] err_valid,
+    input  logic [          1:0] err_ready,
+    output logic [          4:0] err_reason0,
+    output logic [          4:0] err_reason1,
+    output logic [  INDEX_W-1:0] err_index0,
+    output logic [  INDEX_W-1:0] err_index1,
+    output logic [  QUEUE_W-1:0] err_queue1,
+    output logic [JOB_TAG_W-1:0] err_tag1,
+    output logic [    BAG_W-1:0] err_bag1,
+    output logic [  TABLE_W-1:0] err_table1,
+    output logic [          1:0] ecc_tag_single,
+    output logic [          1:0] ecc_tag_double,
+    output logic [          1:0] ecc_lru_single,
+    output logic [          1:0] ecc_lru_double,
+    output logic [          1:0] ecc_data_single,
+    output logic [          1:0] ecc_data_double,
+    input  logic [ NUM_RAMS-1:0] inject_arm,
+    input  logic                 inject_double,
+    input  logic [         10:0] inject_bit,
+    output logic [          2:0] inject_done,
 
     // MSHRs not free, and candidates held for allocation
     output logic [8:0] mshr_busy,
@@ -97,10 +102,35 @@ module nh_cache_tb
     output logic [               1:0]            tag_update,
 
     // What each bank's allocation asks of nh_mshr
-    output logic [CACHE_BANKS-1:0][     WAY_W-1:0] alloc_way,
-    output logic [CACHE_BANKS-1:0]                 alloc_bypass,
-    output logic [CACHE_BANKS-1:0]                 alloc_refetch,
-    output logic [CACHE_BANKS-1:0][ROB_SLOT_W-1:0] alloc_slot,
+    output logic [   CACHE_BANKS-1:0][        WAY_W-1:0] alloc_way,
+    output logic [   CACHE_BANKS-1:0]                    alloc_bypass,
+    output logic [   CACHE_BANKS-1:0]                    alloc_refetch,
+    output logic [   CACHE_BANKS-1:0][   ROB_SLOT_W-1:0] alloc_slot,
+    output logic [   CACHE_BANKS-1:0][       MSHR_W-1:0] alloc_mshr,
+    output logic [   CACHE_BANKS-1:0][SECTOR_ADDR_W-1:0] alloc_sector,
+    output logic [   CACHE_BANKS-1:0]                    alloc_hint,
+    output logic [   CACHE_BANKS-1:0][       MSHR_W-1:0] merge_mshr,
+    output logic [   CACHE_BANKS-1:0][       MSHR_W-1:0] tag_update_mshr,
+    output logic [NUM_READ_PORTS-1:0][       MSHR_W-1:0] fill_mshr,
+
+    // Hint lookups per bank, their outcomes, and the running command
+    input  logic [              1:0] hint_valid,
+    output logic [              1:0] hint_ready,
+    input  logic [SECTOR_ADDR_W-1:0] hint_sector0,
+    input  logic [SECTOR_ADDR_W-1:0] hint_sector1,
+    input  logic [      QUEUE_W-1:0] hint_queue0,
+    input  logic [      QUEUE_W-1:0] hint_queue1,
+    input  logic [   CACHE_WAYS-1:0] hint_ways0,
+    input  logic [   CACHE_WAYS-1:0] hint_ways1,
+    output logic [              1:0] hint_outcome_valid,
+    output logic [              1:0] hint_present,
+    output logic [              1:0] hint_fetched,
+    output logic [              1:0] hint_dropped,
+    input  logic [      QUEUE_W-1:0] pf_queue,
+    input  logic [    JOB_TAG_W-1:0] pf_tag,
+    input  logic [      TABLE_W-1:0] pf_table,
+    output logic [         MSHR_W:0] free_count,
+    output logic [     PF_END_W-1:0] hint_end,
 
     // Lookup outcomes per bank, for the queue counters
     output logic [        1:0] count_hit,
@@ -112,7 +142,7 @@ module nh_cache_tb
     output logic [CACHE_BANKS-1:0]                    dec_valid,
     output logic [CACHE_BANKS-1:0]                    dec_lookup,
     output logic [CACHE_BANKS-1:0]                    dec_retry,
-    output logic [CACHE_BANKS-1:0][              2:0] dec_kind,
+    output logic [CACHE_BANKS-1:0][              3:0] dec_kind,
     output logic [CACHE_BANKS-1:0][        WAY_W-1:0] dec_way,
     output logic [CACHE_BANKS-1:0][SECTOR_ADDR_W-1:0] dec_sector,
     output logic [CACHE_BANKS-1:0][   ROB_SLOT_W-1:0] dec_slot,
@@ -143,6 +173,10 @@ module nh_cache_tb
   ecc_count_t                                         count_data;
   ecc_inject_t                                        inject;
   lookup_count_t [       CACHE_BANKS-1:0]             lookup_count;
+  hint_req_t     [       CACHE_BANKS-1:0]             hint;
+  hint_outcome_t [       CACHE_BANKS-1:0]             hint_outcome;
+  pf_ctx_t                                            pf_ctx;
+  logic          [              MSHR_W:0]             mshr_free;
 
   logic          [       CACHE_BANKS-1:0]             alloc_ok;
   logic          [       CACHE_BANKS-1:0][MSHR_W-1:0] alloc_idx;
@@ -167,48 +201,64 @@ module nh_cache_tb
   assign req[1] = '{sector: req_sector1, rob_slot: req_slot1, queue: req_queue1, ways: req_ways1};
   assign inv = '{all: inv_all, start: inv_start, limit: inv_limit};
   assign inject = '{arm: inject_arm, double: inject_double, bit_pos: inject_bit};
+  assign hint[0] = '{sector: hint_sector0, queue: hint_queue0, ways: hint_ways0};
+  assign hint[1] = '{sector: hint_sector1, queue: hint_queue1, ways: hint_ways1};
+
+  // Only the record fields of the running command matter to nh_mshr
+  always_comb begin
+    pf_ctx = '0;
+    pf_ctx.queue = pf_queue;
+    pf_ctx.tag = pf_tag;
+    pf_ctx.table_id = pf_table;
+  end
 
   nh_cache u_cache (
       .i_clk,
       .i_rst_n,
-      .i_req_valid      (req_valid),
-      .o_req_ready      (req_ready),
-      .i_req            (req),
-      .o_hit_valid      (hit_valid),
-      .i_hit_ready      (hit_ready),
-      .o_hit            (hit),
-      .i_inv_valid      (inv_valid),
-      .o_inv_ready      (inv_ready),
-      .i_inv            (inv),
-      .o_inv_done       (inv_done),
-      .o_init_done      (init_done),
-      .i_alloc_ok       (alloc_ok),
-      .i_alloc_idx      (alloc_idx),
-      .o_alloc_take     (alloc_take),
-      .o_alloc_valid    (alloc_valid),
-      .o_alloc          (alloc),
-      .o_merge_valid    (merge_valid),
-      .o_merge          (merge),
-      .i_merge_ok       (merge_ok),
-      .i_tagop_valid    (tagop_valid),
-      .o_tagop_ready    (tagop_ready),
-      .i_tagop          (tagop),
-      .o_tagop_done     (tagop_done),
-      .o_tagop_done_mshr(tagop_done_mshr),
-      .i_fill_wr_valid  (fill_wr_valid),
-      .o_fill_wr_ready  (fill_wr_ready),
-      .i_fill_wr        (fill_wr),
-      .o_landed_valid   (landed_valid),
-      .o_landed_mshr    (landed_mshr),
-      .o_err_valid      (err_valid[0]),
-      .i_err_ready      (err_ready[0]),
-      .o_err_event      (cache_err),
-      .o_ecc_count_tag  (count_tag),
-      .o_ecc_count_lru  (count_lru),
-      .o_ecc_count_data (count_data),
-      .i_ecc_inject     (inject),
-      .o_ecc_inject_done(inject_done),
-      .o_lookup_count   (lookup_count)
+      .i_req_valid         (req_valid),
+      .o_req_ready         (req_ready),
+      .i_req               (req),
+      .i_hint_valid        (hint_valid),
+      .o_hint_ready        (hint_ready),
+      .i_hint              (hint),
+      .o_hint_outcome_valid(hint_outcome_valid),
+      .o_hint_outcome      (hint_outcome),
+      .i_mshr_free         (mshr_free),
+      .o_hit_valid         (hit_valid),
+      .i_hit_ready         (hit_ready),
+      .o_hit               (hit),
+      .i_inv_valid         (inv_valid),
+      .o_inv_ready         (inv_ready),
+      .i_inv               (inv),
+      .o_inv_done          (inv_done),
+      .o_init_done         (init_done),
+      .i_alloc_ok          (alloc_ok),
+      .i_alloc_idx         (alloc_idx),
+      .o_alloc_take        (alloc_take),
+      .o_alloc_valid       (alloc_valid),
+      .o_alloc             (alloc),
+      .o_merge_valid       (merge_valid),
+      .o_merge             (merge),
+      .i_merge_ok          (merge_ok),
+      .i_tagop_valid       (tagop_valid),
+      .o_tagop_ready       (tagop_ready),
+      .i_tagop             (tagop),
+      .o_tagop_done        (tagop_done),
+      .o_tagop_done_mshr   (tagop_done_mshr),
+      .i_fill_wr_valid     (fill_wr_valid),
+      .o_fill_wr_ready     (fill_wr_ready),
+      .i_fill_wr           (fill_wr),
+      .o_landed_valid      (landed_valid),
+      .o_landed_mshr       (landed_mshr),
+      .o_err_valid         (err_valid[0]),
+      .i_err_ready         (err_ready[0]),
+      .o_err_event         (cache_err),
+      .o_ecc_count_tag     (count_tag),
+      .o_ecc_count_lru     (count_lru),
+      .o_ecc_count_data    (count_data),
+      .i_ecc_inject        (inject),
+      .o_ecc_inject_done   (inject_done),
+      .o_lookup_count      (lookup_count)
   );
 
   nh_mshr u_mshr (
@@ -248,7 +298,10 @@ module nh_cache_tb
       .i_landed_mshr    (landed_mshr),
       .o_err_valid      (err_valid[1]),
       .i_err_ready      (err_ready[1]),
-      .o_err_event      (mshr_err)
+      .o_err_event      (mshr_err),
+      .i_pf_ctx         (pf_ctx),
+      .o_free_count     (mshr_free),
+      .o_hint_end       (hint_end)
   );
 
   // ROB write ports in the order of the top level
@@ -270,6 +323,11 @@ module nh_cache_tb
   assign err_reason0 = cache_err.reason;
   assign err_reason1 = mshr_err.reason;
   assign err_index0 = cache_err.index;
+  assign err_index1 = mshr_err.index;
+  assign err_queue1 = mshr_err.queue;
+  assign err_tag1 = mshr_err.job_tag;
+  assign err_bag1 = mshr_err.bag;
+  assign err_table1 = mshr_err.table_id;
 
   assign ecc_tag_single = count_tag.single;
   assign ecc_tag_double = count_tag.double;
@@ -306,8 +364,21 @@ module nh_cache_tb
       alloc_bypass[bank] = alloc[bank].bypass;
       alloc_refetch[bank] = alloc[bank].refetch;
       alloc_slot[bank] = alloc[bank].rob_slot;
+      alloc_mshr[bank] = alloc[bank].mshr;
+      alloc_sector[bank] = alloc[bank].sector;
+      alloc_hint[bank] = alloc[bank].hint;
+      merge_mshr[bank] = merge[bank].mshr;
+      tag_update_mshr[bank] = tagop[bank].mshr;
+      hint_present[bank] = hint_outcome[bank].present;
+      hint_fetched[bank] = hint_outcome[bank].fetched;
+      hint_dropped[bank] = hint_outcome[bank].dropped;
+    end
+    for (int port = 0; port < NUM_READ_PORTS; port++) begin
+      fill_mshr[port] = fill_wr[port].mshr;
     end
   end
+
+  assign free_count = mshr_free;
 
   assign count_hit = {lookup_count[1].hit, lookup_count[0].hit};
   assign count_miss = {lookup_count[1].miss, lookup_count[0].miss};
@@ -372,5 +443,168 @@ module nh_cache_tb
 
   cp_cache_merge_outside_mask :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |merge_outside_mask);
+
+  // Hint cases
+  localparam int HINT_FIFO_DEPTH = 16;
+  localparam int HINT_FIFO_W = $clog2(HINT_FIFO_DEPTH);
+  localparam int NO_WAY_FREE = PF_RESERVE + 8;
+
+  logic [    NUM_MSHRS-1:0]                      line_filling_r;
+  logic [    NUM_MSHRS-1:0]                      line_filling_nxt;
+  logic [    NUM_MSHRS-1:0]                      hint_mshr_r;
+  logic [    NUM_MSHRS-1:0]                      hint_mshr_nxt;
+  logic [    NUM_MSHRS-1:0]                      hint_waiter_r;
+  logic [    NUM_MSHRS-1:0]                      hint_waiter_nxt;
+  logic [    NUM_MSHRS-1:0][  SECTOR_ADDR_W-1:0] mshr_sector_r;
+  logic [    NUM_MSHRS-1:0][  SECTOR_ADDR_W-1:0] mshr_sector_nxt;
+
+  logic [  CACHE_BANKS-1:0][HINT_FIFO_DEPTH-1:0] hint_filling_r;
+  logic [  CACHE_BANKS-1:0][HINT_FIFO_DEPTH-1:0] hint_filling_nxt;
+  logic [  CACHE_BANKS-1:0][    HINT_FIFO_W-1:0] hint_head_r;
+  logic [  CACHE_BANKS-1:0][    HINT_FIFO_W-1:0] hint_head_nxt;
+  logic [  CACHE_BANKS-1:0][    HINT_FIFO_W-1:0] hint_tail_r;
+  logic [  CACHE_BANKS-1:0][    HINT_FIFO_W-1:0] hint_tail_nxt;
+
+  logic [  CACHE_BANKS-1:0]                      hint_taken;
+  logic [  CACHE_BANKS-1:0]                      hint_sector_filling;
+  logic [  CACHE_BANKS-1:0]                      hint_merge;
+  logic [  CACHE_BANKS-1:0]                      hint_present_filling;
+  logic [  CACHE_BANKS-1:0]                      hint_drop_reserve;
+  logic [  CACHE_BANKS-1:0]                      hint_drop_no_way;
+  logic                                          hint_record;
+  logic                                          hint_record_waiters;
+  logic                                          hint_record_alone;
+  logic [SECTOR_ADDR_W-1:0]                      record_sector;
+
+  assign record_sector = mshr_err.index[SECTOR_OFFSET_W+:SECTOR_ADDR_W];
+  assign hint_record = err_valid[1] && err_ready[1]
+      && mshr_err.reason inside {ERR_ROW_SLVERR, ERR_ROW_DECERR, ERR_ROW_TIMEOUT};
+
+  // Sectors filling and hint MSHRs, from the traffic between the two units
+  always_comb begin
+    line_filling_nxt = line_filling_r;
+    hint_mshr_nxt = hint_mshr_r;
+    hint_waiter_nxt = hint_waiter_r;
+    mshr_sector_nxt = mshr_sector_r;
+    hint_record_waiters = 1'b0;
+    hint_record_alone = 1'b0;
+
+    for (int port = 0; port < NUM_READ_PORTS; port++) begin
+      if (fill_write[port]) begin
+        line_filling_nxt[fill_wr[port].mshr] = 1'b0;
+        hint_mshr_nxt[fill_wr[port].mshr] = 1'b0;
+      end
+    end
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      if (tag_update[bank]) begin
+        line_filling_nxt[tagop[bank].mshr] = 1'b0;
+      end
+      if (merge_accept[bank] && hint_mshr_r[merge[bank].mshr]) begin
+        hint_waiter_nxt[merge[bank].mshr] = 1'b1;
+      end
+    end
+
+    // A record ends its hint MSHR here, whenever nh_mshr frees it
+    if (hint_record) begin
+      for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+        if (hint_mshr_r[mshr] && mshr_sector_r[mshr] == record_sector) begin
+          hint_record_waiters |= hint_waiter_r[mshr];
+          hint_record_alone |= !hint_waiter_r[mshr];
+          hint_mshr_nxt[mshr] = 1'b0;
+        end
+      end
+    end
+
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      if (alloc_valid[bank]) begin
+        line_filling_nxt[alloc[bank].mshr] = !alloc[bank].bypass && !alloc[bank].refetch;
+        hint_mshr_nxt[alloc[bank].mshr] = alloc[bank].hint;
+        hint_waiter_nxt[alloc[bank].mshr] = 1'b0;
+        mshr_sector_nxt[alloc[bank].mshr] = alloc[bank].sector;
+      end
+    end
+  end
+
+  // Whether each accepted hint found its sector filling, in order per bank
+  always_comb begin
+    hint_filling_nxt = hint_filling_r;
+    hint_head_nxt = hint_head_r;
+    hint_tail_nxt = hint_tail_r;
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      hint_taken[bank] = hint_valid[bank] && hint_ready[bank];
+      hint_sector_filling[bank] = 1'b0;
+      for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+        hint_sector_filling[bank] |= line_filling_r[mshr] && mshr_sector_r[mshr] == hint[bank].sector;
+      end
+      if (hint_taken[bank]) begin
+        hint_filling_nxt[bank][hint_tail_r[bank]] = hint_sector_filling[bank];
+        hint_tail_nxt[bank] = hint_tail_r[bank] + 1'b1;
+      end
+      if (hint_outcome_valid[bank]) begin
+        hint_head_nxt[bank] = hint_head_r[bank] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_filling_r <= '0;
+      hint_mshr_r <= '0;
+      hint_waiter_r <= '0;
+      mshr_sector_r <= '0;
+      hint_filling_r <= '0;
+      hint_head_r <= '0;
+      hint_tail_r <= '0;
+    end else begin
+      line_filling_r <= line_filling_nxt;
+      hint_mshr_r <= hint_mshr_nxt;
+      hint_waiter_r <= hint_waiter_nxt;
+      mshr_sector_r <= mshr_sector_nxt;
+      hint_filling_r <= hint_filling_nxt;
+      hint_head_r <= hint_head_nxt;
+      hint_tail_r <= hint_tail_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      hint_merge[bank] = merge_accept[bank] && hint_mshr_r[merge[bank].mshr];
+      hint_present_filling[bank] = hint_outcome_valid[bank] && hint_outcome[bank].present
+          && hint_filling_r[bank][hint_head_r[bank]];
+      hint_drop_reserve[bank] = hint_outcome_valid[bank] && hint_outcome[bank].dropped
+          && mshr_free <= (MSHR_W + 1)'(PF_RESERVE);
+      hint_drop_no_way[bank] = hint_outcome_valid[bank] && hint_outcome[bank].dropped
+          && mshr_free >= (MSHR_W + 1)'(NO_WAY_FREE);
+    end
+  end
+
+  cp_cache_hint_merge :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |hint_merge);
+
+  cp_cache_hint_present_filling :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |hint_present_filling);
+
+  cp_cache_hint_drop_reserve :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |hint_drop_reserve);
+
+  cp_cache_hint_drop_no_way :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |hint_drop_no_way);
+
+  cp_cache_hint_record_alone :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) hint_record_alone);
+
+  cp_cache_hint_record_waiters :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) hint_record_waiters);
+
+  // Driver rule and outcome encoding
+  for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_hint_checks
+    a_hint_without_demand :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) hint_valid[bank] |-> !req_valid[bank]);
+
+    a_hint_outcome_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) hint_outcome_valid[bank] |-> $onehot(
+        hint_outcome[bank]
+    ));
+  end
 
 endmodule

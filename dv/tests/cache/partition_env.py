@@ -195,7 +195,7 @@ class PartitionMonitor:
                       f"the model gives found={int(want_found)} way={want_way}")
 
     def _decision(self, bank, sig, cycle):
-        kind = field(sig["dec_kind"], bank, 3)
+        kind = field(sig["dec_kind"], bank, 4)
         if kind == DEC_NONE:
             return
         sector = field(sig["dec_sector"], bank, SECTOR_W)
