@@ -14,7 +14,7 @@ endif
 VERILOG_SOURCES = $(DESIGN_FILES) $(CURDIR)/nh_cache_tb.sv
 
 COCOTB_TOPLEVEL = nh_cache_tb
-COCOTB_TEST_MODULES = test_cache,test_partition
+COCOTB_TEST_MODULES = test_cache,test_partition,test_hint
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 
 SIM_BUILD ?= $(ROOT)/build/cache/sim_build
