@@ -1357,9 +1357,138 @@ fixed seed of its own.
        filled.
      -
 
-``dv/known_issues.txt`` lists no test of the cache bench. The cases of the
-review rows R1, R4, R5 and S1 and the counterexamples of the protocol models
-(Cache and MSHR protocol models) are among the tests above.
+Of the cache bench, ``dv/known_issues.txt`` lists only
+test_hint_drop_under_reserve (see `Prefetch hints in the cache`_). The cases
+of the review rows R1, R4, R5 and S1 and the counterexamples of the protocol
+models (Cache and MSHR protocol models) are among the tests above.
+
+Prefetch hints in the cache
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests are in ``test_hint.py`` of the cache bench. The bench offers a
+hint to a bank only in a cycle in which that bank has no demand request
+presented, and gives nh_mshr a fixed running command (queue 3, tag 0x5A17,
+table 9). Which way a hint's decision saw is not visible at the ports, so
+the bench keeps its own copy of every set from the allocations, fill writes
+and error-fill tag updates between the two units, and judges each hint
+outcome against the rule of the interface specification (Prefetch hints,
+Rows) on every set state the decision may have seen. A fetched hint is
+judged on the states since the set's last change before its own allocation,
+because a bank allocates in decision order. The bench also checks every
+cycle that each hint gets one one-hot outcome in order, that every fetched
+hint has one allocation with the hint bit in an allowed way that was not
+filling, that at least 64 MSHRs are free after a hint allocation (less the
+demand allocations beside it), that the end notices match the hint MSHRs
+that ended, and that every ROW record names the running command with BAG
+zero and INDEX the byte address of a sector whose hint read failed. At the
+end of a test every failed hint read must have had exactly one record. The
+details of the model are in the bench's README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 58 12
+
+   * - Test
+     - What it checks
+     - Review
+   * - test_hint_hit
+     - A hint of a landed line is present, reads nothing and makes the line
+       the newest, so the next miss of its full set evicts the second
+       oldest.
+     -
+   * - test_hint_on_filling_line
+     - A hint of a line whose demand read is out is present, and the sector
+       is read once.
+     -
+   * - test_hint_miss_allocates
+     - Hints of four missing sectors over both banks are fetched, each read
+       once with one end notice and no ROB write, and demand lookups of the
+       four then hit.
+     -
+   * - test_hint_drop_under_reserve
+     - With 192 MSHRs held by delayed demand reads hints are dropped, with
+       no read and no age change in a full set, and demand still takes the
+       last 64. With 191 held one hint is fetched and the next dropped.
+       Fails at that last step (known issue).
+     -
+   * - test_hint_drop_no_way
+     - Hints with mask zero, with every way filling, and with mask 0x0F
+       while ways 0 to 3 fill are dropped, and a hint with mask 0xF0 in the
+       last set is fetched.
+     -
+   * - test_hint_merge_before_fill
+     - Three demand lookups well before a hint's data lands merge into its
+       read, get its data, and the sector is read once.
+     -
+   * - test_hint_merge_racing_fill
+     - A demand lookup of a hint's sector at 14 offsets around the fill
+       write gets the data, and the sector is read once. The sweep must
+       include a lookup that joined the read and one that hit.
+     -
+   * - test_hint_error_fill
+     - SLVERR and DECERR on a hint read with none, two or three demand
+       waiters: one record each, the waiters get the error, and the line is
+       not kept.
+     -
+   * - test_hint_watchdog_and_late
+     - A lost hint read, with no waiter and with two, is retired with one
+       ROW_TIMEOUT record, and its response after that is one late
+       response.
+     -
+   * - test_hint_tag_double_error
+     - A hint that meets a tag word with a double error gives one
+       CACHE_TAG_ECC event with the sector as INDEX, one count, and is
+       fetched.
+     -
+   * - test_hint_and_demand_back_to_back
+     - A demand lookup and a hint of one sector 1 to 4 cycles apart, in both
+       orders. The hint is present after the demand and fetched before it,
+       the demand gets the data and the sector is read once.
+     -
+   * - test_hint_random_mix
+     - Ten rounds of 800 lookups over 300 sectors, 45% of them hints, with
+       five masks, error responses and lost reads, ROB and AR stalls, a
+       range invalidate and an invalidate-all. Every outcome, record, end
+       notice and answer is checked.
+     -
+
+The cover points of hints sit in the bench top, ``nh_cache_tb``, and are
+counted with the other cover points (``dv/coverage/cover_points.txt``). They
+follow the MSHRs from the traffic between the two units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Hit when
+     - Expected from
+   * - cp_cache_hint_merge
+     - a demand merge is accepted by an MSHR that a hint allocated
+     - test_hint_merge_before_fill, test_hint_merge_racing_fill
+   * - cp_cache_hint_present_filling
+     - a hint is present while an allocation of its sector has not had its
+       fill write
+     - test_hint_on_filling_line
+   * - cp_cache_hint_drop_reserve
+     - a hint is dropped while nh_mshr counts at most 64 MSHRs free
+     - test_hint_drop_under_reserve
+   * - cp_cache_hint_drop_no_way
+     - a hint is dropped while nh_mshr counts at least 72 free, so the
+       reserve was not the cause
+     - test_hint_drop_no_way
+   * - cp_cache_hint_record_alone
+     - nh_mshr writes a record for a hint MSHR that no demand merged into
+     - test_hint_error_fill, test_hint_watchdog_and_late
+   * - cp_cache_hint_record_waiters
+     - the same for a hint MSHR with demand waiters
+     - test_hint_error_fill, test_hint_watchdog_and_late
+
+test_hint_drop_under_reserve fails. A hint of an empty set with 65 MSHRs
+free (191 held, no candidate taken, nothing in flight) is dropped, where the
+specification has it fetched, and with 66 free it is fetched. These tests
+drive the two units alone. Hints sent by nh_agen and counted by nh_pf are
+not part of this bench.
 
 Requirements and test cases
 ---------------------------
