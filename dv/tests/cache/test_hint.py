@@ -254,6 +254,29 @@ async def test_hint_merge_racing_fill(dut):
 
 
 @cocotb.test()
+async def test_hint_invalidate_while_filling(dut):
+    """An invalidate of a sector whose hint read is out clears the line, the read that
+    lands afterwards does not make it valid, and the next hint reads the host's new data."""
+    bench, monitor = await start(dut, seed=113)
+    bench.latency = (300, 300)
+    for everything in (False, True):
+        sector = 0x6800 + int(everything)
+        assert await hint_and_wait(bench, monitor, sector) == "fetched"
+        await bench.wait_for(lambda s=sector: bench.reads_of(s), 100, "the hint read on AR")
+        bench.host_write(sector)
+        await monitor.invalidate(sector, sector + 1, everything)
+        assert len(bench.reads_of(sector)) == 1
+        await finish(bench, monitor)
+
+        assert await hint_and_wait(bench, monitor, sector) == "fetched"
+        await finish(bench, monitor)
+        assert len(bench.reads_of(sector)) == 2
+        slot = bench.request(sector)
+        await finish(bench, monitor)
+        assert len(bench.reads_of(sector)) == 2 and errors_of(bench, [slot]) == {slot: RD_OK}
+
+
+@cocotb.test()
 async def test_hint_error_fill(dut):
     """SLVERR and DECERR on a hint read write one record each, with and without demand
     waiters, the waiters get the error, and the line is not kept."""
