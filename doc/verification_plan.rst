@@ -1357,10 +1357,9 @@ fixed seed of its own.
        filled.
      -
 
-Of the cache bench, ``dv/known_issues.txt`` lists only
-test_hint_drop_under_reserve (see `Prefetch hints in the cache`_). The cases
-of the review rows R1, R4, R5 and S1 and the counterexamples of the protocol
-models (Cache and MSHR protocol models) are among the tests above.
+``dv/known_issues.txt`` lists no test of the cache bench. The cases of the
+review rows R1, R4, R5 and S1 and the counterexamples of the protocol models
+(Cache and MSHR protocol models) are among the tests above.
 
 Prefetch hints in the cache
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1409,7 +1408,6 @@ details of the model are in the bench's README.
      - With 192 MSHRs held by delayed demand reads hints are dropped, with
        no read and no age change in a full set, and demand still takes the
        last 64. With 191 held one hint is fetched and the next dropped.
-       Fails at that last step (known issue).
      -
    * - test_hint_drop_no_way
      - Hints with mask zero, with every way filling, and with mask 0x0F
@@ -1424,6 +1422,11 @@ details of the model are in the bench's README.
      - A demand lookup of a hint's sector at 14 offsets around the fill
        write gets the data, and the sector is read once. The sweep must
        include a lookup that joined the read and one that hit.
+     -
+   * - test_hint_invalidate_while_filling
+     - An invalidate (range, then all) while a hint read is out: the read
+       that lands afterwards leaves the line invalid, and the next lookups
+       get the host's new data.
      -
    * - test_hint_error_fill
      - SLVERR and DECERR on a hint read with none, two or three demand
@@ -1484,11 +1487,8 @@ follow the MSHRs from the traffic between the two units.
      - the same for a hint MSHR with demand waiters
      - test_hint_error_fill, test_hint_watchdog_and_late
 
-test_hint_drop_under_reserve fails. A hint of an empty set with 65 MSHRs
-free (191 held, no candidate taken, nothing in flight) is dropped, where the
-specification has it fetched, and with 66 free it is fetched. These tests
-drive the two units alone. Hints sent by nh_agen and counted by nh_pf are
-not part of this bench.
+These tests drive the two units alone. Hints sent by nh_agen and counted by
+nh_pf are not part of this bench.
 
 Requirements and test cases
 ---------------------------
