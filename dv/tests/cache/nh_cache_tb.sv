@@ -596,10 +596,14 @@ module nh_cache_tb
   cp_cache_hint_record_waiters :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) hint_record_waiters);
 
-  // Driver rule and outcome encoding
+  // Driver rule, ready rule and outcome encoding
   for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_hint_checks
     a_hint_without_demand :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) hint_valid[bank] |-> !req_valid[bank]);
+
+    a_hint_ready_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_valid[bank] && req_ready[bank] |-> !hint_ready[bank]);
 
     a_hint_outcome_onehot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) hint_outcome_valid[bank] |-> $onehot(

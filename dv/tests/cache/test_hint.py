@@ -3,8 +3,8 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from cache_env import (ERR_CACHE_TAG_ECC, ERR_ROW_DECERR, ERR_ROW_SLVERR, ERR_ROW_TIMEOUT, RAM_TAG, RD_DECERR,
-                       RD_OK, RD_SLVERR, RD_TIMEOUT, SETS, WAYS, CacheBench, set_of)
+from cache_env import (ERR_CACHE_TAG_ECC, ERR_LRU_ECC, ERR_ROW_DECERR, ERR_ROW_SLVERR, ERR_ROW_TIMEOUT, RAM_LRU,
+                       RAM_TAG, RD_DECERR, RD_OK, RD_SLVERR, RD_TIMEOUT, SETS, WAYS, CacheBench, set_of)
 from hint_env import NUM_MSHRS, PF_RESERVE, HintMonitor
 
 HOLD_CYCLES = 1500
@@ -76,6 +76,35 @@ async def test_hint_hit(dut):
     assert len(bench.reads_of(lines[0])) == 1, "the line the hint touched was evicted"
     await bench.run_requests([lines[1]])
     assert len(bench.reads_of(lines[1])) == 2, "the second oldest line was not the victim"
+    await finish(bench, monitor)
+
+
+@cocotb.test()
+async def test_hint_victim(dut):
+    """A hint miss takes the lowest invalid allowed way, else the oldest allowed way."""
+    bench, monitor = await start(dut, seed=114)
+    lines = same_set(0x1A5, WAYS + 3)
+    for sector in lines[:4]:
+        await bench.run_requests([sector])
+    assert await hint_and_wait(bench, monitor, lines[4], ways=0xC0) == "fetched"
+    await finish(bench, monitor)
+    assert monitor.hints[-1].alloc[2] == 6, "the hint did not take the lowest invalid allowed way"
+    for sector in (lines[5], lines[6]):
+        await bench.run_requests([sector])
+
+    # Full set, ages from oldest: ways 0 to 3, then 6, 4, 5, 7
+    await bench.run_requests([lines[7]])
+    assert await hint_and_wait(bench, monitor, lines[8], ways=0xF0) == "fetched"
+    await finish(bench, monitor)
+    assert monitor.hints[-1].alloc[2] == 6, "the hint did not take the oldest allowed way"
+    assert await hint_and_wait(bench, monitor, lines[9], ways=0x0F) == "fetched"
+    await finish(bench, monitor)
+    assert monitor.hints[-1].alloc[2] == 0
+    await bench.run_requests([lines[k] for k in (1, 2, 3, 5, 6, 7)])
+    for k in (1, 2, 3, 5, 6, 7):
+        assert len(bench.reads_of(lines[k])) == 1, f"line {k} was evicted"
+    await bench.run_requests([lines[0], lines[4]])
+    assert len(bench.reads_of(lines[0])) == 2 and len(bench.reads_of(lines[4])) == 2
     await finish(bench, monitor)
 
 
@@ -366,6 +395,23 @@ def after(bench, condition, gap, action):
 
 
 @cocotb.test()
+async def test_hint_lru_double_error(dut):
+    """A hint that meets an LRU word with a double error records it once and is still
+    decided on the tags: present for a line that is there."""
+    bench, monitor = await start(dut, seed=115)
+    sector = 0x6565
+    bench.arm_injection(RAM_LRU, 2, True)
+    await bench.run_requests([sector])
+    await bench.injected(RAM_LRU)
+    events = len(bench.cache_events)
+    assert await hint_and_wait(bench, monitor, sector) == "present"
+    await finish(bench, monitor)
+    assert [event[1:] for event in bench.cache_events[events:]] == [(ERR_LRU_ECC, sector)]
+    assert bench.ecc["lru_double"] == 1
+    assert len(bench.reads_of(sector)) == 1
+
+
+@cocotb.test()
 async def test_hint_and_demand_back_to_back(dut):
     """A demand lookup and a hint of one sector one to four cycles apart, in both
     orders: the sector is read once, the hint is present after the demand and
@@ -446,3 +492,27 @@ async def test_hint_random_mix(dut):
     dut._log.info(f"hint outcomes: {dict(stats)}")
     assert stats["present"] and stats["fetched"] and stats["dropped"]
 
+
+
+@cocotb.test()
+async def test_hint_random_near_reserve(dut):
+    """Hints beside a stream of demand misses to a slow memory that keeps the free
+    MSHRs around the reserve, so that hints are fetched and dropped by the count."""
+    bench, monitor = await start(dut, seed=116)
+    bench.latency = (500, 700)
+    rng = bench.rng
+    next_sector = 0xC000
+    for _ in range(2400):
+        if rng.random() < 0.6:
+            while not bench.free_slots:
+                await RisingEdge(dut.i_clk)
+            bench.request(next_sector)
+        else:
+            bench.hint(next_sector, ways=rng.choice([0xFF, 0xF0, 0x0F]))
+        next_sector += 1
+        if rng.random() < 0.4:
+            await RisingEdge(dut.i_clk)
+    await finish(bench, monitor, limit=40_000)
+    stats = monitor.stats
+    dut._log.info(f"hint outcomes: {dict(stats)}")
+    assert stats["fetched"] and stats["dropped"]
