@@ -1395,6 +1395,10 @@ details of the model are in the bench's README.
        the newest, so the next miss of its full set evicts the second
        oldest.
      -
+   * - test_hint_victim
+     - A hint miss takes the lowest invalid allowed way, and in a full set
+       the oldest allowed way, for masks 0xC0, 0xF0 and 0x0F.
+     -
    * - test_hint_on_filling_line
      - A hint of a line whose demand read is out is present, and the sector
        is read once.
@@ -1443,6 +1447,10 @@ details of the model are in the bench's README.
        CACHE_TAG_ECC event with the sector as INDEX, one count, and is
        fetched.
      -
+   * - test_hint_lru_double_error
+     - A hint that meets an LRU word with a double error gives one LRU_ECC
+       event with the sector as INDEX and one count, and is present.
+     -
    * - test_hint_and_demand_back_to_back
      - A demand lookup and a hint of one sector 1 to 4 cycles apart, in both
        orders. The hint is present after the demand and fetched before it,
@@ -1453,6 +1461,11 @@ details of the model are in the bench's README.
        five masks, error responses and lost reads, ROB and AR stalls, a
        range invalidate and an invalidate-all. Every outcome, record, end
        notice and answer is checked.
+     -
+   * - test_hint_random_near_reserve
+     - Hints among demand misses to a slow memory that hold the free MSHRs
+       near and under the reserve. Hints must be both fetched and dropped,
+       each as the model allows.
      -
 
 The cover points of hints sit in the bench top, ``nh_cache_tb``, and are
@@ -1475,7 +1488,7 @@ follow the MSHRs from the traffic between the two units.
      - test_hint_on_filling_line
    * - cp_cache_hint_drop_reserve
      - a hint is dropped while nh_mshr counts at most 64 MSHRs free
-     - test_hint_drop_under_reserve
+     - test_hint_drop_under_reserve, test_hint_random_near_reserve
    * - cp_cache_hint_drop_no_way
      - a hint is dropped while nh_mshr counts at least 72 free, so the
        reserve was not the cause
