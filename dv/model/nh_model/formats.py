@@ -39,6 +39,7 @@ class Opcode(IntEnum):
     JOB = 1
     INV_RANGE = 2
     INV_ALL = 3
+    PREFETCH = 4
 
 
 class Status(IntEnum):

@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 from . import fp
 from .formats import (ADDR_LIMIT, MAX_BAG_LEN, SECTOR_BYTES, Fmt, Opcode, OutFmt, Pool, Reason, Status, decode_row,
                       encode_output, out_elem_bytes, poison_row, row_bytes, sectors)
+from .prefetch import run_prefetch
 from .records import CompletionRecord, ErrorRecord, JobDesc, tuser_pack
 
 STREAM_BEAT_BYTES = 64
@@ -47,6 +48,8 @@ class JobResult:
     out_row_bytes: int = 0
     table: object = None
     offsets: list = field(default_factory=list)
+    # PrefetchResult of a PREFETCH that passed its dispatch checks
+    prefetch: object = None
 
     @property
     def sectors(self):
@@ -144,8 +147,10 @@ class JobModel:
     @staticmethod
     def early_field_check(desc):
         """Checks 1 and 2 of dispatch, which come ahead of the table check."""
-        if desc.opcode not in (Opcode.JOB, Opcode.INV_RANGE, Opcode.INV_ALL):
+        if desc.opcode not in (Opcode.JOB, Opcode.INV_RANGE, Opcode.INV_ALL, Opcode.PREFETCH):
             return Reason.BAD_FIELD
+        if desc.opcode == Opcode.PREFETCH:
+            return Reason.BAD_FIELD if desc.indices % desc.elem_bytes else Reason.NONE
         if desc.opcode != Opcode.JOB:
             return Reason.NONE
         if desc.out_fmt == 3:
@@ -265,10 +270,16 @@ class JobModel:
         reason = self.early_field_check(desc)
         if reason != Reason.NONE:
             return reject(reason)
-        if desc.opcode != Opcode.JOB:
+        if desc.opcode in (Opcode.INV_RANGE, Opcode.INV_ALL):
             return result
         if table is None:
             return reject(table_reason)
+        if desc.opcode == Opcode.PREFETCH:
+            # The completion is written at hand-off with zero counts. The
+            # hints and their records are in result.prefetch.
+            result.prefetch = run_prefetch(self.memory, desc, queue, table)
+            result.errors = list(result.prefetch.errors)
+            return result
         reason = self.output_check(desc, table)
         if reason != Reason.NONE:
             return reject(reason)

@@ -227,7 +227,11 @@ def test_sector_lookups():
 
 @pytest.mark.parametrize("fields,reason", [
     (dict(opcode=0), Reason.BAD_FIELD),
-    (dict(opcode=4), Reason.BAD_FIELD),
+    (dict(opcode=4), Reason.NONE),
+    (dict(opcode=4, indices=INDICES + 2), Reason.BAD_FIELD),
+    (dict(opcode=4, idx64=1, indices=INDICES + 4), Reason.BAD_FIELD),
+    # A PREFETCH has no output to check
+    (dict(opcode=4, out_fmt=3, out_stride=12), Reason.NONE),
     (dict(out_fmt=3), Reason.BAD_FIELD),
     (dict(offsets=OFFSETS + 2), Reason.BAD_FIELD),
     (dict(idx64=1, indices=INDICES + 4), Reason.BAD_FIELD),

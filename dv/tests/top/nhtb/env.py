@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, RisingEdge, Timer, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiWriteBus
 
-from nh_model import (FP8_CLASSES, ErrorRecord, Fmt, JobDesc, JobModel, Reason, SparseMemory, TableDesc,
+from nh_model import (FP8_CLASSES, ErrorRecord, Fmt, JobDesc, JobModel, Opcode, Reason, SparseMemory, TableDesc,
                       check_log_groups, fp8_class, log_group)
 
 from . import cover, regs
@@ -76,6 +76,8 @@ class Env:
         # Expected CACHE_HIT + CACHE_MISS per queue, once a test asks for the count
         self.lookups = None
         self.cache_seen = {}
+        # prefetch.Hints of a test that submits PREFETCH commands
+        self.hints = None
 
         # Control-read faults (see ctrl.Fault), each used once unless it says otherwise
         self.ctrl_faults = FaultList()
@@ -580,6 +582,12 @@ class Env:
                     else:
                         optional.extend(bag.errors)
                         unsettled.update(log_group(record) for record in bag.errors)
+            elif job.desc.opcode == Opcode.PREFETCH:
+                # The order of a command's skip records is not specified
+                primary = job.matched if job.matched is not None else job.results[0]
+                required += primary.errors
+                unsettled.update(log_group(record) for record in primary.errors)
+                continue
             else:
                 # The records of the result that the outputs and completion record matched are required
                 primary = job.matched if job.matched is not None else job.results[0]
@@ -606,6 +614,9 @@ class Env:
     async def check(self, final=False, max_cycles=100_000, settle=200, records=None):
         """Wait for the jobs, then compare outputs, records, error log and counters with the model."""
         await self.wait_jobs(max_cycles)
+        if self.hints is not None:
+            # Hint records follow the hand-off completion, so the log is read once the unit is idle
+            await self.hints.wait_idle()
         await self.idle(settle)
         before = {id(job) for jobs in self.scoreboard.jobs.values() for job in jobs if job.checked}
         problems = self.scoreboard.check(final)
