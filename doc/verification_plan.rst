@@ -982,6 +982,132 @@ measured shapes (test_perf_lane_occupancy and test_perf_read_bandwidth) run
 with the reset value 0xFF, which they read before they start. The
 partitions have no item of their own in the requirements.
 
+Prefetch hints
+~~~~~~~~~~~~~~
+
+The tests of dropped commands, recovery and throughput with hints are in
+``test_prefetch_drops.py`` and ``test_prefetch_perf.py``. Their hinted tables
+hold FP32 rows of D = 16 at a stride of 64 on sector boundaries, so each row
+is one sector and a hint read names its row. Counts are taken from the six PF
+counters once STATUS.PF_BUSY reads 0, against the counters at the start of
+the test. In every test looked up + skipped + dropped rows must add up to the
+COUNTs of the commands, and where each row is a sector that was never read
+before, the looked-up rows of a dropped command must lie between its hint
+reads and its hint reads plus PF_DROPPED. A drop by a register write is
+checked at the read ports: no read of the dropped command may be accepted on
+AR more than 16 cycles after the write's response. Of those, 8 are the
+cycles in which a lookup already in a bank may still allocate (Prefetch
+hints, Drops), and we allow 8 more from allocation to AR with both ports
+always ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_prefetch_replaced_under_mshr_pressure
+     - Queue 0 runs 24 jobs of the all-miss FP32 shape (5 bags of 40 each)
+       with reads answered after 600 cycles, so fewer than 64 MSHRs are
+       free. Queue 3 (WEIGHT 4) then gets PREFETCH Pa (300 rows), job J1,
+       PREFETCH Pb (200 rows) and job J2. Both jobs must complete within
+       25,000 cycles of queue 3's doorbell and before queue 0's last job,
+       with fewer than 64 MSHRs free in every cycle until then. In the end
+       PF_ROWS_DROPPED must have grown by exactly Pa's 300 rows and PF_ROWS
+       and the sector counts by Pb's 200.
+     -
+     - P1
+   * - test_prefetch_abort_reset_reads_outstanding (abort, reset)
+     - Queue 2's command of 4,000 rows has the hint reads of list positions
+       2040 (DECERR after 1,500 cycles) and 2041 (never answered, limit
+       3,000) and the list read that holds position 2600 (held and
+       answered DECERR after the abort, or lost under a limit of 8,000 for
+       the reset) outstanding, with queue 6's command of 300 rows (10 out
+       of range) pending, when queue 2 is aborted or reset. The log must
+       hold ROW_DECERR and ROW_TIMEOUT with INDEX the sector address and
+       CSR_READ or CSR_TIMEOUT with INDEX the first position of the failed
+       read, each naming queue 2 and the command's tag, and queue 6's ten
+       INDEX_SKIPPED records. Queue 6's command must read each of its rows
+       once, PF_SKIPPED must grow by 10, PF_FETCHED must equal the hint
+       reads, and every resource probe must read idle afterwards.
+     -
+     - P2
+   * - test_prefetch_list_read_errors
+     - For SLVERR, DECERR and a lost read (limit 1,000) on the list read
+       that holds position 600 of a command of 1,200 rows on queue 1, a job
+       follows the command and completes before the read fails, and a
+       PREFETCH of 50 rows is rung after. Each entry must have exactly one
+       completion, in ring order, and the log one CSR_READ or CSR_TIMEOUT
+       record with INDEX the first position p of the failed read. PF_ROWS
+       must grow by p + 50 and PF_ROWS_DROPPED by 1,200 - p.
+     -
+     - P3
+   * - test_prefetch_cache_ways_write
+     - Queue 3 (0xF0) caches four rows of one set. Queue 4's command waits
+       behind queue 5's when queue 4's CACHE_WAYS is written 0xF0, which
+       must drop all 600 of its rows and read none of them. A command of
+       queue 4 under 0xF0 then streams 2,000 rows of other sets, followed
+       by eight rows of that set, and queue 4's CACHE_WAYS is written 0x0F
+       once 300 of its reads have been made. No read of it may come later
+       than the bound above, queue 3's four lines must still hit from a
+       probe queue with CACHE_WAYS zero, and the dropped rows must be all
+       the ones it did not look up. A command of eight rows of the set
+       under 0x0F must then leave queue 3's lines in place.
+     -
+     - P5
+   * - test_prefetch_descriptor_commit
+     - Queue 4's command of 3,000 rows of table 1 runs, queue 5's of 500
+       rows of table 1 and queue 6's of 300 rows of table 2 wait, and table
+       1 is committed again at a new base. No read of the old region may
+       come later than the bound above, queue 5's command must read none
+       of its rows, queue 6's must read all of its, and PF_ROWS_DROPPED
+       must hold queue 5's 500 rows and the rest of queue 4's. A job and a
+       command on table 1 that follow must read only the new region.
+     -
+     - P5
+   * - test_prefetch_abort_reset_resources (abort, reset)
+     - Queue 2 holds a command of 3,000 rows and two jobs of 30 bags, queue
+       5 a job, at 300 to 500 cycles of latency. Queue 2 is aborted or
+       reset once 150 row reads are outstanding. Jobs end ABORTED or run
+       to their end as the model allows, queue 5's job completes OK, a job
+       of queue 2 runs after, and every ROB slot, MSHR, read ID, control
+       slot and job slot must be free afterwards.
+     -
+     -
+   * - test_prefetch_invalidate_fills_outstanding
+     - A command fetches 64 rows with reads answered after 2,000 cycles.
+       While they are outstanding the host rewrites the rows, and queue 0
+       runs an invalidate range over them (then, for 64 other rows, an
+       invalidate all) and a job of the rows. The job must give the new
+       rows, and so must a second job once the old fills have landed.
+     -
+     -
+   * - test_perf_lane_occupancy_prefetch (``test_prefetch_perf.py``)
+     - test_perf_lane_occupancy, with queue 1's command of 65,535 rows of
+       another table rung just before the measured run and still running
+       at its end. At least 85%, the target of the INT8 case. Reads of the
+       INT8 table and hint rows in the window are logged.
+     - T1
+     - P4
+   * - test_perf_read_bandwidth_prefetch (``test_prefetch_perf.py``)
+     - test_perf_read_bandwidth, with queue 1's command of 65,535 rows
+       running throughout. Only the job's own reads count, and they must
+       come to at least 55%.
+     - T2
+     -
+   * - test_perf_prefetch_benefit (``test_prefetch_perf.py``)
+     - After a warm-up of the INT8 case, the INT8 case runs twice on queue
+       0, the second time with queue 1's command of job B's 512 rows rung
+       with it. Job B (FP32, D = 64, 12 bags of 40 and one of 32 over 512
+       rows of a table never read, fixed 200-cycle latency, output to
+       memory) is rung on queue 2 when the INT8 case has completed, each
+       time on a table of its own. B's time from its doorbell to its
+       completion record is reported both ways, with no target.
+     -
+     - P4
+
 Performance
 ~~~~~~~~~~~
 
