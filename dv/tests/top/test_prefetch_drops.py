@@ -320,7 +320,6 @@ async def test_prefetch_list_read_errors(dut):
     """P3: SLVERR, DECERR and a timeout on a list read mid-command, each followed by a job and a PREFETCH."""
     env = await Env.create(dut, seed=631, max_cycles=200_000)
     await env.setup_queue(1)
-    await env.write(regs.WDOG_CTRL, 1000)
     await env.write_table(0, env.new_table(32, 8, Fmt.FP32))
     await hint_table(env, 1, 2048)
     hints = Hints(env)
@@ -333,6 +332,7 @@ async def test_prefetch_list_read_errors(dut):
         command = make_prefetch(env, 1, rows, next(tags))
         fault_at = command.indices + 4 * 600
         if kind == "timeout":
+            await env.write(regs.WDOG_CTRL, 1000)
             env.ctrl_faults.append(Fault(fault_at, fault_at + 4, drop=True))
         else:
             env.ctrl_faults.append(Fault(fault_at, fault_at + 4, response=kind, hold=True))
