@@ -82,7 +82,8 @@ class Hints:
     """Expected PF counts of the commands a test submits through it.
 
     A command that nothing drops adds its looked-up rows, skipped rows and
-    sectors. A command that may be dropped (by a newer command of its queue,
+    sectors, and one dropped while pending adds its COUNT to the dropped
+    rows. A command that may be dropped (by a newer command of its queue,
     a register write or a failed list read) makes the counts loose: then
     only looked up + skipped + dropped rows add up to the COUNTs, and its
     INDEX_SKIPPED records become optional.
@@ -94,9 +95,11 @@ class Hints:
         self.rows = 0
         self.skipped = 0
         self.sectors = 0
+        self.rows_dropped = 0
         self.count_total = 0
         self.loose = False
         self.commands = []
+        self.idle_cycles = PF_IDLE_CYCLES
         env.hints = self
 
     async def start(self):
@@ -105,17 +108,28 @@ class Hints:
         self.rows = 0
         self.skipped = 0
         self.sectors = 0
+        self.rows_dropped = 0
         self.count_total = 0
         self.loose = False
 
-    async def submit(self, queue, desc, may_drop=False, ring=True):
-        """Submit a PREFETCH and expect its hand-off completion and, when it passes, its records."""
+    async def submit(self, queue, desc, may_drop=False, dropped=False, ring=True, result=None):
+        """Submit a PREFETCH and expect its hand-off completion and, when it passes, its records.
+
+        dropped says that the command is sure to be dropped while it is still
+        pending, so all its rows count in PF_ROWS_DROPPED and it writes no
+        record. result replaces the model's own, as for a table whose
+        descriptor word is uncorrectable.
+        """
         env = self.env
-        result = env.expect_result(queue, desc)
+        if result is None:
+            result = env.expect_result(queue, desc)
         hint = result.prefetch
         if hint is not None:
             self.count_total += desc.bags
-            if may_drop:
+            if dropped:
+                self.rows_dropped += desc.bags
+                result.errors = []
+            elif may_drop:
                 self.loose = True
                 env.optional_errors.extend(result.errors)
                 result.errors = []
@@ -133,13 +147,13 @@ class Hints:
         self.env.expected_errors.extend(records)
         return records
 
-    async def wait_idle(self, max_cycles=PF_IDLE_CYCLES):
-        return await wait_pf_idle(self.env, max_cycles)
+    async def wait_idle(self, max_cycles=None):
+        return await wait_pf_idle(self.env, max_cycles or self.idle_cycles)
 
-    async def check(self, max_cycles=PF_IDLE_CYCLES):
+    async def check(self, max_cycles=None):
         """Wait for PF_BUSY to fall and compare the counters with the commands; returns the counts seen."""
         env = self.env
-        await wait_pf_idle(env, max_cycles)
+        await self.wait_idle(max_cycles)
         seen = (await read_pf_counters(env)).minus(self.base or PfCounts())
         problems = []
         if self.loose:
@@ -152,8 +166,8 @@ class Hints:
                 if getattr(seen, name) != getattr(self, name):
                     problems.append(f"PF_{name.upper()} grew by {getattr(seen, name)}, expected "
                                     f"{getattr(self, name)}")
-            if seen.rows_dropped:
-                problems.append(f"PF_ROWS_DROPPED grew by {seen.rows_dropped} with no command dropped")
+            if seen.rows_dropped != self.rows_dropped:
+                problems.append(f"PF_ROWS_DROPPED grew by {seen.rows_dropped}, expected {self.rows_dropped}")
             if seen.sectors != self.sectors:
                 problems.append(f"PF_PRESENT + PF_FETCHED + PF_DROPPED grew by {seen.sectors} ({seen}), "
                                 f"the looked-up rows have {self.sectors} sectors")
