@@ -8,6 +8,7 @@ from nh_model import Fmt, OutFmt, Pool, Reason, TableDesc
 from nhtb import regs
 from nhtb.env import Env
 from nhtb.hbm import DECERR, SLVERR
+from nhtb.prefetch import Hints, make_prefetch
 from nhtb.resources import check_idle_resources
 
 # Row read watchdog. The floor is 64, and the limit must stay well above the
@@ -32,6 +33,9 @@ FP8_SEEDS = (4, 5)
 WEIGHT_SPECIALS = [0x00000000, 0x80000000, 0x3F800000, 0xBF800000, 0x00000001]
 # Way masks come from a generator of their own, so that each seed keeps the jobs it drew before partitions
 WAYS_SEED = 0x5EED_0000
+# PREFETCH commands too, at most one per queue and batch, so that none drops another
+PREFETCH_SEED = 0x5EED_1000
+PREFETCH_CHANCE = 0.4
 
 
 def random_ways(seed):
@@ -165,6 +169,18 @@ def random_weights(rng, count):
             for _ in range(count)]
 
 
+def random_prefetch(env, rng, faulty, tag):
+    """A PREFETCH of healthy rows of a random table, some out of range, now and then of COUNT 0."""
+    number = rng.randrange(len(faulty))
+    table = env.tables[number]
+    idx64 = rng.getrandbits(1)
+    bad_rows = {row for rows in faulty[number].values() for row in rows}
+    healthy = [row for row in range(table.last_row + 1) if row not in bad_rows]
+    count = 0 if rng.random() < 0.05 else rng.randint(1, 24)
+    rows = [out_of_range(rng, table, idx64) if rng.random() < 0.1 else rng.choice(healthy) for _ in range(count)]
+    return make_prefetch(env, number, rows, tag, idx64=idx64, shift=rng.choice([0, 8, 24, 32]))
+
+
 class JobMaker:
     """Draws jobs so that every choice comes round within a few jobs."""
 
@@ -227,7 +243,12 @@ async def run_seed(dut, seed, backpressure):
     kinds = [Fmt.FP32, Fmt.FP16, Fmt.BF16, Fmt.INT8, Fmt.INT4]
     if seed in FP8_SEEDS:
         kinds += [Fmt.FP8_E4M3, Fmt.FP8_E5M2]
-    maker = JobMaker(env, await random_tables(env, kinds))
+    faulty = await random_tables(env, kinds)
+    maker = JobMaker(env, faulty)
+    hints = Hints(env)
+    pf_rng = random.Random(PREFETCH_SEED + seed)
+    prefetches = 0
+    prefetch_skips = 0
 
     tag = rng.randrange(1 << 16)
     seen = {name: set() for name in ("pool", "fmt", "out_fmt", "dest", "idx64", "skip", "has_weights", "dim")}
@@ -236,8 +257,23 @@ async def run_seed(dut, seed, backpressure):
     jobs = 0
     for _ in range(BATCHES):
         records = 0
+        await hints.start()
         for queue in range(8):
-            for _ in range(rng.randint(1, min(2, 1 << logs[queue]))):
+            entries = rng.randint(1, min(2, 1 << logs[queue]))
+            # The command takes a ring entry of its own, so a ring of two entries gets none
+            hint_at = pf_rng.randint(0, entries) if pf_rng.random() < PREFETCH_CHANCE and logs[queue] > 1 else None
+            for entry in range(entries + 1):
+                if entry == hint_at:
+                    tag = (tag + 1) & 0xFFFF
+                    desc = random_prefetch(env, pf_rng, faulty, tag)
+                    result = env.expect_result(queue, desc)
+                    if records + len(result.errors) <= RECORD_BUDGET:
+                        records += len(result.errors)
+                        prefetch_skips += len(result.errors)
+                        prefetches += 1
+                        await hints.submit(queue, desc, ring=False, result=result)
+                if entry == entries:
+                    break
                 tag = (tag + 1) & 0xFFFF
                 # Draw again without faults while the batch would overflow the error log
                 for fault_rate in (0.15, 0.15, 0.0):
@@ -257,6 +293,7 @@ async def run_seed(dut, seed, backpressure):
                 jobs += 1
         await env.ring_doorbells()
         await env.check(max_cycles=20_000)
+        await hints.check()
 
         slowest = max(getattr(read, "answered", 0) - read.accepted for read in env.hbm.log)
         if slowest > SLOWEST_ANSWER:
@@ -268,6 +305,7 @@ async def run_seed(dut, seed, backpressure):
     counts = env.counters
     dut._log.info(f"seed {seed}: CACHE_WAYS {[hex(w) for w in ways]}, hits and misses "
                   f"{[env.cache_seen[queue] for queue in range(8)]}")
+    dut._log.info(f"seed {seed}: {prefetches} PREFETCH commands with {prefetch_skips} rows skipped")
     dut._log.info(f"seed {seed}: {jobs} jobs ({deltas} delta), {len(env.hbm.log)} row reads (slowest answer "
                   f"{slowest} cycles), {env.cycle} cycles, events "
                   + ", ".join(f"{reason.name} {counts[reason]}" for reason in Reason if counts[reason]))
@@ -275,6 +313,8 @@ async def run_seed(dut, seed, backpressure):
     missing = [name for name, count in wanted.items() if len(seen[name]) < count]
     if not {4, 512} <= seen["dim"]:
         missing.append("dimensions 4 and 512")
+    if not prefetches or not prefetch_skips:
+        missing.append(f"PREFETCH commands with skipped rows ({prefetches} commands, {prefetch_skips} skips)")
     if code_widths != {0, 1, 2}:
         missing.append(f"delta codes of every width (seen {sorted(code_widths)})")
     missing += [reason.name for reason in (Reason.INDEX_OOR, Reason.INDEX_SKIPPED, Reason.ROW_SLVERR,
