@@ -982,6 +982,106 @@ measured shapes (test_perf_lane_occupancy and test_perf_read_bandwidth) run
 with the reset value 0xFF, which they read before they start. The
 partitions have no item of their own in the requirements.
 
+Prefetch hints
+~~~~~~~~~~~~~~
+
+The functional tests of PREFETCH are in ``test_prefetch.py``. Each command is
+submitted through ``nhtb/prefetch.py``, which takes the model's outcome of the
+command: its completion record (OK, OPCODE 4, every count zero, written at
+hand-off in ring order), an INDEX_SKIPPED record per out-of-range row with
+INDEX its list position, the rows it looks up and the sectors of those rows.
+Before it reads the error log, a check waits until STATUS.PF_BUSY reads 0
+(failing after 20,000 cycles unless the test sets a longer bound), because
+the records of a command come after its completion. The order of one
+command's skip records in the log is not checked, since the specification
+does not fix it. The PF counters are compared with the commands submitted
+since the test last took them: PF_ROWS and PF_SKIPPED must grow by the
+model's rows and skips, PF_ROWS_DROPPED by the COUNT of every command sure
+to be dropped while pending (zero in the other tests), and PF_PRESENT +
+PF_FETCHED + PF_DROPPED by the sectors of the looked-up rows. Hint lookups
+must not move CACHE_HIT or CACHE_MISS, which every test here counts as in
+`Cache partitions`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_prefetch_then_jobs
+     - An FP32 table of 48 rows of 160 bytes at a stride of 192, so a row
+       touches two or three sectors and neighbours can share one. A job of
+       20 rows on a cold cache must read each of their sectors once. After
+       an invalidate all, a PREFETCH of those rows in queue 0 (int32) must
+       fetch each sector once and find the rest present, with PF_DROPPED
+       zero, and the jobs after it in queue 0 must read nothing from the
+       table. The same with an int64 list and the jobs in queue 1. A command
+       and a job on the same rows back to back must still read each sector
+       once. The read-port counts with and without the command are logged.
+     -
+     -
+   * - test_prefetch_rows_out_of_range
+     - int32 and int64 lists of rows 0, -1, LAST_ROW, LAST_ROW + 1,
+       2^31 - 1 and -2^31, and in int64 also 2^32, 2^32 + 3, -2^40,
+       2^63 - 1 and -2^63, on a table of 20 rows. On a table with LAST_ROW
+       2^32 - 1 the int64 row 0xFFFF_FFFF is looked up, and the int32 -1 and
+       the int64 2^32 and 2^32 + 2 are skipped. Records, PF_ROWS, PF_SKIPPED and the
+       sector sum must match the model, and a job after the commands must
+       read its rows.
+     -
+     -
+   * - test_prefetch_count_zero
+     - A COUNT 0 command alone completes OK and looks up nothing. Then queue
+       1's command runs with its first list read held for 1,500 cycles
+       while queue 0 hands off a command of 30 rows (with skips) and a
+       COUNT 0 command. PF_BUSY must read 1 after all three completions,
+       PF_ROWS_DROPPED must grow by exactly 30, and the cancelled command
+       must write no record while the running one is counted in full.
+     -
+     -
+   * - test_prefetch_count_max
+     - A command of COUNT 65,535 over an FP32 table of 32 rows of 16 bytes
+       (eight sectors, four rows each), 13 of its rows out of range, and a
+       job after it in the same queue. Both completions must arrive while
+       PF_BUSY still reads 1, rows and skips must add up to 65,535, the
+       sector sum must equal the looked-up rows, each of the eight sectors
+       must be read once, and hints must fetch at least six of them (the
+       job may look up two first).
+     -
+     -
+   * - test_prefetch_rejections
+     - A list at +2 (int32), at +4 and +12 (int64), a table never committed,
+       an uncommitted table with a misaligned list (BAD_FIELD first) and a
+       table whose descriptor word holds an injected double error. Each
+       must give one record of its reason with QUEUE, JOB_TAG and TABLE and a
+       REJECTED completion with OPCODE 4. No list read, no row read and no
+       PF count may follow, and ECC_DOUBLE of the descriptor RAM must be 1.
+     -
+     -
+   * - test_prefetch_hint_read_errors
+     - Rows of one sector each whose reads get SLVERR, DECERR or no answer
+       within a 1,000-cycle watchdog (the response comes 2,500 cycles
+       late), three rows each, with three healthy rows in the same command.
+       Alone, each failed hint read must write one record with the
+       command's QUEUE, JOB_TAG and TABLE, BAG zero and INDEX the sector's
+       byte address. With waiters, a job in another queue is rung once the
+       hint reads are accepted and held (400 cycles for the error
+       responses), and its bags must be poisoned with their own records as
+       the model gives them, in addition to the hint records. Each failing
+       sector must be read once, LATE_RESPONSE must count every late
+       answer, and a job at the end must read the rows again.
+     -
+     -
+
+test_random draws PREFETCH commands among its jobs from a generator of its
+own, so each seed keeps the jobs it drew before. A queue whose ring holds at
+least four entries gets one command per batch with a chance of 0.4, of up to
+24 healthy rows of a random table, a tenth of them out of range, and now and
+then COUNT 0. The counters are compared after every batch, and the seed
+fails if it ran no command with a skipped row.
+
 Performance
 ~~~~~~~~~~~
 
