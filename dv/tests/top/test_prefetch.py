@@ -75,6 +75,8 @@ async def test_prefetch_then_jobs(dut):
     await env.submit(1, env.make_job(3, bags, next(tags), dest=1))
     await env.check()
     without = len(region_reads(env, table, first))
+    if without != len(wanted):
+        env.fail(f"the job alone read {without} sectors of the table, expected each of its {len(wanted)} once")
 
     figures = {}
     for name, idx64, job_queue in (("same queue", 0, 0), ("other queue", 1, 1)):
@@ -205,11 +207,15 @@ async def test_prefetch_count_max(dut):
     busy_after = env.cycle
     await env.check()
     seen = await hints.check()
+    reads = len(region_reads(env, table))
     dut._log.info(f"COUNT 65,535: completion at cycle {handed_off}, PF_BUSY still 1 at cycle {busy_after}, "
-                  f"idle by cycle {env.cycle}; PF counts {seen}")
-    if seen.rows + seen.skipped != 0xFFFF or seen.fetched != len(row_sectors(table, range(32))):
-        env.fail(f"COUNT 65,535 gave {seen}, expected rows and skips adding up to 65,535 and each of the table's "
-                 f"{len(row_sectors(table, range(32)))} sectors fetched once")
+                  f"idle by cycle {env.cycle}; PF counts {seen}; {reads} reads of the table")
+    # The job's two sectors may be looked up by the job before the command gets to them
+    table_sectors = len(row_sectors(table, range(32)))
+    if seen.rows + seen.skipped != 0xFFFF or reads != table_sectors or not table_sectors - 2 <= seen.fetched:
+        env.fail(f"COUNT 65,535 gave {seen} and {reads} reads, expected rows and skips adding up to 65,535, each "
+                 f"of the table's {table_sectors} sectors read once and at least {table_sectors - 2} fetched by "
+                 f"hints")
     await env.finish()
 
 
