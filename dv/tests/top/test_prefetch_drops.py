@@ -5,6 +5,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from nh_model import ErrorRecord, Fmt, JobDesc, Reason, Status
 from nhtb import regs
+from nhtb.common import tag_counter, wait_until
 from nhtb.ctrl import Fault
 from nhtb.env import Env
 from nhtb.hbm import DECERR
@@ -26,13 +27,6 @@ DROP_BOUND = 16
 PROBE = 7
 # Control watchdog of the tests that lose a list read
 CTRL_LIMIT = 8000
-
-
-def tag_counter(start):
-    value = start
-    while True:
-        value = (value + 1) & 0xFFFF
-        yield value
 
 
 async def hint_table(env, number, rows, base=None):
@@ -65,15 +59,6 @@ def list_read(env, desc, position):
         if address <= target < address + 32 * beats:
             return max(0, (address - desc.indices) // size), address, beats
     env.fail(f"no control read held list position {position} of the command with tag {desc.tag:#x}")
-
-
-async def wait_until(env, condition, max_cycles, what, poll=4):
-    start = env.cycle
-    while not condition():
-        if env.cycle - start > max_cycles:
-            env.fail(f"{what} not seen within {max_cycles} cycles")
-        await ClockCycles(env.dut.clk, poll)
-    return env.cycle
 
 
 async def wait_record(env, job, max_cycles):

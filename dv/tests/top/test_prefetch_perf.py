@@ -4,6 +4,7 @@ import cocotb
 
 from nh_model import Fmt
 from nhtb import perf, regs
+from nhtb.common import tag_counter
 from nhtb.env import Env
 from nhtb.prefetch import Hints, make_prefetch, read_pf_counters, wait_pf_idle
 
@@ -15,13 +16,6 @@ INT8_STRIDE = 192
 BAG_ROWS = 40
 LANE_TARGET = 0.85
 READ_TARGET = 0.55
-
-
-def tag_counter(start):
-    value = start
-    while True:
-        value = (value + 1) & 0xFFFF
-        yield value
 
 
 def region_sectors(table):
