@@ -84,12 +84,17 @@ class FreeMshrWatch:
     def __init__(self, env):
         self.env = env
         self.most_free = 0
+        # First cycle with at least RESERVE free, for the log
+        self.first_free = None
         self.task = cocotb.start_soon(self._loop())
 
     async def _loop(self):
         while True:
             await RisingEdge(self.env.dut.clk)
-            self.most_free = max(self.most_free, free_mshrs(self.env))
+            free = free_mshrs(self.env)
+            self.most_free = max(self.most_free, free)
+            if free >= RESERVE and self.first_free is None:
+                self.first_free = self.env.cycle
 
     def stop(self):
         self.task.cancel()
@@ -118,61 +123,71 @@ def check_after(env, reads, response, what):
 
 # Replacement under MSHR pressure
 
-STREAM_JOBS = 24
-STREAM_BAGS = 5
+HELD_LATENCY = 5000
 BAG_ROWS = 40
-P1_BOUND = 25_000
+# J1 and J2 hit, so once queue 0's job has completed they need only their dispatch and records
+P1_BOUND = 2000
 
 
 @cocotb.test(timeout_time=120, timeout_unit="ms")
 async def test_prefetch_replaced_under_mshr_pressure(dut):
     """P1: PREFETCH Pa, job J1, PREFETCH Pb, job J2 on queue 3 while queue 0 leaves fewer than 64 MSHRs free."""
-    env = await Env.create(dut, seed=611, max_cycles=300_000)
-    await env.setup_queue(0)
-    await env.setup_queue(3, weight=4)
-    rows = STREAM_JOBS * STREAM_BAGS * BAG_ROWS
-    stream = env.new_table(rows, 64, Fmt.FP32, stride=256, base=env.alloc(rows * 256, 64))
+    env = await Env.create(dut, seed=611, max_cycles=200_000)
+    for queue in (0, 3):
+        await env.setup_queue(queue)
+    await env.write(regs.WDOG_RD0, 4 * HELD_LATENCY)
+    await env.write(regs.WDOG_RD1, 4 * HELD_LATENCY)
+    stream = env.new_table(2 * BAG_ROWS, 64, Fmt.FP32, stride=256, base=env.alloc(2 * BAG_ROWS * 256, SECTOR))
     await env.write_table(0, stream)
-    hinted = await hint_table(env, 1, 1024)
-    small = await hint_table(env, 2, 64)
+    await hint_table(env, 1, 1024)
+    await hint_table(env, 2, 64)
     hints = Hints(env)
     await hints.start()
     tags = tag_counter(0x300)
 
-    # Queue 0 runs the all-miss FP32 shape with reads held 600 cycles, so all 256 MSHRs stay busy
-    env.hbm.set_fixed_latency(600)
-    order = list(range(rows))
+    # J1 and J2 will hit, so they need no MSHR
+    env.hbm.set_latency(20, 60)
+    j1_bags = [[1, 2, 3, 4], [5, 6]]
+    j2_bags = [[7, 8], [9, 10, 11]]
+    await env.submit(3, env.make_job(2, j1_bags + j2_bags, next(tags)))
+    await env.check()
+
+    # Queue 0's all-miss FP32 job of two bags of 40 has its reads held 5,000 cycles, 320 sectors on 256 MSHRs
+    env.hbm.set_fixed_latency(HELD_LATENCY)
+    order = list(range(2 * BAG_ROWS))
     env.rng.shuffle(order)
-    stream_jobs = []
-    for number in range(STREAM_JOBS):
-        first = number * STREAM_BAGS * BAG_ROWS
-        bags = [order[first + BAG_ROWS * k:first + BAG_ROWS * (k + 1)] for k in range(STREAM_BAGS)]
-        stream_jobs.append(await env.submit(0, env.make_job(0, bags, next(tags))))
-    await wait_until(env, lambda: free_mshrs(env) < RESERVE, 20_000, "fewer than 64 free MSHRs")
+    first = len(env.hbm.log)
+    held = await env.submit(0, env.make_job(0, [order[:BAG_ROWS], order[BAG_ROWS:]], next(tags)))
+    await wait_until(env, lambda: free_mshrs(env) < RESERVE, 2000, "fewer than 64 free MSHRs")
+    first_due = min(read.due for read in env.hbm.log[first:])
 
     watch = FreeMshrWatch(env)
     doorbell = env.cycle
     pa_rows = env.rng.sample(range(1024), 300)
     pb_rows = env.rng.sample(range(1024), 200)
     await hints.submit(3, make_prefetch(env, 1, pa_rows, next(tags)), may_drop=True)
-    j1 = await env.submit(3, env.make_job(2, [[1, 2, 3, 4], [5, 6]], next(tags)))
+    j1 = await env.submit(3, env.make_job(2, j1_bags, next(tags)))
     await hints.submit(3, make_prefetch(env, 1, pb_rows, next(tags)))
-    j2 = await env.submit(3, env.make_job(2, [[7, 8], [9, 10, 11]], next(tags)))
+    j2 = await env.submit(3, env.make_job(2, j2_bags, next(tags)))
 
-    # Both jobs must complete while queue 0 still holds the MSHRs
-    await wait_record(env, j1, P1_BOUND)
-    done = await wait_record(env, j2, P1_BOUND - (env.cycle - doorbell))
+    # Both jobs complete at most P1_BOUND cycles after queue 0's job
+    while env.cycle < first_due - 10:
+        await ClockCycles(dut.clk, 16)
     watch.stop()
-    busy = await env.read(regs.STATUS) & regs.STATUS_PF_BUSY
-    dut._log.info(f"J1 completed {j1.record_cycle - doorbell} and J2 {done - doorbell} cycles after queue 3's "
-                  f"doorbell; at most {watch.most_free} MSHRs free until then; PF_BUSY {busy}; queue 0 had "
-                  f"{sum(job.record is not None for job in stream_jobs)} of {STREAM_JOBS} jobs completed")
+    done = await wait_record(env, held, 4 * HELD_LATENCY)
+    await wait_record(env, j1, P1_BOUND)
+    await wait_record(env, j2, P1_BOUND)
+    dut._log.info(f"queue 3's records {[job.record_cycle - doorbell for job in env.scoreboard.jobs[3][1:]]} and "
+                  f"queue 0's {done - doorbell} cycles after queue 3's doorbell; at most {watch.most_free} MSHRs "
+                  f"free until queue 0's reads were due")
     if watch.most_free >= RESERVE:
-        env.fail(f"{watch.most_free} MSHRs were free at one time, so hints could run and the case is not P1")
-    if stream_jobs[-1].record is not None:
-        env.fail("queue 0's last job completed before J2, so J2 may have waited for the MSHRs")
+        env.fail(f"{watch.most_free} MSHRs were free at one time, first {watch.first_free - doorbell} cycles "
+                 f"after the doorbell, so hints could run and the case is not P1")
+    for job in (j1, j2):
+        if job.record_cycle > done + P1_BOUND:
+            env.fail(f"{job.label} completed {job.record_cycle - done} cycles after queue 0's job")
 
-    await env.finish(max_cycles=200_000)
+    await env.finish()
     seen = await hints.check()
     expected = (len(pb_rows), 0, len(pa_rows), len(pb_rows))
     if (seen.rows, seen.skipped, seen.rows_dropped, seen.sectors) != expected:
@@ -222,9 +237,10 @@ async def test_prefetch_abort_reset_reads_outstanding(dut, action):
     await wait_until(env, lambda: reads_in(env, {decerr_sector}) and reads_in(env, {lost_sector}), 6000,
                      "the hint reads to fail")
 
-    # Queue 6's command is pending behind it: 290 rows in range and 10 skipped
-    pending_rows = env.rng.sample(range(512), 290)
-    for position in sorted(env.rng.sample(range(300), 10)):
+    # Queue 6's command is pending behind it: 90 rows in range, too few to meet the MSHR reserve, and 10
+    # skipped
+    pending_rows = env.rng.sample(range(512), 90)
+    for position in sorted(env.rng.sample(range(100), 10)):
         pending_rows.insert(position, env.rng.choice([512, 4000, -1]))
     pending = make_prefetch(env, 2, pending_rows, next(tags))
     pending_job = await hints.submit(6, pending)
@@ -291,6 +307,15 @@ async def test_prefetch_abort_reset_reads_outstanding(dut, action):
                         f"never sent")
     if seen.rows != seen.sectors:
         problems.append(f"{seen.rows} one-sector rows looked up gave {seen.sectors} sector outcomes")
+    # Queue 6's rows were each read, so the bank drops are all queue 2's
+    looked_up = seen.rows - len(in_range)
+    running_reads = hint_reads - len(in_range)
+    if looked_up != running_reads + seen.dropped:
+        problems.append(f"queue 2's command looked up {looked_up} rows, made {running_reads} reads and had "
+                        f"{seen.dropped} dropped at the bank")
+    if seen.rows_dropped != len(rows) - looked_up:
+        problems.append(f"PF_ROWS_DROPPED grew by {seen.rows_dropped}, queue 2's command left "
+                        f"{len(rows) - looked_up} rows")
     if seen.fetched != hint_reads:
         problems.append(f"PF_FETCHED grew by {seen.fetched}, and {hint_reads} hint reads were made")
     if problems:
@@ -398,9 +423,10 @@ async def test_prefetch_cache_ways_write(dut):
     if not await env.read(regs.STATUS) & regs.STATUS_PF_BUSY:
         env.fail("PF_BUSY reads 0 with two commands handed off")
     await env.set_cache_ways(4, 0xF0)
-    before = await read_pf_counters(env)
     if len(reads_in(env, row_sectors(table, fillers[:1500]))) > 1400:
         env.fail("queue 5's command was nearly done at the write, so queue 4's may have started")
+    await wait_pf_idle(env, 20_000)
+    before = await read_pf_counters(env)
 
     # A command under 0xF0 runs, and queue 4's mask becomes 0x0F while its rows stream
     head = fillers[2100:4100]
@@ -425,11 +451,15 @@ async def test_prefetch_cache_ways_write(dut):
     # A command of eight rows of the set under 0x0F allocates only in ways 0 to 3, so queue 3's lines stay
     fresh = in_set[12:20]
     first = len(env.hbm.log)
-    await hints.submit(4, make_prefetch(env, 2, fresh, next(tags)), may_drop=True)
+    fresh_before = await read_pf_counters(env)
+    fresh_job = await hints.submit(4, make_prefetch(env, 2, fresh, next(tags)), may_drop=True)
+    await wait_record(env, fresh_job, 2000)
     await wait_pf_idle(env, 5000)
+    fresh_counts = (await read_pf_counters(env)).minus(fresh_before)
     fresh_reads = len(reads_in(env, row_sectors(table, fresh), first))
     missing = await probe_reads(env, 2, hot, next(tags))
-    dut._log.info(f"queue 4's command under 0x0F read {fresh_reads} of its 8 rows of set {target_set}")
+    dut._log.info(f"queue 4's command under 0x0F read {fresh_reads} of its 8 rows of set {target_set}, PF counts "
+                  f"{fresh_counts}")
     if not fresh_reads:
         env.fail("queue 4's command under 0x0F read none of its rows")
     if missing:
@@ -472,7 +502,8 @@ async def test_prefetch_descriptor_commit(dut):
 
     running_rows = env.rng.sample(range(4096), 3000)
     pending_rows = env.rng.sample(range(4096), 500)
-    other_rows = env.rng.sample(range(512), 300)
+    # Few enough rows that queue 6's command never meets the MSHR reserve
+    other_rows = env.rng.sample(range(512), 100)
     await hints.submit(4, make_prefetch(env, 1, running_rows, next(tags)), may_drop=True)
     await wait_until(env, lambda: len(reads_in(env, region_sectors(old))) >= 300, 6000, "queue 4's hint reads")
     pending = await hints.submit(5, make_prefetch(env, 1, pending_rows, next(tags)), may_drop=True)
