@@ -1090,7 +1090,10 @@ counters once STATUS.PF_BUSY reads 0, against the counters at the start of
 the test. In every test looked up + skipped + dropped rows must add up to the
 COUNTs of the commands, and where each row is a sector that was never read
 before, the looked-up rows of a dropped command must lie between its hint
-reads and its hint reads plus PF_DROPPED. A drop by a register write is
+reads and its hint reads plus PF_DROPPED. A command that runs alone with
+more rows than the 192 MSHRs above the reserve has lookups dropped at the
+bank, as the specification allows, so a command whose every row must be
+read has at most 100 rows. A drop by a register write is
 checked at the read ports: no read of the dropped command may be accepted on
 AR more than 16 cycles after the write's response. Of those, 8 are the
 cycles in which a lookup already in a bank may still allocate (Prefetch
@@ -1106,14 +1109,14 @@ always ready.
      - Items
      - Review
    * - test_prefetch_replaced_under_mshr_pressure
-     - Queue 0 runs 24 jobs of the all-miss FP32 shape (5 bags of 40 each)
-       with reads answered after 600 cycles, so fewer than 64 MSHRs are
-       free. Queue 3 (WEIGHT 4) then gets PREFETCH Pa (300 rows), job J1,
-       PREFETCH Pb (200 rows) and job J2. Both jobs must complete within
-       25,000 cycles of queue 3's doorbell and before queue 0's last job,
-       with fewer than 64 MSHRs free in every cycle until then. In the end
-       PF_ROWS_DROPPED must have grown by exactly Pa's 300 rows and PF_ROWS
-       and the sector counts by Pb's 200.
+     - Queue 3 first caches the rows of J1 and J2, so that they need no
+       MSHR. Queue 0 then runs an all-miss FP32 job of two bags of 40 whose
+       reads are answered after 5,000 cycles, and once fewer than 64 MSHRs
+       are free queue 3 gets PREFETCH Pa (300 rows), job J1, PREFETCH Pb
+       (200 rows) and job J2. Fewer than 64 MSHRs must stay free until
+       queue 0's reads are due, and J1 and J2 must complete within 2,000
+       cycles of queue 0's job. PF_ROWS_DROPPED must grow by exactly Pa's
+       300 rows and PF_ROWS and the sector counts by Pb's 200.
      -
      - P1
    * - test_prefetch_abort_reset_reads_outstanding (abort, reset)
@@ -1121,14 +1124,16 @@ always ready.
        2040 (DECERR after 1,500 cycles) and 2041 (never answered, limit
        3,000) and the list read that holds position 2600 (held and
        answered DECERR after the abort, or lost under a limit of 8,000 for
-       the reset) outstanding, with queue 6's command of 300 rows (10 out
+       the reset) outstanding, with queue 6's command of 100 rows (10 out
        of range) pending, when queue 2 is aborted or reset. The log must
        hold ROW_DECERR and ROW_TIMEOUT with INDEX the sector address and
        CSR_READ or CSR_TIMEOUT with INDEX the first position of the failed
        read, each naming queue 2 and the command's tag, and queue 6's ten
        INDEX_SKIPPED records. Queue 6's command must read each of its rows
        once, PF_SKIPPED must grow by 10, PF_FETCHED must equal the hint
-       reads, and every resource probe must read idle afterwards.
+       reads, queue 2's looked-up rows must be its reads plus the bank
+       drops and its dropped rows the rest, and every resource probe must
+       read idle afterwards.
      -
      - P2
    * - test_prefetch_list_read_errors
@@ -1156,7 +1161,7 @@ always ready.
      - P5
    * - test_prefetch_descriptor_commit
      - Queue 4's command of 3,000 rows of table 1 runs, queue 5's of 500
-       rows of table 1 and queue 6's of 300 rows of table 2 wait, and table
+       rows of table 1 and queue 6's of 100 rows of table 2 wait, and table
        1 is committed again at a new base. No read of the old region may
        come later than the bound above, queue 5's command must read none
        of its rows, queue 6's must read all of its, and PF_ROWS_DROPPED
