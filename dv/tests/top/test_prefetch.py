@@ -17,6 +17,7 @@ HINT_WATCHDOG = 1_000
 # A failing read is held this long, so that a job can merge into it before it ends
 ERROR_HOLD = 400
 LATE_DELAY = 2_500
+HEALTHY_ROWS = 3
 
 
 async def start(dut, seed, queues, max_cycles=100_000):
@@ -280,7 +281,7 @@ async def failed_hint_reads(env, hints, tags, kind, queue, other_queue, number, 
             env.hbm.delays[sector] = ERROR_HOLD
             env.model.row_faults[sector] = Reason.ROW_SLVERR if kind == "slverr" else Reason.ROW_DECERR
     first = len(env.hbm.log)
-    healthy = [row for row in range(table.last_row + 1) if row not in rows][:3]
+    healthy = list(range(HEALTHY_ROWS))
     desc = make_prefetch(env, number, rows + healthy, next(tags))
     job = await hints.submit(queue, desc)
     hints.read_errors(job.results[0], env.model.row_faults)
@@ -312,7 +313,8 @@ async def test_prefetch_hint_read_errors(dut):
     await env.write_table(12, table)
     tags = tag_counter(0x5500)
     late = 0
-    free = list(range(64))
+    # Rows that every command looks up are cached after the first, so the failing rows come from the rest
+    free = list(range(HEALTHY_ROWS, 64))
     env.rng.shuffle(free)
     for kind in ("slverr", "decerr", "timeout"):
         for waiters in (False, True):
