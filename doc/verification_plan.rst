@@ -984,6 +984,234 @@ measured shapes (test_perf_lane_occupancy and test_perf_read_bandwidth) run
 with the reset value 0xFF, which they read before they start. The
 partitions have no item of their own in the requirements.
 
+Prefetch hints
+~~~~~~~~~~~~~~
+
+The functional tests of PREFETCH are in ``test_prefetch.py``. Each command is
+submitted through ``nhtb/prefetch.py``, which takes the model's outcome of the
+command: its completion record (OK, OPCODE 4, every count zero, written at
+hand-off in ring order), an INDEX_SKIPPED record per out-of-range row with
+INDEX its list position, the rows it looks up and the sectors of those rows.
+Before it reads the error log, a check waits until STATUS.PF_BUSY reads 0
+(failing after 20,000 cycles unless the test sets a longer bound), because
+the records of a command come after its completion. The order of one
+command's skip records in the log is not checked, since the specification
+does not fix it. The PF counters are compared with the commands submitted
+since the test last took them: PF_ROWS and PF_SKIPPED must grow by the
+model's rows and skips, PF_ROWS_DROPPED by the COUNT of every command sure
+to be dropped while pending (zero in the other tests), and PF_PRESENT +
+PF_FETCHED + PF_DROPPED by the sectors of the looked-up rows. Hint lookups
+must not move CACHE_HIT or CACHE_MISS, which every test here counts as in
+`Cache partitions`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_prefetch_then_jobs
+     - An FP32 table of 48 rows of 160 bytes at a stride of 192, so a row
+       touches two or three sectors and neighbours can share one. A job of
+       20 rows on a cold cache must read each of their sectors once. After
+       an invalidate all, a PREFETCH of those rows in queue 0 (int32) must
+       fetch each sector once and find the rest present, with PF_DROPPED
+       zero, and the jobs after it in queue 0 must read nothing from the
+       table. The same with an int64 list and the jobs in queue 1. A command
+       and a job on the same rows back to back must still read each sector
+       once. The read-port counts with and without the command are logged.
+     -
+     -
+   * - test_prefetch_rows_out_of_range
+     - int32 and int64 lists of rows 0, -1, LAST_ROW, LAST_ROW + 1,
+       2^31 - 1 and -2^31, and in int64 also 2^32, 2^32 + 3, -2^40,
+       2^63 - 1 and -2^63, on a table of 20 rows. On a table with LAST_ROW
+       2^32 - 1 the int64 row 0xFFFF_FFFF is looked up, and the int32 -1 and
+       the int64 2^32 and 2^32 + 2 are skipped. Records, PF_ROWS, PF_SKIPPED and the
+       sector sum must match the model, and a job after the commands must
+       read its rows.
+     -
+     -
+   * - test_prefetch_count_zero
+     - A COUNT 0 command alone completes OK and looks up nothing. Then queue
+       1's command runs with its first list read held for 1,500 cycles
+       while queue 0 hands off a command of 30 rows (with skips) and a
+       COUNT 0 command. PF_BUSY must read 1 after all three completions,
+       PF_ROWS_DROPPED must grow by exactly 30, and the cancelled command
+       must write no record while the running one is counted in full.
+     -
+     -
+   * - test_prefetch_count_max
+     - A command of COUNT 65,535 over an FP32 table of 32 rows of 16 bytes
+       (eight sectors, four rows each), 13 of its rows out of range, and a
+       job after it in the same queue. Both completions must arrive while
+       PF_BUSY still reads 1, rows and skips must add up to 65,535, the
+       sector sum must equal the looked-up rows, each of the eight sectors
+       must be read once, and hints must fetch at least six of them (the
+       job may look up two first).
+     -
+     -
+   * - test_prefetch_rejections
+     - A list at +2 (int32), at +4 and +12 (int64), a table never committed,
+       an uncommitted table with a misaligned list (BAD_FIELD first) and a
+       table whose descriptor word holds an injected double error. Each
+       must give one record of its reason with QUEUE, JOB_TAG and TABLE and a
+       REJECTED completion with OPCODE 4. No list read, no row read and no
+       PF count may follow, and ECC_DOUBLE of the descriptor RAM must be 1.
+     -
+     -
+   * - test_prefetch_hint_read_errors
+     - Rows of one sector each whose reads get SLVERR, DECERR or no answer
+       within a 1,000-cycle watchdog (the response comes 2,500 cycles
+       late), three rows each, with three healthy rows in the same command.
+       Alone, each failed hint read must write one record with the
+       command's QUEUE, JOB_TAG and TABLE, BAG zero and INDEX the sector's
+       byte address. With waiters, a job in another queue is rung once the
+       hint reads are accepted and held (400 cycles for the error
+       responses), and its bags must be poisoned with their own records as
+       the model gives them, in addition to the hint records. Each failing
+       sector must be read once, LATE_RESPONSE must count every late
+       answer, and a job at the end must read the rows again.
+     -
+     -
+
+test_random draws PREFETCH commands among its jobs from a generator of its
+own, so each seed keeps the jobs it drew before. A queue whose ring holds at
+least four entries gets one command per batch with a chance of 0.4, of up to
+24 healthy rows of a random table, a tenth of them out of range, and now and
+then COUNT 0. The counters are compared after every batch, and the seed
+fails if it ran no command with a skipped row.
+
+The tests of dropped commands, recovery and throughput with hints are in
+``test_prefetch_drops.py`` and ``test_prefetch_perf.py``. Their hinted tables
+hold FP32 rows of D = 16 at a stride of 64 on sector boundaries, so each row
+is one sector and a hint read names its row. Counts are taken from the six PF
+counters once STATUS.PF_BUSY reads 0, against the counters at the start of
+the test. In every test looked up + skipped + dropped rows must add up to the
+COUNTs of the commands, and where each row is a sector that was never read
+before, the looked-up rows of a dropped command must lie between its hint
+reads and its hint reads plus PF_DROPPED. A command that runs alone with
+more rows than the 192 MSHRs above the reserve has lookups dropped at the
+bank, as the specification allows, so a command whose every row must be
+read has at most 100 rows. A drop by a register write is
+checked at the read ports: no read of the dropped command may be accepted on
+AR more than 16 cycles after the write's response. Of those, 8 are the
+cycles in which a lookup already in a bank may still allocate (Prefetch
+hints, Drops), and we allow 8 more from allocation to AR with both ports
+always ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_prefetch_replaced_under_mshr_pressure
+     - Queue 3 first caches the rows of J1 and J2, so that they need no
+       MSHR. Queue 0 then runs an all-miss FP32 job of two bags of 40 whose
+       reads are answered after 5,000 cycles, and once fewer than 64 MSHRs
+       are free queue 3 gets PREFETCH Pa (300 rows), job J1, PREFETCH Pb
+       (200 rows) and job J2. Fewer than 64 MSHRs must stay free until
+       queue 0's reads are due, and J1 and J2 must complete within 2,000
+       cycles of queue 0's job. PF_ROWS_DROPPED must grow by exactly Pa's
+       300 rows and PF_ROWS and the sector counts by Pb's 200.
+     -
+     - P1
+   * - test_prefetch_abort_reset_reads_outstanding (abort, reset)
+     - Queue 2's command of 4,000 rows has the hint reads of list positions
+       2040 (DECERR after 1,500 cycles) and 2041 (never answered, limit
+       3,000) and the list read that holds position 2600 (held and
+       answered DECERR after the abort, or lost under a limit of 8,000 for
+       the reset) outstanding, with queue 6's command of 100 rows (10 out
+       of range) pending, when queue 2 is aborted or reset. The log must
+       hold ROW_DECERR and ROW_TIMEOUT with INDEX the sector address and
+       CSR_READ or CSR_TIMEOUT with INDEX the first position of the failed
+       read, each naming queue 2 and the command's tag, and queue 6's ten
+       INDEX_SKIPPED records. Queue 6's command must read each of its rows
+       once, PF_SKIPPED must grow by 10, PF_FETCHED must equal the hint
+       reads, queue 2's looked-up rows must be its reads plus the bank
+       drops and its dropped rows the rest, and every resource probe must
+       read idle afterwards.
+     -
+     - P2
+   * - test_prefetch_list_read_errors
+     - For SLVERR, DECERR and a lost read (limit 1,000) on the list read
+       that holds position 600 of a command of 1,200 rows on queue 1, a job
+       follows the command and completes before the read fails, and a
+       PREFETCH of 50 rows is rung after. Each entry must have exactly one
+       completion, in ring order, and the log one CSR_READ or CSR_TIMEOUT
+       record with INDEX the first position p of the failed read. PF_ROWS
+       must grow by p + 50 and PF_ROWS_DROPPED by 1,200 - p.
+     -
+     - P3
+   * - test_prefetch_cache_ways_write
+     - Queue 3 (0xF0) caches four rows of one set. Queue 4's command waits
+       behind queue 5's when queue 4's CACHE_WAYS is written 0xF0, which
+       must drop all 600 of its rows and read none of them. A command of
+       queue 4 under 0xF0 then streams 2,000 rows of other sets, followed
+       by eight rows of that set, and queue 4's CACHE_WAYS is written 0x0F
+       once 300 of its reads have been made. No read of it may come later
+       than the bound above, queue 3's four lines must still hit from a
+       probe queue with CACHE_WAYS zero, and the dropped rows must be all
+       the ones it did not look up. A command of eight rows of the set
+       under 0x0F must then leave queue 3's lines in place.
+     -
+     - P5
+   * - test_prefetch_descriptor_commit
+     - Queue 4's command of 3,000 rows of table 1 runs, queue 5's of 500
+       rows of table 1 and queue 6's of 100 rows of table 2 wait, and table
+       1 is committed again at a new base. No read of the old region may
+       come later than the bound above, queue 5's command must read none
+       of its rows, queue 6's must read all of its, and PF_ROWS_DROPPED
+       must hold queue 5's 500 rows and the rest of queue 4's. A job and a
+       command on table 1 that follow must read only the new region.
+     -
+     - P5
+   * - test_prefetch_abort_reset_resources (abort, reset)
+     - Queue 2 holds a command of 3,000 rows and two jobs of 30 bags, queue
+       5 a job, at 300 to 500 cycles of latency. Queue 2 is aborted or
+       reset once 150 row reads are outstanding. Jobs end ABORTED or run
+       to their end as the model allows, queue 5's job completes OK, a job
+       of queue 2 runs after, and every ROB slot, MSHR, read ID, control
+       slot and job slot must be free afterwards.
+     -
+     -
+   * - test_prefetch_invalidate_fills_outstanding
+     - A command fetches 64 rows with reads answered after 2,000 cycles.
+       While they are outstanding the host rewrites the rows, and queue 0
+       runs an invalidate range over them (then, for 64 other rows, an
+       invalidate all) and a job of the rows. The job must give the new
+       rows, and so must a second job once the old fills have landed.
+     -
+     -
+   * - test_perf_lane_occupancy_prefetch (``test_prefetch_perf.py``)
+     - test_perf_lane_occupancy, with queue 1's command of 65,535 rows of
+       another table rung just before the measured run and still running
+       at its end. At least 85%, the target of the INT8 case. Reads of the
+       INT8 table and hint rows in the window are logged.
+     - T1
+     - P4
+   * - test_perf_read_bandwidth_prefetch (``test_prefetch_perf.py``)
+     - test_perf_read_bandwidth, with queue 1's command of 65,535 rows
+       running throughout. Only the job's own reads count, and they must
+       come to at least 55%.
+     - T2
+     -
+   * - test_perf_prefetch_benefit (``test_prefetch_perf.py``)
+     - After a warm-up of the INT8 case, the INT8 case runs twice on queue
+       0, the second time with queue 1's command of job B's 512 rows rung
+       with it. Job B (FP32, D = 64, 12 bags of 40 and one of 32 over 512
+       rows of a table never read, fixed 200-cycle latency, output to
+       memory) is rung on queue 2 when the INT8 case has completed, each
+       time on a table of its own. B's time from its doorbell to its
+       completion record is reported both ways, with no target.
+     -
+     - P4
+
 Performance
 ~~~~~~~~~~~
 
