@@ -259,8 +259,9 @@ with its plan for both. Masked victim choice, same-set forwarding across
 masks, demand merges into a read that no lookup waits on, an invalidate with
 hint fills outstanding, the reserve of 64 MSHRs and the two rates held up
 under the cases worked. The five findings are all in the prefetch hint
-command, which is not built yet, so their tests are planned. The partition
-cases the reviewer worked are kept as tests too, in the second table.
+command, and each fix is in the specification (Prefetch hints) and the RTL
+with the top-level test named below. The partition cases the reviewer worked
+are kept as tests too, in the second table.
 
 .. list-table::
    :header-rows: 1
@@ -280,8 +281,7 @@ cases the reviewer worked are kept as tests too, in the second table.
      - Hand-off never waits. A newer command of a queue replaces its pending
        or running one, which is dropped with its remaining rows counted as
        dropped.
-     - *planned*: top test with PREFETCH, job, PREFETCH, job on one queue
-       while another queue holds every MSHR above the reserve
+     - top test ``test_prefetch_drops.test_prefetch_replaced_under_mshr_pressure``
    * - P2
      - Queue 2's running command has a hint read outstanding when queue 2 is
        aborted or reset, queue 6's command starts at once, and the read
@@ -290,19 +290,18 @@ cases the reviewer worked are kept as tests too, in the second table.
      - medium
      - A dropped running command stays the running command, issuing
        nothing, until every read it started has ended. Its records name it.
-     - *planned*: top test of abort and queue reset with hint and list reads
-       outstanding, DECERR and a timeout on them, and another queue's command
-       pending
+     - top test ``test_prefetch_drops.test_prefetch_abort_reset_reads_outstanding``
+       (abort and reset)
    * - P3
      - A PREFETCH's list read returns SLVERR after its OK completion was
        written at hand-off and a later job of its queue has completed. The
        job rule would write a second, REJECTED completion out of ring order.
      - medium
-     - A list read error, timeout or double error ends the command as abort
-       does and writes one record with the first list position of the read.
-       No completion is written.
-     - *planned*: top test of SLVERR, DECERR and a timeout on a list read,
-       each followed by a job and another PREFETCH in the same queue
+     - A list read error or timeout ends the command as abort does and
+       writes one record with the first list position of the read. No
+       completion is written. The list is held in flops, so it has no
+       double error.
+     - top test ``test_prefetch_drops.test_prefetch_list_read_errors``
    * - P4
      - In the benefit run the INT8 job's ROB is full after about 410 cycles
        and a demand token waits at nh_agen almost every cycle, so a rule of
@@ -311,8 +310,8 @@ cases the reviewer worked are kept as tests too, in the second table.
      - nh_agen takes a hint row in any cycle in which it accepts no demand
        token, waits for ROB slots included. Demand keeps first claim on each
        bank.
-     - *planned*: the benefit measurement and the lane-occupancy shape with
-       a command running
+     - top tests ``test_prefetch_perf.test_perf_prefetch_benefit`` and
+       ``test_prefetch_perf.test_perf_lane_occupancy_prefetch``
    * - P5
      - Queue 4's command, handed off under all-ones masks, starts after
        software has split the ways between queues 1 and 4 and evicts queue
@@ -322,8 +321,8 @@ cases the reviewer worked are kept as tests too, in the second table.
      - A CACHE_WAYS write of queue q drops every command of queue q, and a
        descriptor commit of table t every command on table t, pending or
        running.
-     - *planned*: top tests of a CACHE_WAYS write and a descriptor commit
-       with a command pending and one running
+     - top tests ``test_prefetch_drops.test_prefetch_cache_ways_write`` and
+       ``test_prefetch_drops.test_prefetch_descriptor_commit``
 
 The partition cases below held up in the review. Each is kept as a test.
 
