@@ -326,7 +326,7 @@ module nh_pf
           record_done_r <= 1'b1;
         end
         taken_r <= taken_r + PF_COUNT_W'(row_take);
-        reported_r <= reported_r + PF_COUNT_W'(acct_r.looked_up || acct_r.skipped);
+        reported_r <= reported_r + PF_COUNT_W'(acct_r.looked_up) + PF_COUNT_W'(acct_r.skipped);
       end
     end
   end
@@ -532,8 +532,8 @@ module nh_pf
 
   a_report_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      acct_r.looked_up || acct_r.skipped |-> run_valid_r && !(acct_r.looked_up && acct_r.skipped)
-      && reported_r < taken_r)
+      acct_r.looked_up || acct_r.skipped |-> run_valid_r
+      && int'(reported_r) + int'(acct_r.looked_up) + int'(acct_r.skipped) <= int'(taken_r))
   else $error("nh_pf: a row reported that nh_agen never took");
 
   a_row_order :
