@@ -1392,8 +1392,11 @@ counters (32 bits, wrapping, cleared by a write).
 Once a command has finished, its rows satisfy looked up + skipped + dropped
 = COUNT, and the sectors of its looked-up rows equal PF_PRESENT + PF_FETCHED
 + PF_DROPPED of that command. Each event reaches its counter at most four
-cycles after it happens, so when PF_BUSY reads 0 every finished command's
-counts are in the counters.
+cycles after it happens. Rows dropped in one cycle (by a drop that takes
+several commands at once) reach PF_ROWS_DROPPED at 65,535 at most a cycle,
+so a larger drop takes a cycle more for each 65,536 rows. PF_BUSY stays 1
+until every count has reached its counter, so when PF_BUSY reads 0 every
+finished command's counts are in the counters.
 
 Where hints meet
 ~~~~~~~~~~~~~~~~
