@@ -75,11 +75,13 @@ module nh_fv_pf
     return {{32{low[31]}}, low};
   endfunction
 
-  // First list position of a read that starts at addr
+  // First list position of a read that starts at addr. Only the first read
+  // of a list can start before it, by less than a beat. Addresses wrap at
+  // 2^48, as the unit's do.
   function automatic logic [POS_W-1:0] first_pos(input pf_cmd_t cmd, input logic [ADDR_W-1:0] addr);
     logic [ADDR_W-1:0] offset;
     offset = addr - cmd.list_addr;
-    if (addr <= cmd.list_addr) begin
+    if (cmd.list_addr - addr < ADDR_W'(32)) begin
       return '0;
     end
     return POS_W'(cmd.idx64 ? offset >> 3 : offset >> 2);
@@ -419,15 +421,13 @@ module nh_fv_pf
   end
 
   // A row is used only once its whole read has ended clean
-  logic [ADDR_W-1:0] row_addr;
-  logic              row_read_open;
-
-  assign row_addr = element_addr(run_cmd_r, row.pos);
+  logic row_read_open;
 
   always_comb begin
     row_read_open = 1'b0;
     for (int e = 0; e < READS; e++) begin
-      if (mem_valid_r[e] && row_addr >= mem_first_r[e] && row_addr < mem_end_r[e]) begin
+      if (mem_valid_r[e] && first_pos(run_cmd_r, mem_first_r[e]) <= POS_W'(row.pos)
+          && POS_W'(row.pos) < first_pos(run_cmd_r, mem_end_r[e])) begin
         row_read_open = 1'b1;
       end
     end
@@ -684,6 +684,8 @@ module nh_fv_pf
       m_reset_first : assume (!i_rst_n);
     end
     m_count_size : assume (i_cmd.count <= PF_COUNT_W'(COUNT_MAX));
+    // nh_qmgr hands off only a list aligned to its element size
+    m_list_aligned : assume (!i_cmd_valid || i_cmd.list_addr[1:0] == '0 && (!i_cmd.idx64 || !i_cmd.list_addr[2]));
     m_mshr_free : assume (i_mshr_free <= (MSHR_W + 1)'(NUM_MSHRS));
     // Fair inputs: no drops, no command while one runs
     if (FAIR) begin
@@ -798,11 +800,99 @@ module nh_fv_pf
       end
     end
 
+    // Read slots of the list stream, in ring order from the head: each read
+    // starts where the one before it ended, in the ring of beats and in list
+    // positions, and the next row to stage lies in the head read
+    logic        ring_shape_ok;
+    logic        ring_pos_ok;
+    logic        stage_ok;
+    logic        req_ok;
+    logic [ 1:0] ring_slot;
+    logic [ 1:0] next_slot;
+    logic [ 3:0] lanes;
+    logic [ 3:0] beats_total;
+    logic [ 2:0] head_beats_used;
+    logic [15:0] pos_after;
+    logic [ 2:0] first_lane;
+    logic [POS_W-1:0] req_pos_expected;
+    logic [     19:0] list_end_pos;
+
+    assign lanes = u_dut.u_list.idx64_r ? 4'd4 : 4'd8;
+    assign first_lane = u_dut.u_list.first_lane_r;
+
+    always_comb begin
+      ring_shape_ok = int'(u_dut.u_list.slot_count_r) <= READS
+          && u_dut.u_list.slot_tail_r == 2'(u_dut.u_list.slot_head_r + 2'(u_dut.u_list.slot_count_r));
+      ring_pos_ok = 1'b1;
+      beats_total = '0;
+      pos_after = '0;
+      for (int k = 0; k < READS; k++) begin
+        ring_slot = 2'(u_dut.u_list.slot_head_r + 2'(k));
+        next_slot = 2'(ring_slot + 2'd1);
+        ring_shape_ok &= u_dut.u_list.slot_busy_r[ring_slot] == (3'(k) < 3'(u_dut.u_list.slot_count_r));
+        if (3'(k) < 3'(u_dut.u_list.slot_count_r)) begin
+          beats_total += 4'(u_dut.u_list.slot_beats_r[ring_slot]);
+          pos_after = u_dut.u_list.slot_pos_r[ring_slot]
+              + 16'(u_dut.u_list.slot_beats_r[ring_slot]) * 16'(lanes)
+              - (u_dut.u_list.slot_pos_r[ring_slot] == '0 ? 16'(first_lane) : 16'd0);
+          ring_shape_ok &= u_dut.u_list.slot_beats_r[ring_slot] != '0
+              && int'(u_dut.u_list.slot_beats_r[ring_slot]) <= nh_pf_pkg::PF_BURST_BEATS
+              && u_dut.u_list.slot_landed_r[ring_slot] <= u_dut.u_list.slot_beats_r[ring_slot]
+              && (u_dut.u_list.slot_ended_r[ring_slot] || u_dut.u_list.slot_landed_r[ring_slot]
+              < u_dut.u_list.slot_beats_r[ring_slot])
+              && (!u_dut.u_list.slot_ended_r[ring_slot] || u_dut.u_list.slot_failed_r[ring_slot]
+              || u_dut.u_list.slot_landed_r[ring_slot] == u_dut.u_list.slot_beats_r[ring_slot])
+              && u_dut.u_list.slot_end_r[ring_slot] == 3'(u_dut.u_list.slot_start_r[ring_slot]
+              + 3'(u_dut.u_list.slot_beats_r[ring_slot]) - 3'd1);
+          if (3'(k + 1) < 3'(u_dut.u_list.slot_count_r)) begin
+            ring_shape_ok &= u_dut.u_list.slot_start_r[next_slot]
+                == 3'(u_dut.u_list.slot_end_r[ring_slot] + 3'd1);
+            ring_pos_ok &= u_dut.u_list.slot_pos_r[next_slot] == pos_after;
+          end else begin
+            ring_shape_ok &= u_dut.u_list.write_ptr_r == 3'(u_dut.u_list.slot_end_r[ring_slot] + 3'd1);
+            ring_pos_ok &= u_dut.u_list.req_pos_r == POS_W'(pos_after) || u_dut.u_list.req_left_r == '0;
+          end
+        end
+      end
+
+      head_beats_used = 3'(u_dut.u_list.head_ptr_r - u_dut.u_list.slot_start_r[u_dut.u_list.slot_head_r]);
+      if (u_dut.u_list.slot_count_r != '0) begin
+        ring_shape_ok &= head_beats_used < u_dut.u_list.slot_beats_r[u_dut.u_list.slot_head_r]
+            && 4'(u_dut.u_list.used_r) == beats_total - 4'(head_beats_used);
+        stage_ok = 16'(u_dut.u_list.stage_pos_r) == u_dut.u_list.slot_pos_r[u_dut.u_list.slot_head_r]
+            + 16'(head_beats_used) * 16'(lanes) + 16'(u_dut.u_list.lane_r)
+            - (u_dut.u_list.slot_pos_r[u_dut.u_list.slot_head_r] == '0 ? 16'(first_lane) : 16'd0);
+      end else begin
+        ring_shape_ok &= u_dut.u_list.used_r == '0 && u_dut.u_list.head_ptr_r == u_dut.u_list.write_ptr_r;
+        stage_ok = u_dut.u_list.req_first_r
+            ? u_dut.u_list.lane_r == first_lane && u_dut.u_list.stage_pos_r == '0
+            && u_dut.u_list.req_pos_r == '0
+            : u_dut.u_list.lane_r == '0 && (POS_W'(u_dut.u_list.stage_pos_r) == u_dut.u_list.req_pos_r
+            || u_dut.u_list.stage_left_r == '0);
+      end
+      stage_ok &= u_dut.u_list.lane_r <= (u_dut.u_list.idx64_r ? 3'd3 : 3'd7)
+          && first_lane == (u_dut.u_list.idx64_r ? 3'(run_cmd_r.list_addr[4:3]) : run_cmd_r.list_addr[4:2]);
+
+      // The reads still to come end in the beat of the last element
+      list_end_pos = 20'(u_dut.u_list.req_pos_r) + 20'(u_dut.u_list.req_left_r) * 20'(lanes)
+          - (u_dut.u_list.req_first_r ? 20'(first_lane) : 20'd0);
+      req_ok = run_cmd_r.count == '0 ? u_dut.u_list.req_left_r == '0
+          : list_end_pos >= 20'(run_cmd_r.count) && list_end_pos < 20'(run_cmd_r.count) + 20'(lanes);
+
+      // The next read starts at the next position of the list
+      req_pos_expected = first_pos(run_cmd_r, {u_dut.u_list.req_addr_r, 5'd0});
+      req_ok &= u_dut.u_list.req_first_r
+          ? u_dut.u_list.req_addr_r == run_cmd_r.list_addr[ADDR_W-1:5] && u_dut.u_list.req_pos_r == '0
+          : u_dut.u_list.req_pos_r == req_pos_expected || u_dut.u_list.req_left_r == '0;
+    end
+
     // Pending commands and their order
     for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
       always_comb begin
         if (i_rst_n && pend_valid_r[q]) begin
-          h_pending_cmd : assert (u_dut.pend_cmd_r[q] == pend_cmd_r[q] && !u_dut.drop_mask_r[q]);
+          h_pending_cmd : assert (u_dut.pend_cmd_r[q] == pend_cmd_r[q] && !u_dut.drop_mask_r[q]
+              && pend_cmd_r[q].list_addr[1:0] == '0 && (!pend_cmd_r[q].idx64 || !pend_cmd_r[q].list_addr[2])
+              && pend_cmd_r[q].count <= PF_COUNT_W'(COUNT_MAX));
         end
       end
 
@@ -841,9 +931,14 @@ module nh_fv_pf
               && u_dut.u_list.slot_failed_r[slot] == (mem_err_r[e] != RD_OK)
               && POS_W'(u_dut.u_list.slot_pos_r[slot]) == first_pos(run_cmd_r, mem_first_r[e])
               && first_pos(run_cmd_r, mem_first_r[e]) >= POS_W'(u_dut.u_list.stage_pos_r)
-              && mem_first_r[e][4:0] == '0 && mem_left_r[e] != '0 && mem_left_r[e] <= 5'd16
-              && mem_addr_r[e] == mem_end_r[e] - (ADDR_W'(mem_left_r[e]) << 5)
-              && mem_first_r[e] < mem_end_r[e] && mem_first_r[e] + ADDR_W'(32) > run_cmd_r.list_addr);
+              && 5'(u_dut.u_list.slot_landed_r[slot]) + mem_left_r[e] == 5'(u_dut.u_list.slot_beats_r[slot])
+              && mem_left_r[e] != '0 && int'(u_dut.u_list.slot_beats_r[slot]) <= nh_pf_pkg::PF_BURST_BEATS
+              && mem_first_r[e][4:0] == '0
+              && mem_end_r[e] - mem_first_r[e] == ADDR_W'(u_dut.u_list.slot_beats_r[slot]) << 5
+              && mem_end_r[e] - mem_addr_r[e] == ADDR_W'(mem_left_r[e]) << 5
+              && 8'(mem_first_r[e][11:5]) + 8'(u_dut.u_list.slot_beats_r[slot]) <= 8'd128
+              && (run_cmd_r.list_addr - mem_first_r[e] < ADDR_W'(32)
+              || mem_first_r[e] - run_cmd_r.list_addr < ADDR_W'(1 << 20)));
         end
       end
     end
@@ -859,12 +954,15 @@ module nh_fv_pf
         if (run_valid_r) begin
           h_run_state : assert (u_dut.dropped_r == run_dropped_r && u_dut.run_ctx_r == run_ctx
               && u_dut.run_count_r == run_cmd_r.count && u_dut.u_list.active_r
-              && u_dut.u_list.idx64_r == run_cmd_r.idx64);
+              && u_dut.u_list.idx64_r == run_cmd_r.idx64 && run_cmd_r.list_addr[1:0] == '0
+              && (!run_cmd_r.idx64 || !run_cmd_r.list_addr[2]) && run_cmd_r.count <= PF_COUNT_W'(COUNT_MAX));
           h_run_rows : assert (POS_W'(u_dut.taken_r) == run_taken_r
               && POS_W'(u_dut.reported_r) + POS_W'(u_dut.acct_r.looked_up || u_dut.acct_r.skipped)
               == run_reported_r && run_reported_r + POS_W'(agen_rows_r) == run_taken_r
               && run_taken_r <= run_limit_r && run_limit_r <= POS_W'(run_cmd_r.count)
               && (run_limit_r == POS_W'(run_cmd_r.count) || run_dropped_r || run_failed_r)
+              && (!run_dropped_r || run_limit_r == run_taken_r)
+              && POS_W'(u_dut.u_list.stage_pos_r) >= run_taken_r
               && unit_limit == run_limit_r && u_dut.left_r == u_dut.limit_r - u_dut.taken_r
               && (!u_dut.fail_apply_r || u_dut.fail_cut_r == u_dut.limit_r - u_dut.fail_pos_r));
           h_run_fail : assert (u_dut.u_list.failed_r == run_failed_r
@@ -885,6 +983,20 @@ module nh_fv_pf
               && !u_dut.fail_apply_r && !u_dut.fail_valid_r);
         end
 
+        // Read slots of the list stream
+        if (run_valid_r) begin
+          h_ring_shape : assert (ring_shape_ok);
+          h_ring_pos : assert (ring_pos_ok);
+          h_ring_stage : assert (stage_ok);
+          h_ring_req : assert (req_ok);
+        end
+
+        // Row FIFO of the list stream
+        h_fifo_state : assert (fifo_count <= POS_W'(2)
+            && u_dut.u_list.u_rows.empty_r == (fifo_count == '0)
+            && u_dut.u_list.u_rows.full_r == (fifo_count == POS_W'(2))
+            && 1'(u_dut.u_list.u_rows.write_ptr_r) == 1'(fifo_head + 2'(fifo_count)));
+
         // The harness's own environment stays within its counters
         h_env : assert (agen_rows_r <= 3'(AGEN_ROWS) && agen_sectors_r <= 6'd63
             && (OUT_W + 1)'(bank_sectors_r) + (OUT_W + 1)'(mshr_sectors_r) <= (OUT_W + 1)'(OUT_CAP + 1));
@@ -897,7 +1009,8 @@ module nh_fv_pf
         h_outcome : assert (outcomes_ok);
 
         // Record
-        h_record : assert (u_dut.err_valid_r == (record_owed_r && !record_due_r)
+        h_record : assert ((!record_owed_r || run_valid_r && run_failed_r)
+            && u_dut.err_valid_r == (record_owed_r && !record_due_r)
             && (!record_owed_r || record_due_r || u_dut.err_r == record_r)
             && (!record_due_r || (u_dut.fail_reason_r == record_r.reason
             && INDEX_W'(u_dut.fail_pos_r) == record_r.index)));
@@ -909,6 +1022,11 @@ module nh_fv_pf
               && !u_dut.u_list.slot_ended_r[u_dut.u_list.req_r.tag[READ_W-1:0]]
               && !u_dut.u_list.slot_failed_r[u_dut.u_list.req_r.tag[READ_W-1:0]]
               && u_dut.u_list.slot_landed_r[u_dut.u_list.req_r.tag[READ_W-1:0]] == '0
+              && 8'(u_dut.u_list.slot_beats_r[u_dut.u_list.req_r.tag[READ_W-1:0]]) == u_dut.u_list.req_r.len + 8'd1
+              && int'(u_dut.u_list.req_r.len) < nh_pf_pkg::PF_BURST_BEATS && u_dut.u_list.req_r.addr[4:0] == '0
+              && 8'(u_dut.u_list.req_r.addr[11:5]) + u_dut.u_list.req_r.len < 8'd128
+              && (run_cmd_r.list_addr - u_dut.u_list.req_r.addr < ADDR_W'(32)
+              || u_dut.u_list.req_r.addr - run_cmd_r.list_addr < ADDR_W'(1 << 20))
               && POS_W'(u_dut.u_list.slot_pos_r[u_dut.u_list.req_r.tag[READ_W-1:0]])
               == first_pos(run_cmd_r, u_dut.u_list.req_r.addr)
               && first_pos(run_cmd_r, u_dut.u_list.req_r.addr) >= POS_W'(u_dut.u_list.stage_pos_r)
@@ -918,6 +1036,11 @@ module nh_fv_pf
     end
   end
 `else
+  m_list_aligned :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid |-> i_cmd.list_addr[1:0] == '0 && (!i_cmd.idx64 || !i_cmd.list_addr[2]))
+  else $error("nh_fv_pf: list address %h not aligned to its elements", $sampled(i_cmd.list_addr));
+
   a_start_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dut_start |-> $onehot(dut_start_pick) && (oldest & dut_start_pick) != '0 && !run_valid_r)
