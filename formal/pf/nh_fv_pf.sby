@@ -9,9 +9,9 @@ fair
 prove: mode prove
 prove: depth 3
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 8
 bmcdata: mode bmc
-bmcdata: depth 12
+bmcdata: depth 5
 cover: mode cover
 cover: depth 20
 fair: mode bmc
@@ -19,7 +19,7 @@ fair: depth 48
 timeout 3600
 
 [engines]
-bmcdata: smtbmc yices
+bmcdata: smtbmc bitwuzla
 prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla

@@ -816,13 +816,17 @@ module nh_fv_pf
     logic [ 2:0] first_lane;
     logic [POS_W-1:0] req_pos_expected;
     logic [     19:0] list_end_pos;
+    logic [POS_W-1:0] fail_limit;
+    logic             slot_found;
 
     assign lanes = u_dut.u_list.idx64_r ? 4'd4 : 4'd8;
     assign first_lane = u_dut.u_list.first_lane_r;
 
     always_comb begin
       ring_shape_ok = int'(u_dut.u_list.slot_count_r) <= READS
-          && u_dut.u_list.slot_tail_r == 2'(u_dut.u_list.slot_head_r + 2'(u_dut.u_list.slot_count_r));
+          && u_dut.u_list.slot_tail_r == 2'(u_dut.u_list.slot_head_r + 2'(u_dut.u_list.slot_count_r))
+          && (!u_dut.u_list.req_first_r || u_dut.u_list.slot_count_r == '0 && !u_dut.u_list.req_valid_r
+          && !u_dut.u_list.failed_r);
       ring_pos_ok = 1'b1;
       beats_total = '0;
       pos_after = '0;
@@ -873,6 +877,28 @@ module nh_fv_pf
       stage_ok &= u_dut.u_list.lane_r <= (u_dut.u_list.idx64_r ? 3'd3 : 3'd7)
           && first_lane == (u_dut.u_list.idx64_r ? 3'(run_cmd_r.list_addr[4:3]) : run_cmd_r.list_addr[4:2]);
 
+      // Every open slot has its read in the memory or presented
+      for (int k = 0; k < READS; k++) begin
+        if (u_dut.u_list.slot_busy_r[k] && !u_dut.u_list.slot_ended_r[k]) begin
+          slot_found = u_dut.u_list.req_valid_r && u_dut.u_list.req_r.tag[READ_W-1:0] == 2'(k);
+          for (int e = 0; e < READS; e++) begin
+            slot_found |= mem_valid_r[e] && mem_tag_r[e][READ_W-1:0] == 2'(k);
+          end
+          ring_shape_ok &= slot_found;
+        end
+      end
+
+      // Without a drop, the limit is the first position of the earliest read
+      // that has ended failed, or COUNT
+      fail_limit = POS_W'(run_cmd_r.count);
+      for (int k = 0; k < READS; k++) begin
+        if (u_dut.u_list.slot_busy_r[k] && u_dut.u_list.slot_ended_r[k] && u_dut.u_list.slot_failed_r[k]
+            && POS_W'(u_dut.u_list.slot_pos_r[k]) < fail_limit) begin
+          fail_limit = POS_W'(u_dut.u_list.slot_pos_r[k]);
+        end
+      end
+      stage_ok &= run_dropped_r || run_limit_r == fail_limit;
+
       // The reads still to come end in the beat of the last element
       list_end_pos = 20'(u_dut.u_list.req_pos_r) + 20'(u_dut.u_list.req_left_r) * 20'(lanes)
           - (u_dut.u_list.req_first_r ? 20'(first_lane) : 20'd0);
@@ -883,7 +909,8 @@ module nh_fv_pf
       req_pos_expected = first_pos(run_cmd_r, {u_dut.u_list.req_addr_r, 5'd0});
       req_ok &= u_dut.u_list.req_first_r
           ? u_dut.u_list.req_addr_r == run_cmd_r.list_addr[ADDR_W-1:5] && u_dut.u_list.req_pos_r == '0
-          : u_dut.u_list.req_pos_r == req_pos_expected || u_dut.u_list.req_left_r == '0;
+          : u_dut.u_list.req_pos_r == req_pos_expected && {u_dut.u_list.req_addr_r, 5'd0} - run_cmd_r.list_addr
+          < ADDR_W'(1 << 20) || u_dut.u_list.req_left_r == '0;
     end
 
     // Pending commands and their order
@@ -929,6 +956,8 @@ module nh_fv_pf
               && mem_tag_r[e][CTRL_TAG_W-1:READ_W] == {(CTRL_TAG_W - READ_W - 1)'(0), u_dut.u_list.gen_r}
               && u_dut.u_list.slot_busy_r[slot] && !u_dut.u_list.slot_ended_r[slot]
               && u_dut.u_list.slot_failed_r[slot] == (mem_err_r[e] != RD_OK)
+              && (mem_err_r[e] == RD_OK || u_dut.u_list.slot_reason_r[slot]
+              == (mem_err_r[e] == RD_TIMEOUT ? ERR_CSR_TIMEOUT : ERR_CSR_READ))
               && POS_W'(u_dut.u_list.slot_pos_r[slot]) == first_pos(run_cmd_r, mem_first_r[e])
               && first_pos(run_cmd_r, mem_first_r[e]) >= POS_W'(u_dut.u_list.stage_pos_r)
               && 5'(u_dut.u_list.slot_landed_r[slot]) + mem_left_r[e] == 5'(u_dut.u_list.slot_beats_r[slot])
