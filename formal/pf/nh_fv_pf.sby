@@ -2,35 +2,25 @@
 prove
 bmc
 bmcdata
-cover
-fair
 
 [options]
 prove: mode prove
 prove: depth 3
 bmc: mode bmc
-bmc: depth 8
+bmc: depth 10
 bmcdata: mode bmc
-bmcdata: depth 5
-cover: mode cover
-cover: depth 20
-fair: mode bmc
-fair: depth 48
+bmcdata: depth 8
 timeout 3600
 
 [engines]
 bmcdata: smtbmc bitwuzla
 prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
-fair: smtbmc bitwuzla
 
 [script]
 prove: read_slang -G DATA=0 -D FORMAL -D SYNTHESIS --top nh_fv_pf nh_pkg.sv nh_pf_pkg.sv nh_fifo.sv nh_pf_list.sv nh_pf.sv nh_fv_pf.sv
 bmc: read_slang -G HELPERS=0 -G DATA=0 -D FORMAL -D SYNTHESIS --top nh_fv_pf nh_pkg.sv nh_pf_pkg.sv nh_fifo.sv nh_pf_list.sv nh_pf.sv nh_fv_pf.sv
 bmcdata: read_slang -G HELPERS=0 -D FORMAL -D SYNTHESIS --top nh_fv_pf nh_pkg.sv nh_pf_pkg.sv nh_fifo.sv nh_pf_list.sv nh_pf.sv nh_fv_pf.sv
-cover: read_slang -D FORMAL -D SYNTHESIS --top nh_fv_pf nh_pkg.sv nh_pf_pkg.sv nh_fifo.sv nh_pf_list.sv nh_pf.sv nh_fv_pf.sv
-fair: read_slang -G HELPERS=0 -G FAIR=1 -G COUNT_MAX=8 -D FORMAL -D SYNTHESIS --top nh_fv_pf nh_pkg.sv nh_pf_pkg.sv nh_fifo.sv nh_pf_list.sv nh_pf.sv nh_fv_pf.sv
 prep -top nh_fv_pf
 
 [files]

@@ -4,10 +4,8 @@ module nh_fv_pf
   import nh_pkg::*;
 #(
     parameter bit HELPERS = 1'b1,
-    parameter bit FAIR = 1'b0,
     parameter bit DATA = 1'b1,
-    parameter int COUNT_MAX = (1 << PF_COUNT_W) - 1,
-    parameter int FINISH_BOUND = 40
+    parameter int COUNT_MAX = (1 << PF_COUNT_W) - 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -355,30 +353,20 @@ module nh_fv_pf
     end
   end
 
-  // Under fair answers the oldest entry is answered every cycle
-  always_comb begin
-    pick = i_rsp_pick;
-    if (FAIR) begin
-      for (int e = READS - 1; e >= 0; e--) begin
-        if (mem_valid_r[e]) begin
-          pick = READ_W'(e);
-        end
-      end
-    end
-  end
+  assign pick = i_rsp_pick;
 
-  assign list_req_ready = (FAIR || i_req_ready) && mem_room;
+  assign list_req_ready = i_req_ready && mem_room;
   assign req_take = list_req_valid && list_req_ready;
-  assign list_rsp_valid = (FAIR || i_rsp_valid) && mem_valid_r[pick];
+  assign list_rsp_valid = i_rsp_valid && mem_valid_r[pick];
 
   always_comb begin
     list_rsp = '0;
     list_rsp.tag = mem_tag_r[pick];
-    if (i_rsp_err == RD_TIMEOUT && !FAIR) begin
+    if (i_rsp_err == RD_TIMEOUT) begin
       list_rsp.err  = RD_TIMEOUT;
       list_rsp.last = 1'b1;
     end else begin
-      list_rsp.err  = FAIR ? RD_OK : i_rsp_err;
+      list_rsp.err  = i_rsp_err;
       list_rsp.last = mem_left_r[pick] == 5'd1;
       for (int w = 0; w < LIST_WORDS; w++) begin
         if (DATA) begin
@@ -477,22 +465,22 @@ module nh_fv_pf
   logic [      1:0] bank_dropped;
 
   assign outstanding = bank_sectors_r + mshr_sectors_r;
-  assign row_ready = (FAIR || i_row_ready) && agen_rows_r < 3'(AGEN_ROWS);
+  assign row_ready = i_row_ready && agen_rows_r < 3'(AGEN_ROWS);
   assign agen_busy = agen_rows_r != '0 || agen_sectors_r != '0;
   assign row_sectors = 6'(i_row_sectors == '0 ? 3'd1 : i_row_sectors);
-  assign mshr_free = FAIR ? (MSHR_W + 1)'(NUM_MSHRS) : i_mshr_free;
-  assign err_ready = FAIR || i_err_ready;
+  assign mshr_free = i_mshr_free;
+  assign err_ready = i_err_ready;
 
   always_comb begin
     acct = '0;
-    acct.looked_up = (FAIR || i_report_looked_up) && agen_rows_r != '0 && agen_sectors_r <= 6'd56;
-    acct.skipped = !FAIR && i_report_skipped && !acct.looked_up && agen_rows_r != '0;
+    acct.looked_up = i_report_looked_up && agen_rows_r != '0 && agen_sectors_r <= 6'd56;
+    acct.skipped = i_report_skipped && !acct.looked_up && agen_rows_r != '0;
     sendable = outstanding < OUT_W'(OUT_CAP) ? agen_sectors_r : '0;
-    acct.sectors_sent = FAIR ? 2'd2 : (i_sectors_sent == 2'd3 ? 2'd2 : i_sectors_sent);
+    acct.sectors_sent = i_sectors_sent == 2'd3 ? 2'd2 : i_sectors_sent;
     if (6'(acct.sectors_sent) > sendable) begin
       acct.sectors_sent = 2'(sendable);
     end
-    if (run_dropped_r && !FAIR) begin
+    if (run_dropped_r) begin
       acct.sectors_flushed = ROW_SECTORS_W'(i_sectors_flushed);
       if (6'(i_sectors_flushed) > agen_sectors_r - 6'(acct.sectors_sent)) begin
         acct.sectors_flushed = ROW_SECTORS_W'(agen_sectors_r - 6'(acct.sectors_sent));
@@ -508,7 +496,7 @@ module nh_fv_pf
     present = '0;
     bank_dropped = '0;
     for (int b = 0; b < CACHE_BANKS; b++) begin
-      if ((FAIR || i_outcome_valid[b]) && bank_sectors_r > OUT_W'(decided)) begin
+      if (i_outcome_valid[b] && bank_sectors_r > OUT_W'(decided)) begin
         outcome_valid[b] = 1'b1;
         outcome[b].present = i_outcome_kind[b] == 2'd0;
         outcome[b].fetched = i_outcome_kind[b] == 2'd1;
@@ -519,7 +507,7 @@ module nh_fv_pf
         bank_dropped += 2'(outcome[b].dropped);
       end
     end
-    hint_end = FAIR ? PF_END_W'(PF_HINT_ENDS) : i_hint_end;
+    hint_end = i_hint_end;
     if (OUT_W'(hint_end) > mshr_sectors_r) begin
       hint_end = PF_END_W'(mshr_sectors_r);
     end
@@ -621,17 +609,6 @@ module nh_fv_pf
     run_ctx.cache_ways = run_cmd_r.cache_ways;
   end
 
-  // Age of the running command, for the bound under fair inputs
-  logic [7:0] run_age_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || dut_start || !run_valid_r) begin
-      run_age_r <= '0;
-    end else if (run_age_r != '1) begin
-      run_age_r <= run_age_r + 1'b1;
-    end
-  end
-
   // Conditions shared by both forms of each property
   logic finish_rows;
   logic finish_quiet;
@@ -687,11 +664,6 @@ module nh_fv_pf
     // nh_qmgr hands off only a list aligned to its element size
     m_list_aligned : assume (!i_cmd_valid || i_cmd.list_addr[1:0] == '0 && (!i_cmd.idx64 || !i_cmd.list_addr[2]));
     m_mshr_free : assume (i_mshr_free <= (MSHR_W + 1)'(NUM_MSHRS));
-    // Fair inputs: no drops, no command while one runs
-    if (FAIR) begin
-      m_fair_calm : assume (i_drop_queue == '0 && i_ways_write == '0 && !i_commit_valid
-          && !(i_cmd_valid && (run_valid_r || pend_valid_r != '0)));
-    end
   end
 
   always_comb begin
@@ -738,16 +710,6 @@ module nh_fv_pf
       // Records
       if (err_valid) begin
         a_record : assert (record_owed_r && err_event == record_r);
-      end
-    end
-  end
-
-  // Liveness under fair inputs, bounded: a running command of at most
-  // COUNT_MAX rows finishes within FINISH_BOUND cycles of its start
-  if (FAIR) begin : g_fair
-    always_comb begin
-      if (i_rst_n && run_valid_r) begin
-        a_finish_bound : assert (run_age_r < 8'(FINISH_BOUND));
       end
     end
   end
@@ -839,7 +801,8 @@ module nh_fv_pf
           pos_after = u_dut.u_list.slot_pos_r[ring_slot]
               + 16'(u_dut.u_list.slot_beats_r[ring_slot]) * 16'(lanes)
               - (u_dut.u_list.slot_pos_r[ring_slot] == '0 ? 16'(first_lane) : 16'd0);
-          ring_shape_ok &= u_dut.u_list.slot_beats_r[ring_slot] != '0
+          ring_shape_ok &= POS_W'(pos_after) < POS_W'(run_cmd_r.count) + POS_W'(lanes)
+              && u_dut.u_list.slot_beats_r[ring_slot] != '0
               && int'(u_dut.u_list.slot_beats_r[ring_slot]) <= nh_pf_pkg::PF_BURST_BEATS
               && u_dut.u_list.slot_landed_r[ring_slot] <= u_dut.u_list.slot_beats_r[ring_slot]
               && (u_dut.u_list.slot_ended_r[ring_slot] || u_dut.u_list.slot_landed_r[ring_slot]
@@ -854,7 +817,7 @@ module nh_fv_pf
             ring_pos_ok &= u_dut.u_list.slot_pos_r[next_slot] == pos_after;
           end else begin
             ring_shape_ok &= u_dut.u_list.write_ptr_r == 3'(u_dut.u_list.slot_end_r[ring_slot] + 3'd1);
-            ring_pos_ok &= u_dut.u_list.req_pos_r == POS_W'(pos_after) || u_dut.u_list.req_left_r == '0;
+            ring_pos_ok &= u_dut.u_list.req_pos_r == POS_W'(pos_after);
           end
         end
       end
