@@ -6,11 +6,12 @@
 COVERAGE_RESULTS := $(or $(RESULTS),$(COCOTB_RESULTS_FILE))
 COVERAGE_DATA := $(dir $(COVERAGE_RESULTS))coverage.dat
 
-# The library bench has its own Verilator rule, the others are cocotb benches
-ifdef LIB_FILES
+# The library and nh_pf benches have their own Verilator rule, the others are
+# cocotb benches
+ifdef VERILATOR_TOP
 VERILATOR_FLAGS += --coverage-line --coverage-user
 SIM_FLAGS += +verilator+coverage+file+$(COVERAGE_DATA)
-COVERAGE_BUILD := $(OBJ)/tb_common
+COVERAGE_BUILD := $(OBJ)/$(VERILATOR_TOP)
 else
 COMPILE_ARGS += --coverage-line --coverage-user
 COCOTB_PLUSARGS += +verilator+coverage+file+$(COVERAGE_DATA)

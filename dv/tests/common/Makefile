@@ -11,6 +11,7 @@ RUN_TIMEOUT ?= 300
 
 # nh_pkg.sv is the whole design's package. Nothing in this library imports it,
 # and it is linted with the design, so it is left out here.
+VERILATOR_TOP := tb_common
 LIB_FILES := $(filter-out %/nh_pkg.sv,$(shell grep -v '^//' $(ROOT)/rtl/common.f))
 MACRO_FILES := $(shell grep -v '^//' $(ROOT)/rtl/macros.f)
 TB_FILES := $(addprefix dv/tests/common/,tb_common_pkg.sv tb_secded.sv tb_secded_wide.sv \
