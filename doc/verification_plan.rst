@@ -124,6 +124,14 @@ Benches
      - commit checks, lookups, ECC counts, a double error clearing the valid
        bit once, and a lookup of the old word taken from three cycles before
        a commit of its table to eight after
+   * - pf
+     - ``nh_fv_pf_tb``: ``nh_pf`` inside its proof harness (SystemVerilog on
+       Verilator)
+     - the harness's shadow of the commands, a control memory that answers
+       list reads in any order and models of nh_agen, the banks and nh_mshr
+     - the properties of the nh_pf proof as SVA, with random commands,
+       drops, failed list reads, MSHR shortage and record stalls, and the
+       prefetch cover points (see `Prefetch unit proofs`_)
    * - cache
      - ``nh_cache_tb``: ``nh_cache`` and ``nh_mshr`` wired together
      - a memory that keeps a version of every sector (``cache_env.py``), a
@@ -1857,6 +1865,64 @@ A hung test fails, never passes:
   seconds, 900 for the cache bench and 1,800 for the top bench) and fails it,
   as it fails a bench that leaves no results file.
 
+Prefetch unit proofs
+--------------------
+
+nh_pf is proved on its own in ``formal/pf`` (Formal proofs, section Prefetch
+unit). The harness hands off commands and drops in any cycle, answers list
+reads in any order with one last beat each, and plays nh_agen, the banks and
+nh_mshr so that reports, outcomes and hint ends only follow rows taken and
+sectors sent. It checks that every command handed off leaves its pending
+slot once (by a drop or by starting, oldest first), that a running command
+finishes only with its rows reported, nothing in nh_agen, no hint sector
+outstanding and no list read open, that the unit's sector count equals the
+harness's and never goes below zero, that rows are accounted exactly (looked
+up + skipped + dropped = COUNT for each command, and PF_ROWS_DROPPED gets
+exactly the rows the drops left), and that every open list read belongs to
+the running command, so no beat can land in another command's buffer. Rows
+are checked for order, position and value against the list in memory.
+
+The same properties run as SVA in the pf bench, which ``make test`` runs on
+Verilator with coverage, so the cover points below are counted by
+``make coverage``. A drop by ABORT and one by RESET arrive at nh_pf as the
+same pulse of ``i_drop_queue``, so the bench marks each pulse as one or the
+other at random and the two points count pulses that met a held command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Hit when
+   * - cp_pf_drop_abort
+     - a queue drop marked as ABORT meets a pending command or the live
+       running command of its queue
+   * - cp_pf_drop_reset
+     - the same for a queue drop marked as RESET
+   * - cp_pf_drop_newer
+     - a hand-off meets a pending command of its queue
+   * - cp_pf_drop_ways
+     - a CACHE_WAYS write meets a pending command or the live running command
+       of its queue
+   * - cp_pf_drop_commit
+     - a descriptor commit meets the live running command's table
+   * - cp_pf_drop_stale
+     - a command is handed off with its dropped flag set
+   * - cp_pf_drop_list_slverr
+     - the first failed list read of the live running command ends, failed by
+       SLVERR
+   * - cp_pf_drop_list_decerr
+     - the same, failed by DECERR
+   * - cp_pf_drop_list_timeout
+     - the same, retired by the watchdog
+   * - cp_pf_record_csr_read
+     - a CSR_READ record is taken
+   * - cp_pf_record_csr_timeout
+     - a CSR_TIMEOUT record is taken
+   * - cp_pf_replaced_running
+     - a hand-off meets the live running command of its queue after it has
+       sent a row
+
 Other checks
 ------------
 
@@ -1884,6 +1950,10 @@ Not verified yet
   that is held too long but released before then is not seen.
 * The weighted round-robin order between queues is checked only in the common
   bench (``tb_wrr_arb``). At the top the order between queues is free.
+* The nh_pf proof does not close by k-induction yet. Its properties hold to
+  the bounded depths given in Formal proofs, section Prefetch unit, and in
+  the pf bench, and that a running command finishes under fair inputs has no
+  proof.
 * The formal proof of the nh_csr window is bounded at 10 cycles from reset,
   and the line, replay and ID checks of nh_mshr at 9, at small sizes. Neither
   depth reaches every state (for example a ring that wraps or an MSHR used
