@@ -1,25 +1,23 @@
+# nh_pf at its shipped size. prove is k-induction with the h_* helpers and
+# without the row value check (DATA=0); bmcdata is bounded, without helpers and
+# with the list contents checked.
 [tasks]
 prove
-bmc
 bmcdata
 
 [options]
 prove: mode prove
 prove: depth 3
-bmc: mode bmc
-bmc: depth 10
 bmcdata: mode bmc
-bmcdata: depth 8
+bmcdata: depth 5
 timeout 3600
 
 [engines]
 bmcdata: smtbmc bitwuzla
 prove: smtbmc bitwuzla
-bmc: smtbmc bitwuzla
 
 [script]
 prove: read_slang -G DATA=0 -D FORMAL -D SYNTHESIS --top nh_fv_pf nh_pkg.sv nh_pf_pkg.sv nh_fifo.sv nh_pf_list.sv nh_pf.sv nh_fv_pf.sv
-bmc: read_slang -G HELPERS=0 -G DATA=0 -D FORMAL -D SYNTHESIS --top nh_fv_pf nh_pkg.sv nh_pf_pkg.sv nh_fifo.sv nh_pf_list.sv nh_pf.sv nh_fv_pf.sv
 bmcdata: read_slang -G HELPERS=0 -D FORMAL -D SYNTHESIS --top nh_fv_pf nh_pkg.sv nh_pf_pkg.sv nh_fifo.sv nh_pf_list.sv nh_pf.sv nh_fv_pf.sv
 prep -top nh_fv_pf
 

@@ -81,7 +81,8 @@ module nh_fv_pf_tb;
   end
 
   // Phases of a few thousand cycles with a different mix, so that long
-  // commands finish in some and drops pile up in others
+  // commands finish in some, drops pile up in others and list reads fail
+  // often in one
   int phase;
 
   always @(negedge clk) begin
@@ -149,7 +150,9 @@ module nh_fv_pf_tb;
     req_ready <= $urandom_range(0, 3) != 0;
     rsp_valid <= $urandom_range(0, 2) != 0;
     rsp_pick <= READ_W'($urandom);
-    pick = $urandom_range(0, 999);
+    // In one phase failures are common, so that several reads of one
+    // command fail
+    pick = $urandom_range(0, phase == 3 ? 99 : 999);
     if (pick < 2) begin
       rsp_err <= RD_SLVERR;
     end else if (pick < 4) begin
