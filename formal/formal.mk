@@ -10,9 +10,10 @@
 # The nh_rob and nh_mshr tasks took up to 900 s on a loaded machine, so
 # every task has twice that. FORMAL_JOBS tasks run at once, and under an outer
 # make -jN each also takes one of that make's slots before its limit starts.
-# pf is left out because its k-induction task does not close yet (formal
-# README, Prefetch unit); make formal-prove FORMAL_PROOFS=pf runs it.
-FORMAL_PROOFS ?= mshr rob qmgr secded csr stream open csrjob disp check elog out ring slots decode victim lru fifo rr_arb wrr_arb find_first2
+# pfk, the k-induction of the pf harness, is left out because it does not
+# close yet (formal README, Prefetch unit); make formal-prove
+# FORMAL_PROOFS=pfk runs it.
+FORMAL_PROOFS ?= mshr rob qmgr secded csr stream open csrjob disp check elog out ring slots decode victim lru fifo rr_arb wrr_arb find_first2 pf
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 4
 FORMAL_SIM_TIMEOUT ?= 600

@@ -94,7 +94,9 @@ module nh_fv_disp
 
   assign head_slot = order_r[head_r[JOB_SLOT_W-1:0]];
   assign tdesc_rsp_valid = i_rst_n && i_tdesc_rsp_offer && lookup_r;
-  assign job_done_valid = i_rst_n && i_done_offer && pushed_r[i_done_slot] && !done_r[i_done_slot];
+  // A PREFETCH that passed makes its own done inside nh_qmgr
+  assign job_done_valid = i_rst_n && i_done_offer && pushed_r[i_done_slot] && !done_r[i_done_slot]
+      && !u_dut.slot_pf_r[i_done_slot];
 
   always_comb begin
     job_done = '0;
@@ -170,7 +172,18 @@ module nh_fv_disp
       .i_inv_done         (inv_done),
       .o_err_valid        (err_valid),
       .i_err_ready        (i_err_ready),
-      .o_err_event        (err_event)
+      .o_err_event        (err_event),
+      .o_pf_cmd_valid     (),
+      .o_pf_cmd           (),
+      .o_pf_drop_queue    (),
+      .i_ways_write       ('0),
+      .i_commit_valid     (1'b0),
+      .i_commit_table     ('0),
+      .i_list_req_valid   (1'b0),
+      .o_list_req_ready   (),
+      .i_list_req         ('0),
+      .o_list_rsp_valid   (),
+      .o_list_rsp         ()
   );
 
   assign unused_outputs = ^{tdesc_req_table, queue_status, inv, err_valid, err_event, arvalid, arid,
@@ -204,6 +217,9 @@ module nh_fv_disp
       end
       if (job_done_valid) begin
         done_r[i_done_slot] <= 1'b1;
+      end
+      if (u_dut.pf_done_take) begin
+        done_r[u_dut.pf_done_slot] <= 1'b1;
       end
       if (tdesc_req_valid && i_tdesc_req_ready) begin
         lookup_r <= 1'b1;

@@ -117,7 +117,12 @@ module nh_fv_qmgr
       .o_fetch_reason     (fetch_reason),
       .o_fetch_queue      (fetch_end_queue),
       .o_late             (late),
-      .i_late_hold        (i_late_hold)
+      .i_late_hold        (i_late_hold),
+      .i_list_req_valid   (1'b0),
+      .o_list_req_ready   (),
+      .i_list_req         ('0),
+      .o_list_rsp_valid   (),
+      .o_list_rsp         ()
   );
 
   logic unused_outputs;
