@@ -32,6 +32,16 @@ PLAIN_BENCHES = {
         "test_goal": "test",
         "extra": ["RUN_TIMEOUT={limit}"],
     },
+    # The prefetch unit's bench is the simulation of its proof harness, so the
+    # copy also links formal/, which no row changes
+    "pf": {
+        "root_var": "ROOT",
+        "sources_var": "BENCH_FILES",
+        "build_goal": "{root}/build/pf/obj_dir/nh_fv_pf_tb",
+        "test_goal": "test",
+        "extra": ["RUN_TIMEOUT={limit}"],
+        "links": ["formal"],
+    },
 }
 
 # Outcomes
@@ -178,6 +188,9 @@ def run_bench(bench, tests, copy, mutated_file, build_limit, run_limit, build_jo
         link.parent.mkdir(parents=True, exist_ok=True)
         if not link.exists():
             link.symlink_to(bench_path)
+        for folder_name in setting.get("links", []):
+            if not (copy / folder_name).exists():
+                (copy / folder_name).symlink_to(ROOT / folder_name)
         overrides = [f"{setting['root_var']}={copy}"]
         overrides += [item.format(limit=int(run_limit * 2) + 60) for item in setting["extra"]]
         sources = make_variable(bench, setting["sources_var"], overrides, copy)
