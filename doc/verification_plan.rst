@@ -2333,6 +2333,14 @@ Not verified yet
   the bounded depths given in Formal proofs, section Prefetch unit, and in
   the pf bench, and that a running command finishes under fair inputs has no
   proof.
+* No top test has PREFETCH commands of several queues pending at once, or
+  replaces a command that is still pending behind a running one. Two mutant
+  rows of nh_pf's hand-off order and pending drops (M45, M46) pass every top
+  test named for them and are caught only by the pf bench. The top tests of
+  P5 check the bound on reads of a dropped command with an allowance of 8
+  cycles from MSHR to AR of their own, beside the 8 cycles the specification
+  gives to lookups already in a bank, and no test drops a command that was
+  dispatched between a register write and its response.
 * The formal proof of the nh_csr window is bounded at 10 cycles from reset,
   and the line, replay and ID checks of nh_mshr at 9, at small sizes. Neither
   depth reaches every state (for example a ring that wraps or an MSHR used
