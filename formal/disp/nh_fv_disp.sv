@@ -1,9 +1,10 @@
 // Formal harness for nh_qmgr's dispatch: nh_qmgr_disp, nh_qmgr_slots,
 // nh_qmgr_cmd and the per-queue state of nh_qmgr, with the ring fetch, the
 // control reads and the completion unit cut free and held to what their own
-// proofs show. Every job taken goes to nh_csr once, keeps its slot and its
-// record fields until its record retires, and an aborted or reset queue
-// takes no job and holds up no other queue beyond its jobs in flight.
+// proofs show. Every job taken goes to nh_csr once, or to nh_pf if it is a
+// PREFETCH that passed its checks, keeps its slot and its record fields until
+// its record retires, and an aborted or reset queue takes no job and holds up
+// no other queue beyond its jobs in flight.
 module nh_fv_disp
   import nh_pkg::*;
   import nh_qmgr_pkg::*;
@@ -62,6 +63,9 @@ module nh_fv_disp
   logic                   [   JOB_SLOT_W-1:0] job_start_slot;
   logic                                       dispatch_valid;
   dispatch_t                                  dispatch;
+  logic                                       pf_cmd_valid;
+  pf_cmd_t                                    pf_cmd;
+  logic                                       pf_pass;
   logic                                       abort_valid;
   logic                   [   JOB_SLOT_W-1:0] abort_slot;
   queue_status_t          [   NUM_QUEUES-1:0] queue_status;
@@ -173,8 +177,8 @@ module nh_fv_disp
       .o_err_valid        (err_valid),
       .i_err_ready        (i_err_ready),
       .o_err_event        (err_event),
-      .o_pf_cmd_valid     (),
-      .o_pf_cmd           (),
+      .o_pf_cmd_valid     (pf_cmd_valid),
+      .o_pf_cmd           (pf_cmd),
       .o_pf_drop_queue    (),
       .i_ways_write       ('0),
       .i_commit_valid     (1'b0),
@@ -187,7 +191,12 @@ module nh_fv_disp
   );
 
   assign unused_outputs = ^{tdesc_req_table, queue_status, inv, err_valid, err_event, arvalid, arid,
-      arlen, rready, awvalid, awid, wvalid, bready};
+      arlen, rready, awvalid, awid, wvalid, bready,
+      pf_cmd.tdesc, pf_cmd.idx64, pf_cmd.count, pf_cmd.cache_ways, pf_cmd.dropped};
+
+  // The slot in DISP_SEND holds a PREFETCH that passed, which goes to nh_pf
+  // without waiting for nh_csr
+  assign pf_pass = u_dut.slot_opcode[dispatch.slot] == OP_PREFETCH && !dispatch.reject;
 
   // The cache reports an invalidate done only once it has taken it
   assign inv_done = i_rst_n && i_inv_done_offer
@@ -325,12 +334,12 @@ module nh_fv_disp
       && u_dut.job_retire_slot == track_slot_r;
 
   // A cycle in which dispatch waits on the table lookup, on the error
-  // register or on nh_csr
+  // register or on nh_csr. A PREFETCH that passed never waits in DISP_SEND.
   assign disp_stall = u_dut.u_disp.disp_state_r == DISP_LOOKUP_S && !i_tdesc_req_ready
       || u_dut.u_disp.disp_state_r == DISP_WAIT_S && !tdesc_rsp_valid
       || u_dut.u_disp.disp_state_r == DISP_CHECK_S && u_dut.u_disp.check_reject
          && u_dut.u_disp.reject_pend_r
-      || u_dut.u_disp.disp_state_r == DISP_SEND_S && !i_dispatch_ready;
+      || u_dut.u_disp.disp_state_r == DISP_SEND_S && !pf_pass && !i_dispatch_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -445,6 +454,18 @@ module nh_fv_disp
           && (track_ring_reason_r == ERR_NONE
               || dispatch.reject && dispatch.reason == track_ring_reason_r));
       a_start_prompt : assert (track_r != TRACK_LIVE || track_sent_r || track_busy_r <= 3'd3);
+      a_start_route :
+      assert ((!pf_cmd_valid || job_start_valid && !dispatch_valid && pf_pass)
+          && (!dispatch_valid || !pf_pass && job_start_valid == i_dispatch_ready)
+          && (!job_start_valid || pf_cmd_valid || dispatch_valid));
+      a_pf_fields :
+      assert (!(track_start && pf_cmd_valid) || pf_cmd.queue == track_queue_r
+          && pf_cmd.tag == job_ctx[track_slot_r].tag
+          && pf_cmd.table_id == job_ctx[track_slot_r].table_id
+          && pf_cmd.list_addr == job_ctx[track_slot_r].indices_addr);
+      a_pf_done :
+      assert (!u_dut.pf_done_take || pushed_r[u_dut.pf_done_slot] && !done_r[u_dut.pf_done_slot]
+          && u_dut.slot_pf_r[u_dut.pf_done_slot]);
       a_fields_held :
       assert (track_r != TRACK_LIVE || !track_sent_r || job_ctx[track_slot_r] == track_ctx_r
           && u_dut.slot_opcode[track_slot_r] == track_opcode_r
@@ -461,6 +482,15 @@ module nh_fv_disp
       assert (!(u_dut.u_disp.disp_state_r == DISP_IDLE_S && u_dut.disp_req != '0
           && u_dut.slot_found) || u_dut.take_job || u_dut.take_cmd);
       h_order : assert (h_order_ok);
+      h_pf :
+      assert ((u_dut.pf_done_r & ~(pushed_r & ~done_r & u_dut.slot_pf_r)) == '0
+          && (u_dut.u_disp.disp_state_r != DISP_SEND_S
+              || u_dut.u_disp.pf_send_r == pf_pass
+              && u_dut.u_disp.pf_cmd_r.queue == u_dut.u_disp.disp_queue_r
+              && u_dut.u_disp.pf_cmd_r.tag == job_ctx[u_dut.u_disp.disp_slot_r].tag
+              && u_dut.u_disp.pf_cmd_r.table_id == job_ctx[u_dut.u_disp.disp_slot_r].table_id
+              && u_dut.u_disp.pf_cmd_r.list_addr
+                 == job_ctx[u_dut.u_disp.disp_slot_r].indices_addr));
       h_stop :
       assert ((stop_r & ~pause_seen_r & ~u_dut.abort_pause_r & ~u_dut.resetting_r
           & ~resetting_seen_r) == '0 && (pause_seen_r & ~stop_r) == '0);
@@ -503,6 +533,9 @@ module nh_fv_disp
     c_abort_sent : cover (i_rst_n && abort_valid && track_r == TRACK_LIVE
         && abort_slot == track_slot_r);
     c_reject_ring : cover (i_rst_n && track_start && track_ring_reason_r != ERR_NONE);
+    c_pf_sent : cover (i_rst_n && track_start && pf_cmd_valid && !i_dispatch_ready);
+    c_pf_done : cover (i_rst_n && u_dut.pf_done_take && track_r == TRACK_LIVE
+        && u_dut.pf_done_slot == track_slot_r);
     c_released : cover (i_rst_n && track_first_done_r && stop_r[track_queue_r]);
     c_resumed : cover (i_rst_n && released != '0 && u_dut.disp_req != '0);
     c_reset_done : cover (i_rst_n && u_dut.reset_done != '0 && track_r == TRACK_DONE);
@@ -550,6 +583,29 @@ module nh_fv_disp
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
       track_take ##1 (!disp_stall [-> 4]) |-> track_start)
   else $error("nh_fv_disp: job of slot %0d not sent after four cycles of work", track_slot_r);
+
+  a_start_route :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      (pf_cmd_valid |-> job_start_valid && !dispatch_valid && pf_pass)
+      and (dispatch_valid |-> !pf_pass && job_start_valid == i_dispatch_ready)
+      and (job_start_valid |-> pf_cmd_valid || dispatch_valid))
+  else $error("nh_fv_disp: slot %0d started on the wrong path", job_start_slot);
+
+  a_pf_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      track_start && pf_cmd_valid |-> pf_cmd.queue == track_queue_r
+      && pf_cmd.tag == job_ctx[track_slot_r].tag
+      && pf_cmd.table_id == job_ctx[track_slot_r].table_id
+      && pf_cmd.list_addr == job_ctx[track_slot_r].indices_addr)
+  else $error("nh_fv_disp: PREFETCH of slot %0d handed off with fields other than its own",
+               track_slot_r);
+
+  a_pf_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      u_dut.pf_done_take |-> pushed_r[u_dut.pf_done_slot] && !done_r[u_dut.pf_done_slot]
+      && u_dut.slot_pf_r[u_dut.pf_done_slot])
+  else $error("nh_fv_disp: PREFETCH done for slot %0d, which is not a sent PREFETCH awaiting it",
+               u_dut.pf_done_slot);
 
   a_fields_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)

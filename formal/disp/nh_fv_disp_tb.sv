@@ -66,6 +66,10 @@ module nh_fv_disp_tb;
   int                                         stopped_releases = 0;
   int                                         resumes = 0;
   int                                         drains = 0;
+  int                                         pf_sent = 0;
+  int                                         pf_sent_unready = 0;
+  int                                         pf_rejects = 0;
+  int                                         pf_done = 0;
 
   always #1 clk = !clk;
 
@@ -104,14 +108,19 @@ module nh_fv_disp_tb;
     return $urandom_range(0, 99) < percent;
   endfunction
 
-  // A ring entry: mostly jobs that pass the field checks, some commands
+  // A ring entry: mostly jobs that pass the field checks, some commands and
+  // some PREFETCH commands with an aligned list
   function automatic logic [CTRL_DATA_W-1:0] descriptor_beat();
     logic [CTRL_DATA_W-1:0] data;
     data = {8{$urandom}};
     if (!chance(20)) begin
-      data[3:0] = chance(10) ? 4'($urandom_range(2, 3)) : OP_JOB;
-      data[23:16] = 8'h10;
-      data[66:64] = '0;
+      if (chance(15)) begin
+        data[3:0] = OP_PREFETCH;
+      end else begin
+        data[3:0] = chance(10) ? 4'($urandom_range(2, 3)) : OP_JOB;
+        data[23:16] = 8'h10;
+        data[66:64] = '0;
+      end
       data[130:128] = '0;
     end
     return data;
@@ -268,6 +277,20 @@ module nh_fv_disp_tb;
           ring_rejects <= ring_rejects + 1;
         end
       end
+      if (u_fv.pf_cmd_valid) begin
+        pf_sent <= pf_sent + 1;
+        if (u_fv.track_start && !dispatch_ready) begin
+          pf_sent_unready <= pf_sent_unready + 1;
+        end
+      end
+      if (u_fv.dispatch_valid && dispatch_ready && u_fv.dispatch.reject
+          && u_fv.u_dut.slot_opcode[u_fv.dispatch.slot] == OP_PREFETCH) begin
+        pf_rejects <= pf_rejects + 1;
+      end
+      if (u_fv.u_dut.pf_done_take && u_fv.track_r == u_fv.TRACK_LIVE
+          && u_fv.u_dut.pf_done_slot == u_fv.track_slot_r) begin
+        pf_done <= pf_done + 1;
+      end
       if (u_fv.abort_valid && u_fv.track_r == u_fv.TRACK_LIVE
           && u_fv.abort_slot == u_fv.track_slot_r) begin
         track_aborts <= track_aborts + 1;
@@ -286,14 +309,17 @@ module nh_fv_disp_tb;
 
   final begin
     if (sent_jobs == 0 || ring_rejects == 0 || track_aborts == 0 || stopped_releases == 0
-        || resumes == 0 || drains == 0) begin
+        || resumes == 0 || drains == 0 || pf_sent_unready == 0 || pf_rejects == 0
+        || pf_done == 0) begin
       $error(
-          "nh_fv_disp_tb: a trigger was never hit: %0d sent, %0d ring rejections, %0d aborts, %0d released, %0d resumed, %0d drains",
-          sent_jobs, ring_rejects, track_aborts, stopped_releases, resumes, drains);
+          "nh_fv_disp_tb: a trigger was never hit: %0d sent, %0d ring rejections, %0d aborts, %0d released, %0d resumed, %0d drains, %0d PREFETCH tracked past an unready nh_csr, %0d PREFETCH rejected, %0d tracked PREFETCH done",
+          sent_jobs, ring_rejects, track_aborts, stopped_releases, resumes, drains, pf_sent_unready,
+          pf_rejects, pf_done);
     end else begin
       $display(
-          "nh_fv_disp_tb: finished %0d cycles, %0d tracked jobs sent, %0d ring rejections, %0d aborts, %0d slots freed while stopped, %0d resumes, %0d queue resets drained",
-          CYCLES, sent_jobs, ring_rejects, track_aborts, stopped_releases, resumes, drains);
+          "nh_fv_disp_tb: finished %0d cycles, %0d tracked jobs sent, %0d ring rejections, %0d aborts, %0d slots freed while stopped, %0d resumes, %0d queue resets drained, %0d PREFETCH handed off (%0d tracked past an unready nh_csr), %0d PREFETCH rejected, %0d tracked PREFETCH done",
+          CYCLES, sent_jobs, ring_rejects, track_aborts, stopped_releases, resumes, drains, pf_sent,
+          pf_sent_unready, pf_rejects, pf_done);
     end
   end
 
