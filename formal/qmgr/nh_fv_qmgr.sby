@@ -1,9 +1,10 @@
-# nh_qmgr control master: nh_qmgr_rd and nh_qmgr_cpl at their shipped 16 read
-# slots and 4 job slots. The h_* helpers tie every read and write on its way to
-# the generation of its slot and the unit's dispatch order to the harness's,
-# which makes the properties inductive at depth 3. The response task bounds the
-# time to each job's completion record under stated answer times, and
-# respcover reaches a record for a job at least 8 cycles old under them.
+# nh_qmgr control master: nh_qmgr_rd, with its list port on, and nh_qmgr_cpl at
+# their shipped 16 read slots and 4 job slots. The h_* helpers tie every read
+# and write on its way to the generation of its slot and the unit's dispatch
+# order to the harness's, which makes the properties inductive at depth 3.
+# The response task bounds the time to each job's completion record under
+# stated answer times, and respcover reaches a record for a job at least 8
+# cycles old under them.
 [tasks]
 prove
 cover

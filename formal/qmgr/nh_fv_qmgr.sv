@@ -1,5 +1,6 @@
 // Formal harness for the nh_qmgr control master (nh_qmgr_rd at SLOTS read
-// slots, and nh_qmgr_cpl): fresh IDs, reads and fetches ended once, and
+// slots with its list port on, and nh_qmgr_cpl): fresh IDs, reads of nh_csr
+// and nh_pf and fetches ended once and routed to their own reader, and
 // completion records and retirement in dispatch order.
 module nh_fv_qmgr
   import nh_pkg::*;
@@ -20,10 +21,13 @@ module nh_fv_qmgr
     input logic [3:0] i_wdog_raw,
     input logic       i_late_hold,
 
-    // nh_csr reads and descriptor fetches
+    // nh_csr reads, list reads of nh_pf and descriptor fetches
     input logic                  i_csr_offer,
     input logic [CTRL_TAG_W-1:0] i_csr_tag,
     input logic [           3:0] i_csr_len,
+    input logic                  i_list_offer,
+    input logic [CTRL_TAG_W-1:0] i_list_tag,
+    input logic [           3:0] i_list_len,
     input logic                  i_fetch_offer,
     input logic [   QUEUE_W-1:0] i_fetch_queue,
 
@@ -69,6 +73,11 @@ module nh_fv_qmgr
   ctrl_rd_req_t                   csr_req_r;
   logic                           rsp_valid;
   ctrl_rd_rsp_t                   rsp;
+  logic                           list_valid_r;
+  logic                           list_ready;
+  ctrl_rd_req_t                   list_req_r;
+  logic                           list_rsp_valid;
+  ctrl_rd_rsp_t                   list_rsp;
   logic                           fetch_valid_r;
   logic                           fetch_ready;
   logic         [    QUEUE_W-1:0] fetch_queue_r;
@@ -83,7 +92,8 @@ module nh_fv_qmgr
 
   nh_qmgr_rd #(
       .RD_SLOTS  (SLOTS),
-      .CTRL_TXN_W(SLOT_W)
+      .CTRL_TXN_W(SLOT_W),
+      .LIST_READS(1'b1)
   ) u_dut (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -118,11 +128,11 @@ module nh_fv_qmgr
       .o_fetch_queue      (fetch_end_queue),
       .o_late             (late),
       .i_late_hold        (i_late_hold),
-      .i_list_req_valid   (1'b0),
-      .o_list_req_ready   (),
-      .i_list_req         ('0),
-      .o_list_rsp_valid   (),
-      .o_list_rsp         ()
+      .i_list_req_valid   (list_valid_r),
+      .o_list_req_ready   (list_ready),
+      .i_list_req         (list_req_r),
+      .o_list_rsp_valid   (list_rsp_valid),
+      .o_list_rsp         (list_rsp)
   );
 
   logic unused_outputs;
@@ -130,11 +140,15 @@ module nh_fv_qmgr
                             late};
 
   // ---------------------------------------------------------------------------
-  // Requesters. nh_csr holds a read until taken and reuses a tag only after
-  // its last beat, and each queue has one descriptor fetch in flight at most.
+  // Requesters. nh_csr and nh_pf each hold a read until taken and reuse a tag
+  // only after its last beat, and each queue has one descriptor fetch in
+  // flight at most. The two readers draw their tags from the same values.
 
   logic [  NUM_TAGS-1:0] tag_open_r;
   logic [  NUM_TAGS-1:0] tag_close;
+  logic [  NUM_TAGS-1:0] list_open_r;
+  logic [  NUM_TAGS-1:0] list_close;
+  logic                  list_take;
   logic [NUM_QUEUES-1:0] queue_open_r;
   logic [NUM_QUEUES-1:0] queue_close;
   logic                  csr_take;
@@ -142,10 +156,12 @@ module nh_fv_qmgr
 
   assign csr_take   = csr_valid_r && csr_ready;
   assign fetch_take = fetch_valid_r && fetch_ready;
+  assign list_take  = list_valid_r && list_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       csr_valid_r   <= 1'b0;
+      list_valid_r  <= 1'b0;
       fetch_valid_r <= 1'b0;
     end else begin
       if (!csr_valid_r || csr_take) begin
@@ -154,6 +170,13 @@ module nh_fv_qmgr
         csr_req_r.tag <= i_csr_tag;
         csr_req_r.len <= 8'(i_csr_len);
         csr_req_r.addr <= '0;
+      end
+      if (!list_valid_r || list_take) begin
+        list_valid_r <= i_list_offer && !list_open_r[i_list_tag]
+            && !(list_take && list_req_r.tag == i_list_tag);
+        list_req_r.tag <= i_list_tag;
+        list_req_r.len <= 8'(i_list_len);
+        list_req_r.addr <= '0;
       end
       if (!fetch_valid_r || fetch_take) begin
         fetch_valid_r <= i_fetch_offer && !queue_open_r[i_fetch_queue]
@@ -166,9 +189,13 @@ module nh_fv_qmgr
 
   always_comb begin
     tag_close   = '0;
+    list_close  = '0;
     queue_close = '0;
     if (rsp_valid && rsp.last) begin
       tag_close[rsp.tag] = 1'b1;
+    end
+    if (list_rsp_valid && list_rsp.last) begin
+      list_close[list_rsp.tag] = 1'b1;
     end
     if (fetch_end) begin
       queue_close[fetch_end_queue] = 1'b1;
@@ -178,10 +205,13 @@ module nh_fv_qmgr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_open_r   <= '0;
+      list_open_r  <= '0;
       queue_open_r <= '0;
     end else begin
       // The request registers are not reset, so the shifts are guarded
       tag_open_r <= (tag_open_r & ~tag_close) | (csr_take ? NUM_TAGS'(1) << csr_req_r.tag : '0);
+      list_open_r <= (list_open_r & ~list_close)
+          | (list_take ? NUM_TAGS'(1) << list_req_r.tag : '0);
       queue_open_r <= (queue_open_r & ~queue_close)
           | (fetch_take ? NUM_QUEUES'(1) << fetch_queue_r : '0);
     end
@@ -285,7 +315,48 @@ module nh_fv_qmgr
     end
   end
 
-  // Owners of the busy slots: an open nh_csr tag or an open fetch per queue
+  // Reader of each read slot as the harness handed it over, and the reader
+  // that its beat or timeout in the R register is owed to
+  typedef enum logic [1:0] {
+    READ_BY_FETCH,
+    READ_BY_CSR,
+    READ_BY_LIST
+  } read_by_e;
+
+  read_by_e [SLOTS-1:0] read_by_r;
+  read_by_e             r_by;
+  read_by_e             retire_by;
+  logic                 owed_csr_r;
+  logic                 owed_list_r;
+  logic                 fetch_owed;
+
+  assign r_by = read_by_r[u_dut.r_slot];
+  assign retire_by = read_by_r[u_dut.retire_slot];
+
+  always_ff @(posedge i_clk) begin
+    if (u_dut.ar_load) begin
+      read_by_r[u_dut.alloc_slot] <= fetch_take ? READ_BY_FETCH
+          : list_take ? READ_BY_LIST : READ_BY_CSR;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_csr_r  <= 1'b0;
+      owed_list_r <= 1'b0;
+    end else begin
+      owed_csr_r <= u_dut.r_valid_r && u_dut.r_match && r_by == READ_BY_CSR
+          || u_dut.retire_valid && retire_by == READ_BY_CSR;
+      owed_list_r <= u_dut.r_valid_r && u_dut.r_match && r_by == READ_BY_LIST
+          || u_dut.retire_valid && retire_by == READ_BY_LIST;
+    end
+  end
+
+  assign fetch_owed = fetch_beat_valid == (u_dut.r_valid_r && u_dut.r_match && r_by == READ_BY_FETCH)
+      && (!(u_dut.retire_valid && retire_by == READ_BY_FETCH) || fetch_end);
+
+  // Owners of the busy slots: an open nh_csr or nh_pf tag or an open fetch
+  // per queue
   logic rd_owner_ok;
   logic rd_pipe_ok;
 
@@ -294,27 +365,38 @@ module nh_fv_qmgr
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic [CTRL_TAG_W-1:0] tag;
       tag = u_dut.owner_tag_r[slot];
-      if (u_dut.slot_busy[slot] && !u_dut.owner_fetch_r[slot]) begin
+      if (u_dut.slot_busy[slot]) begin
+        rd_owner_ok = rd_owner_ok && read_by_r[slot] == (u_dut.owner_fetch_r[slot] ? READ_BY_FETCH
+            : u_dut.owner_list[slot] ? READ_BY_LIST : READ_BY_CSR)
+            && !(u_dut.owner_fetch_r[slot] && u_dut.owner_list[slot]);
+      end
+      if (u_dut.slot_busy[slot] && read_by_r[slot] == READ_BY_CSR) begin
         rd_owner_ok = rd_owner_ok && tag_open_r[tag]
             && !(csr_valid_r && csr_req_r.tag == tag)
             && !(rsp_valid && rsp.last && rsp.tag == tag);
       end
-      if (u_dut.slot_busy[slot] && u_dut.owner_fetch_r[slot]) begin
+      if (u_dut.slot_busy[slot] && read_by_r[slot] == READ_BY_LIST) begin
+        rd_owner_ok = rd_owner_ok && list_open_r[tag]
+            && !(list_valid_r && list_req_r.tag == tag)
+            && !(list_rsp_valid && list_rsp.last && list_rsp.tag == tag);
+      end
+      if (u_dut.slot_busy[slot] && read_by_r[slot] == READ_BY_FETCH) begin
         rd_owner_ok = rd_owner_ok && queue_open_r[QUEUE_W'(tag)]
             && !(fetch_valid_r && fetch_queue_r == QUEUE_W'(tag));
       end
       for (int other = slot + 1; other < SLOTS; other++) begin
         if (u_dut.slot_busy[slot] && u_dut.slot_busy[other]
-            && u_dut.owner_fetch_r[slot] == u_dut.owner_fetch_r[other]) begin
-          rd_owner_ok = rd_owner_ok && (u_dut.owner_fetch_r[slot]
+            && read_by_r[slot] == read_by_r[other]) begin
+          rd_owner_ok = rd_owner_ok && (read_by_r[slot] == READ_BY_FETCH
               ? QUEUE_W'(tag) != QUEUE_W'(u_dut.owner_tag_r[other])
               : tag != u_dut.owner_tag_r[other]);
         end
       end
     end
     rd_owner_ok = rd_owner_ok && (!csr_valid_r || (!tag_open_r[csr_req_r.tag]
-        && csr_req_r.len < 8'd16)) && (!fetch_valid_r || !queue_open_r[fetch_queue_r])
-        && (!rsp_valid || tag_open_r[rsp.tag]);
+        && csr_req_r.len < 8'd16)) && (!list_valid_r || (!list_open_r[list_req_r.tag]
+        && list_req_r.len < 8'd16)) && (!fetch_valid_r || !queue_open_r[fetch_queue_r])
+        && (!rsp_valid || tag_open_r[rsp.tag]) && (!list_rsp_valid || list_open_r[list_rsp.tag]);
   end
 
   // The memory's head and the beats taken from it
@@ -808,6 +890,13 @@ module nh_fv_qmgr
       if (rsp_valid) begin
         a_csr_once : assert (tag_open_r[rsp.tag]);
       end
+      if (list_rsp_valid) begin
+        a_list_once : assert (list_open_r[list_rsp.tag]);
+      end
+      a_reader : assert (rsp_valid == owed_csr_r && list_rsp_valid == owed_list_r && fetch_owed);
+      a_take_one :
+      assert (u_dut.ar_load == (csr_take || list_take || fetch_take)
+          && !(csr_take && list_take || csr_take && fetch_take || list_take && fetch_take));
       if (fetch_end) begin
         a_fetch_once : assert (queue_open_r[fetch_end_queue]);
       end
@@ -853,6 +942,10 @@ module nh_fv_qmgr
 
   always_comb begin
     c_timeout : cover (i_rst_n && rsp_valid && rsp.err == RD_TIMEOUT && mem_count_r != '0);
+    c_list_timeout : cover (i_rst_n && list_rsp_valid && list_rsp.err == RD_TIMEOUT
+        && mem_count_r != '0);
+    c_list_beside_csr : cover (i_rst_n && list_rsp_valid && !list_rsp.last && tag_open_r != '0
+        && csr_valid_r && fetch_valid_r);
     c_late_then_reuse : cover (i_rst_n && late && arvalid && mem_count_r == 3'd2);
     c_retire_full : cover (i_rst_n && job_retire && slot_busy_r == '1);
     c_cpl_late : cover (i_rst_n && cpl_late && awvalid);
@@ -868,6 +961,22 @@ module nh_fv_qmgr
   a_csr_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid |-> tag_open_r[rsp.tag])
   else $error("nh_fv_qmgr: beat for nh_csr tag %0d after its read ended", rsp.tag);
+
+  a_list_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      list_rsp_valid |-> list_open_r[list_rsp.tag])
+  else $error("nh_fv_qmgr: beat for nh_pf tag %0d after its read ended", list_rsp.tag);
+
+  a_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsp_valid == owed_csr_r && list_rsp_valid == owed_list_r && fetch_owed)
+  else $error("nh_fv_qmgr: read beat sent to a reader other than its own");
+
+  a_take_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_dut.ar_load == (csr_take || list_take || fetch_take)
+      && !(csr_take && list_take || csr_take && fetch_take || list_take && fetch_take))
+  else $error("nh_fv_qmgr: read slot taken other than by exactly one request");
 
   a_fetch_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -950,7 +1059,7 @@ module nh_fv_qmgr
 
   h_read_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_owner_ok)
-  else $error("nh_fv_qmgr: a busy read slot and its nh_csr tag or fetch disagree");
+  else $error("nh_fv_qmgr: a busy read slot and its nh_csr or nh_pf tag or fetch disagree");
 
   h_read_pipe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_pipe_ok)

@@ -21,6 +21,9 @@ module nh_fv_qmgr_tb;
   logic                  csr_offer = 1'b0;
   logic [CTRL_TAG_W-1:0] csr_tag = '0;
   logic [           3:0] csr_len = '0;
+  logic                  list_offer = 1'b0;
+  logic [CTRL_TAG_W-1:0] list_tag = '0;
+  logic [           3:0] list_len = '0;
   logic                  fetch_offer = 1'b0;
   logic [   QUEUE_W-1:0] fetch_queue = '0;
   logic                  push_offer = 1'b0;
@@ -42,6 +45,8 @@ module nh_fv_qmgr_tb;
   int                    busy_chance = 50;
   int                    timeouts = 0;
   int                    answered = 0;
+  int                    list_timeouts = 0;
+  int                    list_answered = 0;
   int                    fetch_ends = 0;
   int                    lates = 0;
 
@@ -61,6 +66,9 @@ module nh_fv_qmgr_tb;
       .i_csr_offer  (csr_offer),
       .i_csr_tag    (csr_tag),
       .i_csr_len    (csr_len),
+      .i_list_offer (list_offer),
+      .i_list_tag   (list_tag),
+      .i_list_len   (list_len),
       .i_fetch_offer(fetch_offer),
       .i_fetch_queue(fetch_queue),
       .i_push_offer (push_offer),
@@ -116,6 +124,9 @@ module nh_fv_qmgr_tb;
       .i_csr_offer  (csr_offer),
       .i_csr_tag    (csr_tag),
       .i_csr_len    (csr_len),
+      .i_list_offer (list_offer),
+      .i_list_tag   (list_tag),
+      .i_list_len   (list_len),
       .i_fetch_offer(fetch_offer),
       .i_fetch_queue(fetch_queue),
       .i_push_offer (push_offer),
@@ -146,6 +157,7 @@ module nh_fv_qmgr_tb;
       arready <= 1'b0;
       r_offer <= 1'b0;
       csr_offer <= 1'b0;
+      list_offer <= 1'b0;
       fetch_offer <= 1'b0;
       push_offer <= 1'b0;
       done_offer <= 1'b0;
@@ -163,6 +175,9 @@ module nh_fv_qmgr_tb;
       csr_offer <= $urandom_range(0, 5) == 0;
       csr_tag <= CTRL_TAG_W'($urandom);
       csr_len <= $urandom_range(0, 3) == 0 ? 4'($urandom) : 4'($urandom_range(0, 2));
+      list_offer <= $urandom_range(0, 5) == 0;
+      list_tag <= CTRL_TAG_W'($urandom);
+      list_len <= $urandom_range(0, 3) == 0 ? 4'($urandom) : 4'($urandom_range(0, 2));
       fetch_offer <= $urandom_range(0, 11) == 0;
       fetch_queue <= QUEUE_W'($urandom);
       push_offer <= $urandom_range(0, 3) == 0;
@@ -190,6 +205,13 @@ module nh_fv_qmgr_tb;
           answered <= answered + 1;
         end
       end
+      if (u_fv.list_rsp_valid && u_fv.list_rsp.last) begin
+        if (u_fv.list_rsp.err == RD_TIMEOUT) begin
+          list_timeouts <= list_timeouts + 1;
+        end else begin
+          list_answered <= list_answered + 1;
+        end
+      end
       if (u_fv.fetch_end) begin
         fetch_ends <= fetch_ends + 1;
       end
@@ -215,16 +237,18 @@ module nh_fv_qmgr_tb;
   end
 
   final begin
-    if (answered == 0 || timeouts == 0 || fetch_ends == 0 || lates == 0 || records == 0
-        || retired == 0 || cpl_lates == 0 || bound_records == 0) begin
+    if (answered == 0 || timeouts == 0 || list_answered == 0 || list_timeouts == 0
+        || fetch_ends == 0 || lates == 0 || records == 0 || retired == 0 || cpl_lates == 0
+        || bound_records == 0) begin
       $error(
-          "nh_fv_qmgr_tb: %0d reads answered, %0d timed out, %0d fetches ended, %0d late, %0d records, %0d retired, %0d late B, %0d bounded records",
-          answered, timeouts, fetch_ends, lates, records, retired, cpl_lates, bound_records);
+          "nh_fv_qmgr_tb: %0d reads answered, %0d timed out, %0d list reads answered, %0d timed out, %0d fetches ended, %0d late, %0d records, %0d retired, %0d late B, %0d bounded records",
+          answered, timeouts, list_answered, list_timeouts, fetch_ends, lates, records, retired,
+          cpl_lates, bound_records);
     end else begin
       $display(
-          "nh_fv_qmgr_tb: finished %0d cycles, %0d reads answered, %0d timed out, %0d fetches, %0d late answers, %0d records, %0d jobs retired, %0d late B, %0d bounded records (oldest at age %0d of %0d)",
-          CYCLES, answered, timeouts, fetch_ends, lates, records, retired, cpl_lates, bound_records,
-          bound_oldest, u_bound.RECORD_BOUND);
+          "nh_fv_qmgr_tb: finished %0d cycles, %0d reads answered, %0d timed out, %0d list reads answered, %0d timed out, %0d fetches, %0d late answers, %0d records, %0d jobs retired, %0d late B, %0d bounded records (oldest at age %0d of %0d)",
+          CYCLES, answered, timeouts, list_answered, list_timeouts, fetch_ends, lates, records,
+          retired, cpl_lates, bound_records, bound_oldest, u_bound.RECORD_BOUND);
     end
   end
 
