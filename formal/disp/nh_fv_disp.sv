@@ -534,7 +534,8 @@ module nh_fv_disp
         && abort_slot == track_slot_r);
     c_reject_ring : cover (i_rst_n && track_start && track_ring_reason_r != ERR_NONE);
     c_pf_sent : cover (i_rst_n && track_start && pf_cmd_valid && !i_dispatch_ready);
-    c_pf_done : cover (i_rst_n && u_dut.pf_done_take && track_r == TRACK_LIVE
+    c_pf_done :
+    cover (i_rst_n && u_dut.pf_done_take && track_r == TRACK_LIVE
         && u_dut.pf_done_slot == track_slot_r);
     c_released : cover (i_rst_n && track_first_done_r && stop_r[track_queue_r]);
     c_resumed : cover (i_rst_n && released != '0 && u_dut.disp_req != '0);
@@ -597,15 +598,13 @@ module nh_fv_disp
       && pf_cmd.tag == job_ctx[track_slot_r].tag
       && pf_cmd.table_id == job_ctx[track_slot_r].table_id
       && pf_cmd.list_addr == job_ctx[track_slot_r].indices_addr)
-  else $error("nh_fv_disp: PREFETCH of slot %0d handed off with fields other than its own",
-               track_slot_r);
+  else $error("nh_fv_disp: PREFETCH of slot %0d handed off with other fields", track_slot_r);
 
   a_pf_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
       u_dut.pf_done_take |-> pushed_r[u_dut.pf_done_slot] && !done_r[u_dut.pf_done_slot]
       && u_dut.slot_pf_r[u_dut.pf_done_slot])
-  else $error("nh_fv_disp: PREFETCH done for slot %0d, which is not a sent PREFETCH awaiting it",
-               u_dut.pf_done_slot);
+  else $error("nh_fv_disp: PREFETCH done for slot %0d, which awaits none", u_dut.pf_done_slot);
 
   a_fields_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)

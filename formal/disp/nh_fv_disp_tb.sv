@@ -117,7 +117,7 @@ module nh_fv_disp_tb;
       if (chance(15)) begin
         data[3:0] = OP_PREFETCH;
       end else begin
-        data[3:0] = chance(10) ? 4'($urandom_range(2, 3)) : OP_JOB;
+        data[3:0]   = chance(10) ? 4'($urandom_range(2, 3)) : OP_JOB;
         data[23:16] = 8'h10;
         data[66:64] = '0;
       end
@@ -313,13 +313,13 @@ module nh_fv_disp_tb;
         || pf_done == 0) begin
       $error(
           "nh_fv_disp_tb: a trigger was never hit: %0d sent, %0d ring rejections, %0d aborts, %0d released, %0d resumed, %0d drains, %0d PREFETCH tracked past an unready nh_csr, %0d PREFETCH rejected, %0d tracked PREFETCH done",
-          sent_jobs, ring_rejects, track_aborts, stopped_releases, resumes, drains, pf_sent_unready,
-          pf_rejects, pf_done);
+          sent_jobs, ring_rejects, track_aborts, stopped_releases, resumes, drains,
+          pf_sent_unready, pf_rejects, pf_done);
     end else begin
       $display(
           "nh_fv_disp_tb: finished %0d cycles, %0d tracked jobs sent, %0d ring rejections, %0d aborts, %0d slots freed while stopped, %0d resumes, %0d queue resets drained, %0d PREFETCH handed off (%0d tracked past an unready nh_csr), %0d PREFETCH rejected, %0d tracked PREFETCH done",
-          CYCLES, sent_jobs, ring_rejects, track_aborts, stopped_releases, resumes, drains, pf_sent,
-          pf_sent_unready, pf_rejects, pf_done);
+          CYCLES, sent_jobs, ring_rejects, track_aborts, stopped_releases, resumes, drains,
+          pf_sent, pf_sent_unready, pf_rejects, pf_done);
     end
   end
 

@@ -942,9 +942,10 @@ module nh_fv_qmgr
 
   always_comb begin
     c_timeout : cover (i_rst_n && rsp_valid && rsp.err == RD_TIMEOUT && mem_count_r != '0);
-    c_list_timeout : cover (i_rst_n && list_rsp_valid && list_rsp.err == RD_TIMEOUT
-        && mem_count_r != '0);
-    c_list_beside_csr : cover (i_rst_n && list_rsp_valid && !list_rsp.last && tag_open_r != '0
+    c_list_timeout :
+    cover (i_rst_n && list_rsp_valid && list_rsp.err == RD_TIMEOUT && mem_count_r != '0);
+    c_list_beside_csr :
+    cover (i_rst_n && list_rsp_valid && !list_rsp.last && tag_open_r != '0
         && csr_valid_r && fetch_valid_r);
     c_late_then_reuse : cover (i_rst_n && late && arvalid && mem_count_r == 3'd2);
     c_retire_full : cover (i_rst_n && job_retire && slot_busy_r == '1);
