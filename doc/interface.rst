@@ -1286,11 +1286,18 @@ decided once, on the set as the lookups before it left it:
 * Otherwise it is a miss. It allocates a victim way under the snapshot's
   CACHE_WAYS by the rule of `Partitions`_ and an MSHR with no waiter, and its
   read goes out on a read port like any other row read. It counts in
-  PF_FETCHED. It does so only when an allowed way qualifies and, counting
-  every allocation decided before it, at least 65 MSHRs are free, so that at
-  least 64 stay free for demand. Otherwise the lookup is dropped: it
-  changes no tag and no age and counts in PF_DROPPED. A hint never bypasses,
-  never goes round again and never waits for an MSHR.
+  PF_FETCHED. It does so when an allowed way qualifies and, counting every
+  allocation decided before it, at least 65 MSHRs are free, so that at least
+  64 stay free for demand. Otherwise the lookup is dropped: it changes no
+  tag and no age and counts in PF_DROPPED. The count is conservative in
+  three cases, in which a hint can be dropped with 65 or more free: MSHRs
+  freed in the two cycles before its decision are not counted yet, a hint
+  decided in the other bank in the same cycle counts as an allocation
+  whatever its outcome, and an MSHR that the bank holds for the refetch of
+  a data-word double error counts as taken. A demand miss decided in the
+  same cycle as a hint counts as after it, since demand may take the
+  reserve. A hint never bypasses, never goes round again and never waits
+  for an MSHR.
 * A tag word with a double error is handled as for a demand lookup (recorded,
   the way written back invalid) and the lookup then follows the miss rule.
   A hint reads no data word, so it never finds a data-word error. An LRU word
@@ -1343,11 +1350,11 @@ These drop a command:
 
 A drop by a register write reaches the prefetch unit at most two cycles after
 the cycle in which the write is accepted on W, and the write's response is
-not sent before then. From that cycle on no row of the dropped command is
-sent and no sector of it enters a bank. A command dispatched between the
+not sent before then. From the cycle after, no row of the dropped command
+is sent and no sector of it enters a bank. A command dispatched between the
 write and its response that took the old mask or descriptor is dropped at
-hand-off, all its rows counted in PF_ROWS_DROPPED. So once the write
-response has arrived, no hint lookup made under the old mask or of the old
+hand-off, all its rows counted in PF_ROWS_DROPPED. So from the cycle after
+the write response, no hint lookup made under the old mask or of the old
 descriptor enters a bank, and no read of the old region starts later than
 the lookups already in a bank's pipeline (which allocate within 8 cycles of
 entering). Pause does not affect a handed-off command. A queue reset does not
