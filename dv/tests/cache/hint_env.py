@@ -93,6 +93,8 @@ class HintMonitor:
         self.ar_seen = 0
         self.ends_expected = []
         self.ends_seen = 0
+        self.held = 0
+        self.held_at = {}
         self.hint_allocs = 0
         self.reserve_checks = deque()
         self.free_count_seen = None
@@ -434,13 +436,19 @@ class HintMonitor:
             self.stats[f"record_{reason}"] += 1
 
     def _ends(self, cycle):
+        # A hint MSHR whose record waits at a held error port ends late, so every cycle in
+        # which nh_mshr offers a record that is not taken moves its notice on by one
+        if (int(self.dut.err_valid.value) >> 1) & 1 and not (int(self.dut.err_ready.value) >> 1) & 1:
+            self.held += 1
+        self.held_at[cycle] = self.held
         ends = int(self.dut.hint_end.value)
         if ends > PF_HINT_ENDS:
             self.fail(f"{ends} hint end notices in cycle {cycle}")
         self.ends_seen += ends
         if self.ends_seen > self.hint_allocs:
             self.fail(f"cycle {cycle}: {self.ends_seen} hint end notices for {self.hint_allocs} hint allocations")
-        due = sum(1 for when in self.ends_expected if when <= cycle - END_LAG)
+        due = sum(1 for when in self.ends_expected
+                  if when <= cycle - END_LAG - (self.held - self.held_at.get(when, self.held)))
         if self.ends_seen < due:
             self.fail(f"cycle {cycle}: {self.ends_seen} hint end notices, but {due} hint MSHRs ended "
                       f"{END_LAG} or more cycles ago")
