@@ -1687,6 +1687,11 @@ details of the model are in the bench's README.
        ROW_TIMEOUT record, and its response after that is one late
        response.
      -
+   * - test_hint_error_records_both_ports
+     - Hint reads on both read ports fail together while nh_mshr's error
+       port is held, and after its release each gives exactly one record
+       with its reason and INDEX.
+     -
    * - test_hint_tag_double_error
      - A hint that meets a tag word with a double error gives one
        CACHE_TAG_ECC event with the sector as INDEX, one count, and is

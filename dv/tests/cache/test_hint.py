@@ -359,6 +359,52 @@ async def test_hint_watchdog_and_late(dut):
 
 
 @cocotb.test()
+async def test_hint_error_records_both_ports(dut):
+    """Failed hint reads on both read ports whose records wait together at a held error
+    port give exactly one record each once the port is released."""
+    bench, monitor = await start(dut, seed=117)
+    latency = 150
+    bench.latency = (latency, latency)
+    cases = {}
+    for number in range(8):
+        sector = 0x7400 + number
+        fate, reason = ("slverr", ERR_ROW_SLVERR) if number % 4 < 2 else ("decerr", ERR_ROW_DECERR)
+        bench.set_fate(sector, fate)
+        cases[sector] = reason
+
+    # Hold the error port of nh_mshr, keep the cache's open
+    bench.err_ready = 1
+    offered = []
+    bench.watchers.append(lambda _taken: offered.append((bench.cycle, (int(dut.err_valid.value) >> 1) & 1)))
+    records = len(bench.mshr_records)
+    for sector in cases:
+        bench.hint(sector)
+    assert await decided(bench, monitor, len(cases)) == ["fetched"] * len(cases)
+    await bench.wait_for(lambda: all(bench.reads_of(sector) for sector in cases), 100, "the hint reads on AR")
+    reads = [bench.reads_of(sector)[0] for sector in cases]
+    for port in range(2):
+        assert sum(1 for read in reads if read.port == port) >= 2, f"fewer than two hint reads on port {port}"
+
+    await bench.wait_for(lambda: all(any(sent is read for _, sent in bench.r_sent) for read in reads), 400,
+                         "the error responses")
+    failed = {id(read) for read in reads}
+    beats = {port: [cycle for cycle, sent in bench.r_sent if sent.port == port and id(sent) in failed]
+             for port in range(2)}
+    assert min(abs(first - second) for first in beats[0] for second in beats[1]) <= 1, beats
+    await bench.cycles(24)
+    held_from = max(max(cycles) for cycles in beats.values()) + 4
+    assert len(bench.mshr_records) == records
+    assert all(valid for cycle, valid in offered if cycle >= held_from), "no record offered while the port was held"
+
+    bench.err_ready = 3
+    await finish(bench, monitor)
+    new = bench.mshr_records[records:]
+    dut._log.info(f"error beats by port: {beats}, records: {[(record[0], record[1], record[6]) for record in new]}")
+    assert sorted((record[1], record[6]) for record in new) == sorted(
+        (reason, sector << 6) for sector, reason in cases.items()), new
+
+
+@cocotb.test()
 async def test_hint_tag_double_error(dut):
     """A hint that meets a tag word with a double error records it, and the line then
     counts as missing, so the hint fetches the sector again."""
