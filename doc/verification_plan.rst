@@ -2338,8 +2338,6 @@ Not verified yet
   the bounded depths given in Formal proofs, section Prefetch unit, and in
   the pf bench, and that a running command finishes under fair inputs has no
   proof.
-* Two failed hint reads on the two read ports that offer their records in
-  the same cycle are not reached, so nh_mshr's turn between them is not hit.
 * No top test has PREFETCH commands of several queues pending at once, or
   replaces a command that is still pending behind a running one. Two mutant
   rows of nh_pf's hand-off order and pending drops (M45, M46) pass every top
