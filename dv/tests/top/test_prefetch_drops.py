@@ -9,7 +9,7 @@ from nhtb.common import tag_counter, wait_until
 from nhtb.ctrl import Fault
 from nhtb.env import Env
 from nhtb.hbm import DECERR
-from nhtb.prefetch import Hints, make_prefetch, read_pf_counters, wait_pf_idle
+from nhtb.prefetch import Hints, make_prefetch, read_pf_counters, reads_in, region_sectors, wait_pf_idle
 from nhtb.resources import check_idle_resources
 
 NUM_MSHRS = 256
@@ -40,15 +40,6 @@ async def hint_table(env, number, rows, base=None):
 
 def row_sectors(table, rows):
     return {table.row_address(row) // SECTOR for row in rows}
-
-
-def region_sectors(table):
-    first = table.base // SECTOR
-    return set(range(first, first + table.last_row + 1))
-
-
-def reads_in(env, sectors, first=0):
-    return [read for read in env.hbm.log[first:] if read.address // SECTOR in sectors]
 
 
 def list_read(env, desc, position):

@@ -6,7 +6,7 @@ from nh_model import Fmt
 from nhtb import perf, regs
 from nhtb.common import tag_counter
 from nhtb.env import Env
-from nhtb.prefetch import Hints, make_prefetch, read_pf_counters, wait_pf_idle
+from nhtb.prefetch import Hints, make_prefetch, read_pf_counters, reads_in, region_sectors, wait_pf_idle
 
 SECTOR = 64
 HINT_ROWS = 65_535
@@ -16,16 +16,6 @@ INT8_STRIDE = 192
 BAG_ROWS = 40
 LANE_TARGET = 0.85
 READ_TARGET = 0.55
-
-
-def region_sectors(table):
-    first = table.base // SECTOR
-    last = (table.row_address(table.last_row) + table.row_size - 1) // SECTOR
-    return set(range(first, last + 1))
-
-
-def reads_in(env, sectors, first=0):
-    return [read for read in env.hbm.log[first:] if read.address // SECTOR in sectors]
 
 
 async def hint_table(env, number, rows):

@@ -7,8 +7,21 @@ from nh_model import JobDesc, Opcode
 from . import regs
 
 PF_NAMES = ("rows", "skipped", "rows_dropped", "present", "fetched", "dropped")
+SECTOR = 64
 PF_IDLE_CYCLES = 20_000
 COUNTER_MASK = 0xFFFF_FFFF
+
+
+def region_sectors(table):
+    """Every sector that a row of the table overlaps."""
+    first = table.base // SECTOR
+    last = (table.row_address(table.last_row) + table.row_size - 1) // SECTOR
+    return set(range(first, last + 1))
+
+
+def reads_in(env, sectors, first=0):
+    """Read-port reads of the given sectors from entry first of the memory model's log on."""
+    return [read for read in env.hbm.log[first:] if read.address // SECTOR in sectors]
 
 
 @dataclass
