@@ -937,6 +937,76 @@ index order. Out-of-range indices are handled by the job's SKIP bit:
 An empty bag, and a bag whose indices were all skipped, outputs +0 in every
 element, whatever the pooling mode.
 
+Short bags
+~~~~~~~~~~
+
+A bag of 1 to 8 positions is short. Its indices (or codes) and, in a
+weighted-sum job, its weights are not read by its window slot. Instead the
+engine reads the index array of consecutive short bags of a job as one
+sequential stream, in ascending address order, and reads each beat once for
+every short bag whose positions it holds. A weighted-sum job reads its weight
+array in a second stream of the same kind. Stream reads are INCR bursts of 1
+to 16 beats on the control master, like every other control read. Bags of
+more than 8 positions are long, and once open they keep the per-slot refills
+described in `Early end of a job`_. Empty bags read nothing. For example,
+with 32-bit indices and 2,000 bags of one index, the stream reads the 250
+beats of the index array once each, and every beat serves eight bags.
+
+Each stream has its own buffer space of 8 beats. A short bag reserves the
+stream beats that hold its positions when it is taken for opening, which is
+at most 48 bags ahead of the window, and a stream read is issued only for
+beats that are already reserved, so that its whole response has room. A beat
+that also holds positions of the previous short bag of the job is shared and
+not reserved again. A beat is released when the last bag that takes
+positions from it has closed, or when its job has ended. The stream therefore
+reads only beats that hold positions of bags whose offsets the second pass
+has read, and never past the beat that holds the job's last position
+(o[B] - 1). A short bag that finds no free space waits, and so does every
+bag behind it.
+
+Every job keeps exactly the tokens, their order, the records and the early
+end bounds that it has with per-slot refills alone. Only the reads change. A
+read may now carry positions of several bags, and every position is taken
+from exactly one read, the one made for its bag.
+
+A beat can hold the last positions of a short bag and the first ones of a
+long bag, or the other way round. The stream then reads it for the short bag
+and the long bag's slot reads it again for the long one, in either order.
+Stream beats land only in the stream's buffer space and refill beats only in
+their slot's space, so the two reads never meet on a buffer entry. A fault
+on one of the two reads affects only the bags served by that read.
+
+A fault in a stream read does not end the job when the response arrives,
+because the bags it serves may not be open yet. Instead the beat is marked
+failed, and the job ends early when the window comes to take a position from
+it. A beat is failed when it is answered with SLVERR or DECERR (CSR_READ),
+and every beat of a read retired by the watchdog that had not arrived by then
+is failed with CSR_TIMEOUT. The beats of the read that did arrive are used as
+usual, and a late response to the retired read is dropped as LATE_RESPONSE.
+An uncorrectable stream word (CSR_ECC) is found the same way, when the window
+first takes a position from it. The bag F that takes the first position from
+a failed beat or bad word is open, so j <= F < k as for every early end. The
+record's INDEX p is the first position of the read's failed beats (or of the
+word) that belongs to F, so o[F] <= p < o[F+1]. When the index and the weight
+of one position are both at fault, the cause of the index is recorded. Faults
+that no open bag reaches, for example in beats of bags that never open
+because the job has already ended, are neither recorded nor counted, and a
+job that has already ended records nothing more.
+
+For example, take 32-bit indices and one-index bags, so that bag b holds
+index b. A stream read of the four beats of indices 96 to 127 answered with
+SLVERR ends the job when bag 96 takes its index, with CSR_READ and p = 96,
+and the job outputs k bags with j <= 96 < k, bags j to k-1 poisoned. With
+bags of three positions instead, where bag 32 holds positions 96 to 98, the
+same read gives F = 32 and p = 96. If only the read's first beat is answered
+and the read is then retired, the beats of positions 104 to 127 are failed.
+Bag 34 (positions 102 to 104) is then F, with CSR_TIMEOUT and p = 104.
+
+Stream reads are control reads of their job. An abort or a queue reset
+cancels none of them. Every stream read ends with data, an error or
+retirement before the job's completion record is written, and its ID and its
+buffer space return to free.
+
 Numerics
 ~~~~~~~~
 
@@ -1617,7 +1687,9 @@ counts it and what rewrites the word.
      - a later record in that entry
    * - 2 offset, index and weight buffer
      - index, code, weight and base beats once, on the first index, code,
-       weight or base a bag takes from the beat. Offset beats once per read
+       weight or base a bag takes from the beat. A stream beat of short bags
+       counts once however many bags take positions from it, and a failed
+       stream beat never counts. Offset beats once per read
        of the beat, by the offset check or by the bag opening.
      - the next burst landing in that entry
    * - 3 cache tag
@@ -1679,7 +1751,8 @@ errors in several granules counts once.
        opening for an offset beat, the first base, index, code or weight a
        bag takes from its beat) ends the job with CSR_ECC, and reads of the
        same beat already under way are not counted. A bad base word counts
-       once however many bag openings read it.
+       once however many bag openings read it, and a bad stream word once
+       however many short bags take positions from it.
    * - 3 cache tag
      - once, with one record, however many lookups meet the word. The first
        operation of the lookup pipeline that reads the set writes it back with
@@ -1778,10 +1851,12 @@ word of the same job writes no record and is not counted in ERR_COUNT.
 Which bags were open depends on memory timing, but the error record narrows
 it down. Its INDEX holds a position p in the job's arrays, where position k is
 offset o[k], index or code k, the weight of position k, or base k. For a failed index or weight
-read, the read was made for one bag F, and p is the position of the read's
+refill of a long bag, the read was made for one bag F, and p is the position of the read's
 first element that belongs to F. That is o[F] for the first read of the bag,
 and the position of the first element of the read's first beat for a later
-read (each read covers whole 32-byte beats). So o[F] <= p < o[F+1], and F is
+read (each read covers whole 32-byte beats). A stream read of short bags
+follows the same rule, with F the bag that first takes a position from its
+failed beats (see `Short bags`_). So o[F] <= p < o[F+1], and F is
 found from p. The outputs allowed for each cause are:
 
 .. list-table::
@@ -1792,7 +1867,8 @@ found from p. The outputs allowed for each cause are:
      - INDEX of the record (p)
      - Outputs allowed
    * - index or weight read error or timeout
-     - the first position of the read in its bag F, as above
+     - the first position of the read (of its failed beats for a stream
+       read) in its bag F, as above
      - j <= F < k
    * - uncorrectable index or weight buffer word
      - the position of the first row of bag F that was read from the word
@@ -2074,6 +2150,10 @@ testbench and are reported by ``make test``.
    * - the FP32 case above on queue 0 while queue 1's PREFETCH command of
        65,535 rows of another table is running
      - the same as FP32
+   * - FP32, D = 64, 2,000 bags of one index, all hits, control reads of
+       200 cycles, FP32 output to memory
+     - at least 75% of the output's 64 bytes per cycle from the doorbell to
+       the completion record
    * - job B: FP32, D = 64, bags of 40, 512 distinct rows (128 KiB) of a
        table never read, memory latency 200 cycles, FP32 output, with and
        without a PREFETCH of its 512 rows on queue 1 run during the INT8
