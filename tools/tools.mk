@@ -89,3 +89,4 @@ synth:
 
 include tools/pnr.mk
 include tools/gates.mk
+include tools/rtl_eq.mk
