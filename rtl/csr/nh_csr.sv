@@ -4,9 +4,9 @@
 // into the window (nh_csr_window), which prefetches indices and weights per
 // slot and interleaves the tokens. A delta job also reads its bag bases in
 // the second pass, on a fourth stream (nh_csr_bases) that hands each bag its
-// base on the way to the window. Here we keep each job's outcome, share the
-// control reads among the four readers by tag, and land every returned beat
-// in its SECDED buffer.
+// base on the way to the window. Here we keep each job's outcome and land every
+// returned beat in its SECDED buffer, and nh_csr_reads shares the control
+// reads among the four readers by tag.
 module nh_csr
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -53,143 +53,127 @@ module nh_csr
   localparam int READER_BASES = 3;
   localparam int END_SOURCES = 6;
   localparam int OFF_ADDR_W = $clog2(OFF_DEPTH);
-  localparam int INJECT_BIT_W = $clog2(CODE_W);
 
   // Per job
-  logic         [          NUM_JOB_SLOTS-1:0]                    active_r;
-  logic         [          NUM_JOB_SLOTS-1:0]                    ending_r;
-  err_reason_e  [          NUM_JOB_SLOTS-1:0]                    end_reason_r;
-  logic         [          NUM_JOB_SLOTS-1:0][        POS_W-1:0] end_pos_r;
-  logic         [          NUM_JOB_SLOTS-1:0]                    record_r;
-  logic         [          NUM_JOB_SLOTS-1:0][OUTSTANDING_W-1:0] outstanding_r;
-  logic         [          NUM_JOB_SLOTS-1:0][          BAG_W:0] closed_r;
-  job_end_t     [          NUM_JOB_SLOTS-1:0]                    job_end_r;
-  logic         [          NUM_JOB_SLOTS-1:0]                    job_quiet;
-  end_req_t     [            END_SOURCES-1:0]                    end_req;
-  logic         [          NUM_JOB_SLOTS-1:0]                    end_set;
-  logic         [                    BAG_W:0]                    abort_closed;
-  logic                                                          abort_live;
-  end_req_t     [          NUM_JOB_SLOTS-1:0]                    end_sel;
+  logic        [          NUM_JOB_SLOTS-1:0]                    active_r;
+  logic        [          NUM_JOB_SLOTS-1:0]                    ending_r;
+  err_reason_e [          NUM_JOB_SLOTS-1:0]                    end_reason_r;
+  logic        [          NUM_JOB_SLOTS-1:0][        POS_W-1:0] end_pos_r;
+  logic        [          NUM_JOB_SLOTS-1:0]                    record_r;
+  logic        [          NUM_JOB_SLOTS-1:0][OUTSTANDING_W-1:0] outstanding_r;
+  logic        [          NUM_JOB_SLOTS-1:0][          BAG_W:0] closed_r;
+  job_end_t    [          NUM_JOB_SLOTS-1:0]                    job_end_r;
+  logic        [          NUM_JOB_SLOTS-1:0]                    job_quiet;
+  end_req_t    [            END_SOURCES-1:0]                    end_req;
+  logic        [          NUM_JOB_SLOTS-1:0]                    end_set;
+  logic        [                    BAG_W:0]                    abort_closed;
+  logic                                                         abort_live;
+  end_req_t    [          NUM_JOB_SLOTS-1:0]                    end_sel;
 
   // Dispatch and the checked-job queue
-  logic                                                          dispatch_take;
-  job_ctx_t                                                      dispatch_ctx;
-  logic                                                          dispatch_trivial;
-  logic                                                          check_idle;
-  logic                                                          checked_push;
-  logic                                                          checked_push_ready;
-  logic         [             JOB_SLOT_W-1:0]                    checked_push_job;
-  logic                                                          checked_valid;
-  logic         [             JOB_SLOT_W-1:0]                    checked_job;
-  logic                                                          checked_pop;
-  logic         [$clog2(NUM_JOB_SLOTS+1)-1:0]                    unused_checked_count;
-  logic                                                          unused_checked_empty;
-  logic                                                          unused_checked_full;
-  logic                                                          check_done_valid;
-  logic         [             JOB_SLOT_W-1:0]                    check_done_job;
+  logic                                                         dispatch_take;
+  job_ctx_t                                                     dispatch_ctx;
+  logic                                                         dispatch_trivial;
+  logic                                                         check_idle;
+  logic                                                         checked_push;
+  logic                                                         checked_push_ready;
+  logic        [             JOB_SLOT_W-1:0]                    checked_push_job;
+  logic                                                         checked_valid;
+  logic        [             JOB_SLOT_W-1:0]                    checked_job;
+  logic                                                         checked_pop;
+  logic        [$clog2(NUM_JOB_SLOTS+1)-1:0]                    unused_checked_count;
+  logic                                                         unused_checked_empty;
+  logic                                                         unused_checked_full;
+  logic                                                         check_done_valid;
+  logic        [             JOB_SLOT_W-1:0]                    check_done_job;
 
   // Offset streams
-  logic                                                          check_stream_busy;
-  logic                                                          check_req_valid;
-  read_req_t                                                     check_req;
-  logic                                                          check_rd_valid;
-  logic         [            OFF_ENTRY_W-1:0]                    check_rd_entry;
-  logic                                                          check_beat_valid;
-  logic                                                          check_beat_ready;
-  off_beat_t                                                     check_beat;
-  logic                                                          open_stream_start;
-  logic         [             JOB_SLOT_W-1:0]                    open_stream_job;
-  job_ctx_t                                                      open_ctx;
-  logic                                                          open_stream_busy;
-  logic                                                          open_req_valid;
-  read_req_t                                                     open_req;
-  logic                                                          open_rd_valid;
-  logic         [            OFF_ENTRY_W-1:0]                    open_rd_entry;
-  logic                                                          open_beat_valid;
-  logic                                                          open_beat_ready;
-  off_beat_t                                                     open_beat;
-  logic                                                          open_job_ready;
-  logic                                                          item_valid;
-  logic                                                          item_ready;
-  open_item_t                                                    item;
+  logic                                                         check_stream_busy;
+  logic                                                         check_req_valid;
+  read_req_t                                                    check_req;
+  logic                                                         check_rd_valid;
+  logic        [            OFF_ENTRY_W-1:0]                    check_rd_entry;
+  logic                                                         check_beat_valid;
+  logic                                                         check_beat_ready;
+  off_beat_t                                                    check_beat;
+  logic                                                         open_stream_start;
+  logic        [             JOB_SLOT_W-1:0]                    open_stream_job;
+  job_ctx_t                                                     open_ctx;
+  logic                                                         open_stream_busy;
+  logic                                                         open_req_valid;
+  read_req_t                                                    open_req;
+  logic                                                         open_rd_valid;
+  logic        [            OFF_ENTRY_W-1:0]                    open_rd_entry;
+  logic                                                         open_beat_valid;
+  logic                                                         open_beat_ready;
+  off_beat_t                                                    open_beat;
+  logic                                                         open_job_ready;
+  logic                                                         item_valid;
+  logic                                                         item_ready;
+  open_item_t                                                   item;
 
   // Bases
-  logic                                                          bases_start;
-  logic                                                          bases_busy;
-  logic                                                          bases_req_valid;
-  read_req_t                                                     bases_req;
-  logic                                                          land_base;
-  logic                                                          based_valid;
-  logic                                                          based_ready;
-  open_item_t                                                    based;
-  logic                                                          bases_single;
-  logic                                                          bases_double;
+  logic                                                         bases_start;
+  logic                                                         bases_busy;
+  logic                                                         bases_req_valid;
+  read_req_t                                                    bases_req;
+  logic                                                         land_base;
+  logic                                                         based_valid;
+  logic                                                         based_ready;
+  open_item_t                                                   based;
+  logic                                                         bases_single;
+  logic                                                         bases_double;
 
   // Window
-  logic                                                          token_valid;
-  logic                                                          window_req_valid;
-  read_req_t                                                     window_req;
-  logic                                                          bag_closed;
-  logic         [             JOB_SLOT_W-1:0]                    bag_closed_job;
-  logic                                                          eoj;
-  logic         [             JOB_SLOT_W-1:0]                    eoj_job;
-  logic         [                        1:0]                    window_single;
-  logic         [                        1:0]                    window_double;
+  logic                                                         token_valid;
+  logic                                                         window_req_valid;
+  read_req_t                                                    window_req;
+  logic                                                         bag_closed;
+  logic        [             JOB_SLOT_W-1:0]                    bag_closed_job;
+  logic                                                         eoj;
+  logic        [             JOB_SLOT_W-1:0]                    eoj_job;
+  logic        [                        1:0]                    window_single;
+  logic        [                        1:0]                    window_double;
 
   // Requests and tags
-  logic         [                READERS-1:0]                    reader_want;
-  read_req_t    [                READERS-1:0]                    reader_req;
-  logic         [                READERS-1:0]                    reader_grant;
-  logic         [        $clog2(READERS)-1:0]                    unused_reader_idx;
-  logic                                                          reader_any;
-  read_req_t                                                     chosen;
-  logic         [               NUM_TAGS-1:0]                    tag_free_r;
-  tag_entry_t   [               NUM_TAGS-1:0]                    tag_r;
-  logic                                                          tag_found;
-  logic         [             CTRL_TAG_W-1:0]                    tag_idx;
-  logic         [               NUM_TAGS-1:0]                    unused_tag_onehot;
-  logic                                                          commit;
-  logic                                                          req_valid_r;
-  ctrl_rd_req_t                                                  req_r;
+  logic        [                READERS-1:0]                    reader_want;
+  read_req_t   [                READERS-1:0]                    reader_req;
+  logic        [                READERS-1:0]                    reader_grant;
+  logic                                                         commit;
+  read_req_t                                                    chosen;
 
   // Responses
-  logic                                                          rsp_valid_r;
-  ctrl_rd_rsp_t                                                  rsp_r;
-  tag_entry_t                                                    rsp_tag;
-  logic         [                 CODE_W-1:0]                    rsp_code;
-  logic         [                 CODE_W-1:0]                    inject_flip;
-  logic         [           INJECT_BIT_W-1:0]                    inject_bit;
-  logic                                                          land_valid_r;
-  land_t                                                         land_r;
-  logic                                                          land_off;
-  logic                                                          land_window;
+  logic                                                         land_valid_r;
+  land_t                                                        land_r;
+  logic                                                         land_off;
+  logic                                                         land_window;
 
   // Offset buffer reads
-  logic                                                          off_read;
-  logic                                                          off_read_open;
-  logic         [             OFF_ADDR_W-1:0]                    off_read_addr;
-  logic         [                 CODE_W-1:0]                    off_rdata;
-  logic                                                          off_read_r;
-  logic                                                          off_decode_r;
-  logic         [                 CODE_W-1:0]                    off_code_r;
-  logic         [                 WORD_W-1:0]                    off_word;
-  logic                                                          off_single;
-  logic                                                          off_double;
-  logic         [                        2:0]                    unused_off_single_count;
+  logic                                                         off_read;
+  logic                                                         off_read_open;
+  logic        [             OFF_ADDR_W-1:0]                    off_read_addr;
+  logic        [                 CODE_W-1:0]                    off_rdata;
+  logic                                                         off_read_r;
+  logic                                                         off_decode_r;
+  logic        [                 CODE_W-1:0]                    off_code_r;
+  logic        [                 WORD_W-1:0]                    off_word;
+  logic                                                         off_single;
+  logic                                                         off_double;
+  logic        [                        2:0]                    unused_off_single_count;
 
   // Errors
-  logic         [          NUM_JOB_SLOTS-1:0]                    unused_record_pick;
-  logic         [             JOB_SLOT_W-1:0]                    record_job;
-  logic                                                          record_any;
-  logic                                                          err_valid_r;
-  logic         [             JOB_SLOT_W-1:0]                    err_job_r;
-  err_event_t                                                    err_event_r;
-  logic                                                          err_load;
-  ecc_count_t                                                    ecc_count_r;
-  logic         [              ECC_SUM_W-1:0]                    single_sum;
-  logic         [              ECC_SUM_W-1:0]                    double_sum;
-  logic         [                        1:0]                    single_carry_r;
-  logic         [                        1:0]                    double_carry_r;
+  logic        [          NUM_JOB_SLOTS-1:0]                    unused_record_pick;
+  logic        [             JOB_SLOT_W-1:0]                    record_job;
+  logic                                                         record_any;
+  logic                                                         err_valid_r;
+  logic        [             JOB_SLOT_W-1:0]                    err_job_r;
+  err_event_t                                                   err_event_r;
+  logic                                                         err_load;
+  ecc_count_t                                                   ecc_count_r;
+  logic        [              ECC_SUM_W-1:0]                    single_sum;
+  logic        [              ECC_SUM_W-1:0]                    double_sum;
+  logic        [                        1:0]                    single_carry_r;
+  logic        [                        1:0]                    double_carry_r;
 
   // A rejected job and a job without bags skip the offsets check
   assign dispatch_ctx = i_job_ctx[i_dispatch.slot];
@@ -380,137 +364,33 @@ module nh_csr
   assign reader_want = {bases_req_valid, window_req_valid, open_req_valid, check_req_valid};
   assign reader_req  = {bases_req, window_req, open_req, check_req};
 
-  nh_rr_arb #(
-      .N(READERS)
-  ) u_reader_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (reader_want),
-      .i_take     (commit),
-      .o_grant    (reader_grant),
-      .o_grant_idx(unused_reader_idx),
-      .o_any      (reader_any)
+  nh_csr_reads #(
+      .READERS(READERS)
+  ) u_reads (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_want             (reader_want),
+      .i_req              (reader_req),
+      .o_grant            (reader_grant),
+      .o_commit           (commit),
+      .o_chosen           (chosen),
+      .o_ctrl_rd_req_valid(o_ctrl_rd_req_valid),
+      .i_ctrl_rd_req_ready(i_ctrl_rd_req_ready),
+      .o_ctrl_rd_req      (o_ctrl_rd_req),
+      .i_ctrl_rd_rsp_valid(i_ctrl_rd_rsp_valid),
+      .i_ctrl_rd_rsp      (i_ctrl_rd_rsp),
+      .i_ecc_inject       (i_ecc_inject),
+      .o_ecc_inject_done  (o_ecc_inject_done),
+      .o_land_valid       (land_valid_r),
+      .o_land             (land_r),
+      .o_end              (end_req[1]),
+      .i_active           (active_r),
+      .i_eoj              (eoj),
+      .i_eoj_job          (eoj_job)
   );
-
-  nh_find_first #(
-      .N(NUM_TAGS)
-  ) u_tag_find (
-      .i_vec   (tag_free_r),
-      .o_found (tag_found),
-      .o_idx   (tag_idx),
-      .o_onehot(unused_tag_onehot)
-  );
-
-  always_comb begin
-    chosen = '0;
-    for (int reader = 0; reader < READERS; reader++) begin
-      chosen |= reader_grant[reader] ? reader_req[reader] : '0;
-    end
-  end
-  assign commit = reader_any && tag_found && (!req_valid_r || i_ctrl_rd_req_ready);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_valid_r <= 1'b0;
-      req_r <= '0;
-    end else begin
-      if (commit) begin
-        req_valid_r <= 1'b1;
-        req_r.addr  <= {chosen.addr, BEAT_BYTES_W'(0)};
-        req_r.len   <= 8'(chosen.beats - 1'b1);
-        req_r.tag   <= tag_idx;
-      end else if (i_ctrl_rd_req_ready) begin
-        req_valid_r <= 1'b0;
-      end
-    end
-  end
 
   // Handshake outputs stay low for the whole reset, its first cycle included
-  assign o_ctrl_rd_req_valid = i_rst_n && req_valid_r;
   assign o_token_valid = i_rst_n && token_valid;
-  assign o_ctrl_rd_req = req_r;
-
-  // Response lookup and encode, buffer write a cycle later
-  assign rsp_tag = tag_r[rsp_r.tag];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tag_free_r <= '1;
-      tag_r <= '0;
-    end else begin
-      if (rsp_valid_r) begin
-        tag_r[rsp_r.tag].entry <= rsp_tag.entry + 1'b1;
-        if (rsp_r.last) begin
-          tag_free_r[rsp_r.tag] <= 1'b1;
-        end
-      end
-      if (commit) begin
-        tag_free_r[tag_idx]  <= 1'b0;
-        tag_r[tag_idx].kind  <= chosen.kind;
-        tag_r[tag_idx].job   <= chosen.job;
-        tag_r[tag_idx].win   <= chosen.win;
-        tag_r[tag_idx].entry <= chosen.entry;
-        tag_r[tag_idx].pos   <= chosen.pos;
-      end
-    end
-  end
-
-  nh_secded_enc_wide #(
-      .DATA_W   (WORD_W),
-      .GRANULE_W(GRANULE_W)
-  ) u_enc (
-      .i_data(rsp_r.data),
-      .o_code(rsp_code)
-  );
-
-  // The bit number wraps at the code width
-  always_comb begin
-    logic [10:0] bit_pos;
-    bit_pos = i_ecc_inject.bit_pos;
-    for (int step = 2; step >= 0; step--) begin
-      if (bit_pos >= 11'(CODE_W << step)) begin
-        bit_pos = bit_pos - 11'(CODE_W << step);
-      end
-    end
-    inject_bit = INJECT_BIT_W'(bit_pos);
-  end
-
-  nh_ecc_inject #(
-      .WIDTH(CODE_W)
-  ) u_inject (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_arm   (i_ecc_inject.arm[RAM_CSRBUF]),
-      .i_double(i_ecc_inject.double),
-      .i_bit   (inject_bit),
-      .i_we    (rsp_valid_r),
-      .o_flip  (inject_flip),
-      .o_done  (o_ecc_inject_done)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_valid_r  <= 1'b0;
-      land_valid_r <= 1'b0;
-    end else begin
-      rsp_valid_r  <= i_ctrl_rd_rsp_valid;
-      land_valid_r <= rsp_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_ctrl_rd_rsp_valid) begin
-      rsp_r <= i_ctrl_rd_rsp;
-    end
-    if (rsp_valid_r) begin
-      land_r.kind  <= rsp_tag.kind;
-      land_r.job   <= rsp_tag.job;
-      land_r.win   <= rsp_tag.win;
-      land_r.entry <= rsp_tag.entry;
-      land_r.last  <= rsp_r.last;
-      land_r.code  <= rsp_code ^ inject_flip;
-    end
-  end
 
   // Buffer enables are gated with the reset, so that they are known from the
   // first clock edge, before the reset has cleared the registers they come from
@@ -519,15 +399,6 @@ module nh_csr
   assign land_window = i_rst_n && land_valid_r
       && (land_r.kind == KIND_INDEX || land_r.kind == KIND_WEIGHT);
   assign land_base = i_rst_n && land_valid_r && land_r.kind == KIND_BASE;
-
-  // A failed or timed-out beat ends the job that asked for it
-  always_comb begin
-    end_req[1] = '0;
-    end_req[1].valid = rsp_valid_r && rsp_r.err != RD_OK;
-    end_req[1].job = rsp_tag.job;
-    end_req[1].reason = (rsp_r.err == RD_TIMEOUT) ? ERR_CSR_TIMEOUT : ERR_CSR_READ;
-    end_req[1].pos = rsp_tag.pos;
-  end
 
   // Offset buffer, shared by both passes. The second pass reads first because
   // it feeds the window.
@@ -667,7 +538,7 @@ module nh_csr
 
   // Job fields read elsewhere
   logic unused_bits;
-  assign unused_bits = ^{dispatch_ctx, open_ctx};
+  assign unused_bits = ^{dispatch_ctx, open_ctx, chosen};
 
   // Error records, one per job that ends early
   nh_find_first #(
@@ -745,25 +616,6 @@ module nh_csr
       dispatch_take |-> !active_r[i_dispatch.slot])
   else $error("nh_csr: dispatch into a slot still in use");
 
-  a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ctrl_rd_req_valid && !i_ctrl_rd_req_ready |=> o_ctrl_rd_req_valid && $stable(
-      o_ctrl_rd_req
-  ))
-  else $error("nh_csr: control read changed before it was taken");
-
-  a_req_shape :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ctrl_rd_req_valid |-> o_ctrl_rd_req.addr[BEAT_BYTES_W-1:0] == '0
-      && o_ctrl_rd_req.len < 8'(BURST_MAX)
-      && (int'(o_ctrl_rd_req.addr[11:BEAT_BYTES_W]) + int'(o_ctrl_rd_req.len)) < PAGE_BEATS)
-  else $error("nh_csr: control read unaligned, too long or across 4 KiB");
-
-  a_rsp_tag_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ctrl_rd_rsp_valid |-> !tag_free_r[i_ctrl_rd_rsp.tag])
-  else $error("nh_csr: response on a tag with no read outstanding");
-
   a_err_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_err_valid && !i_err_ready |=> o_err_valid && $stable(
@@ -782,23 +634,6 @@ module nh_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       eoj |-> active_r[eoj_job] && outstanding_r[eoj_job] == '0)
   else $error("nh_csr: job ended with reads outstanding");
-
-  a_no_read_after_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> active_r[chosen.job])
-  else $error("nh_csr: read for a job that is not running");
-
-  // Tags and the job that owns each
-  for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_tag_checks
-    a_tag_owner_active :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !tag_free_r[tag] |-> active_r[tag_r[tag].job])
-    else $error("nh_csr: tag %0d held for a job that has ended", tag);
-
-    a_eoj_tag_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        eoj && !tag_free_r[tag] |-> tag_r[tag].job != eoj_job)
-    else $error("nh_csr: job ended with tag %0d still held", tag);
-  end
 
   a_one_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_load |-> ending_r[record_job])
