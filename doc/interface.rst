@@ -993,14 +993,19 @@ that no open bag reaches, for example in beats of bags that never open
 because the job has already ended, are neither recorded nor counted, and a
 job that has already ended records nothing more.
 
-For example, take 32-bit indices and one-index bags, so that bag b holds
-index b. A stream read of the four beats of indices 96 to 127 answered with
-SLVERR ends the job when bag 96 takes its index, with CSR_READ and p = 96,
-and the job outputs k bags with j <= 96 < k, bags j to k-1 poisoned. With
-bags of three positions instead, where bag 32 holds positions 96 to 98, the
-same read gives F = 32 and p = 96. If only the read's first beat is answered
-and the read is then retired, the beats of positions 104 to 127 are failed.
-Bag 34 (positions 102 to 104) is then F, with CSR_TIMEOUT and p = 104.
+Open bags take positions in an order that depends on timing, so F is the
+first bag in time, not always the lowest. For example, take 32-bit indices
+and one-index bags, so that bag b holds index b. A stream read of the four
+beats of indices 96 to 127 answered with SLVERR ends the job when the first
+of bags 96 to 127 takes its index. That bag is F, the record has CSR_READ
+and p = F, and the job outputs k bags with j <= F < k, bags j to k-1
+poisoned. With bags of three positions instead, bag 32 holds positions 96
+to 98 and bag 42 positions 126 to 128, so the same read gives one of bags
+32 to 42 as F and p = o[F]. If only the read's first beat is answered and
+the read is then retired, the beats of positions 104 to 127 are failed with
+CSR_TIMEOUT. F is then one of bags 34 to 42, and p is 104 for bag 34
+(positions 102 to 104), which took its first two positions from the beat
+that arrived, and o[F] for the others.
 
 Stream reads are control reads of their job. An abort or a queue reset
 cancels none of them. Every stream read ends with data, an error or
