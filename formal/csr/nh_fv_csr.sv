@@ -78,6 +78,9 @@ module nh_fv_csr
   logic       [              1:0]            ecc_single;
   logic       [              1:0]            ecc_double;
   logic                                      req_take;
+  logic       [              1:0]            short_use_valid;
+  logic       [1:0][SHORT_ENTRY_W-1:0]       short_use_entry;
+  freed_t                                    freed;
 
   nh_csr_window #(
       .WINDOW_SLOTS(SLOTS),
@@ -96,6 +99,13 @@ module nh_fv_csr
       .o_req           (req),
       .i_land_valid    (land_valid),
       .i_land          (land),
+      .i_short_landed   ('0),
+      .i_short_fail     ('0),
+      .i_short_timeout  ('0),
+      .i_short_used     ('0),
+      .o_short_use_valid(short_use_valid),
+      .o_short_use_entry(short_use_entry),
+      .o_freed          (freed),
       .o_token_valid   (token_valid),
       .i_token_ready   (i_token_ready),
       .o_token         (token),
@@ -109,7 +119,8 @@ module nh_fv_csr
   );
 
   logic unused_outputs;
-  assign unused_outputs = ^{bag_closed, bag_closed_job, end_req, ecc_single, ecc_double};
+  assign unused_outputs = ^{bag_closed, bag_closed_job, end_req, ecc_single, ecc_double,
+                            short_use_valid, short_use_entry, freed};
 
   // Legal items. A job sends bags numbered from 0, then its end, and nothing
   // more until the window has let that end go. Bags hold up to 3 indices, and

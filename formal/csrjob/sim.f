@@ -24,6 +24,7 @@ rtl/csr/nh_csr_decode.sv
 rtl/csr/nh_csr_token.sv
 rtl/csr/nh_csr_window.sv
 rtl/csr/nh_csr_bases.sv
+rtl/csr/nh_csr_short.sv
 rtl/csr/nh_csr_reads.sv
 rtl/csr/nh_csr.sv
 formal/csrjob/nh_fv_csrjob.sv

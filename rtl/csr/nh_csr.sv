@@ -4,9 +4,10 @@
 // into the window (nh_csr_window), which prefetches indices and weights per
 // slot and interleaves the tokens. A delta job also reads its bag bases in
 // the second pass, on a fourth stream (nh_csr_bases) that hands each bag its
-// base on the way to the window. Here we keep each job's outcome and land every
-// returned beat in its SECDED buffer, and nh_csr_reads shares the control
-// reads among the four readers by tag.
+// base on the way to the window. Short bags then reserve their beats in a
+// stream of their own (nh_csr_short), which reads ahead of the window. Here we
+// keep each job's outcome and land every returned beat in its SECDED buffer,
+// and nh_csr_reads shares the control reads among the five readers by tag.
 module nh_csr
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -46,11 +47,12 @@ module nh_csr
     output logic        o_ecc_inject_done
 );
 
-  localparam int READERS = 4;
+  localparam int READERS = 5;
   localparam int READER_CHECK = 0;
   localparam int READER_OPEN = 1;
   localparam int READER_WINDOW = 2;
   localparam int READER_BASES = 3;
+  localparam int READER_SHORT = 4;
   localparam int END_SOURCES = 6;
   localparam int OFF_ADDR_W = $clog2(OFF_DEPTH);
 
@@ -123,6 +125,20 @@ module nh_csr
   open_item_t                                                   based;
   logic                                                         bases_single;
   logic                                                         bases_double;
+
+  // Short bags
+  logic                                                         short_req_valid;
+  read_req_t                                                    short_req;
+  logic                                                         short_item_valid;
+  logic                                                         short_item_ready;
+  open_item_t                                                   short_item;
+  logic        [                        1:0][  SHORT_BEATS-1:0] short_landed;
+  logic        [                        1:0][  SHORT_BEATS-1:0] short_fail;
+  logic        [                        1:0][  SHORT_BEATS-1:0] short_timeout;
+  logic        [                        1:0][  SHORT_BEATS-1:0] short_used;
+  logic        [                        1:0]                    short_use_valid;
+  logic        [                        1:0][SHORT_ENTRY_W-1:0] short_use_entry;
+  freed_t                                                       short_freed;
 
   // Window
   logic                                                         token_valid;
@@ -333,36 +349,70 @@ module nh_csr
       .o_ecc_double(bases_double)
   );
 
-  // Window and tokens
-  nh_csr_window u_window (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_ending        (ending_r),
-      .i_end_reason    (end_reason_r),
-      .i_job_quiet     (job_quiet),
-      .i_item_valid    (based_valid),
-      .o_item_ready    (based_ready),
-      .i_item          (based),
-      .o_req_valid     (window_req_valid),
-      .i_req_take      (commit && reader_grant[READER_WINDOW]),
-      .o_req           (window_req),
-      .i_land_valid    (land_window),
-      .i_land          (land_r),
-      .o_token_valid   (token_valid),
-      .i_token_ready   (i_token_ready && i_rst_n),
-      .o_token         (o_token),
-      .o_bag_closed    (bag_closed),
-      .o_bag_closed_job(bag_closed_job),
-      .o_eoj           (eoj),
-      .o_eoj_job       (eoj_job),
-      .o_end           (end_req[4]),
-      .o_ecc_single    (window_single),
-      .o_ecc_double    (window_double)
+  // Short bags reserve their beats, then wait for the window
+  nh_csr_short u_short (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ending    (ending_r),
+      .i_item_valid(based_valid),
+      .o_item_ready(based_ready),
+      .i_item      (based),
+      .o_item_valid(short_item_valid),
+      .i_item_ready(short_item_ready),
+      .o_item      (short_item),
+      .o_req_valid (short_req_valid),
+      .i_req_take  (commit && reader_grant[READER_SHORT]),
+      .o_req       (short_req),
+      .i_land_valid(land_window),
+      .i_land      (land_r),
+      .o_landed    (short_landed),
+      .o_fail      (short_fail),
+      .o_timeout   (short_timeout),
+      .o_used      (short_used),
+      .i_use_valid (short_use_valid),
+      .i_use_entry (short_use_entry),
+      .i_freed     (short_freed)
   );
 
-  // One control read a cycle from the four readers, each on a free tag
-  assign reader_want = {bases_req_valid, window_req_valid, open_req_valid, check_req_valid};
-  assign reader_req  = {bases_req, window_req, open_req, check_req};
+  // Window and tokens
+  nh_csr_window u_window (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_ending         (ending_r),
+      .i_end_reason     (end_reason_r),
+      .i_job_quiet      (job_quiet),
+      .i_item_valid     (short_item_valid),
+      .o_item_ready     (short_item_ready),
+      .i_item           (short_item),
+      .i_short_landed   (short_landed),
+      .i_short_fail     (short_fail),
+      .i_short_timeout  (short_timeout),
+      .i_short_used     (short_used),
+      .o_short_use_valid(short_use_valid),
+      .o_short_use_entry(short_use_entry),
+      .o_freed          (short_freed),
+      .o_req_valid      (window_req_valid),
+      .i_req_take       (commit && reader_grant[READER_WINDOW]),
+      .o_req            (window_req),
+      .i_land_valid     (land_window),
+      .i_land           (land_r),
+      .o_token_valid    (token_valid),
+      .i_token_ready    (i_token_ready && i_rst_n),
+      .o_token          (o_token),
+      .o_bag_closed     (bag_closed),
+      .o_bag_closed_job (bag_closed_job),
+      .o_eoj            (eoj),
+      .o_eoj_job        (eoj_job),
+      .o_end            (end_req[4]),
+      .o_ecc_single     (window_single),
+      .o_ecc_double     (window_double)
+  );
+
+  // One control read a cycle from the five readers, each on a free tag
+  assign reader_want = {
+    short_req_valid, bases_req_valid, window_req_valid, open_req_valid, check_req_valid
+  };
+  assign reader_req = {short_req, bases_req, window_req, open_req, check_req};
 
   nh_csr_reads #(
       .READERS(READERS)
@@ -397,7 +447,8 @@ module nh_csr
   assign land_off = i_rst_n && land_valid_r
       && (land_r.kind == KIND_CHECK || land_r.kind == KIND_OPEN);
   assign land_window = i_rst_n && land_valid_r
-      && (land_r.kind == KIND_INDEX || land_r.kind == KIND_WEIGHT);
+      && (land_r.kind == KIND_INDEX || land_r.kind == KIND_WEIGHT
+          || land_r.kind == KIND_SHORT_INDEX || land_r.kind == KIND_SHORT_WEIGHT);
   assign land_base = i_rst_n && land_valid_r && land_r.kind == KIND_BASE;
 
   // Offset buffer, shared by both passes. The second pass reads first because

@@ -33,6 +33,14 @@ package nh_csr_pkg;
   localparam int BUF_DEPTH = WINDOW_SLOTS * SLOT_BEATS;
   localparam int BUF_ADDR_W = $clog2(BUF_DEPTH);
 
+  // Short bags share one stream of index beats and one of weight beats, each
+  // with a ring of its own, read ahead for the bags waiting to open
+  localparam int SHORT_LEN_MAX = 8;
+  localparam int SHORT_BEATS = 8;
+  localparam int SHORT_ENTRY_W = 3;
+  localparam int SHORT_COUNT_W = SHORT_ENTRY_W + 1;
+  localparam int LOOKAHEAD = 48;
+
   // Offset buffer, one ring per pass
   localparam int OFF_BEATS = 32;
   localparam int OFF_ENTRY_W = 5;
@@ -51,11 +59,13 @@ package nh_csr_pkg;
   localparam int ECC_SUM_W = 3;
 
   typedef enum logic [2:0] {
-    KIND_CHECK  = 3'd0,
-    KIND_OPEN   = 3'd1,
-    KIND_INDEX  = 3'd2,
+    KIND_CHECK = 3'd0,
+    KIND_OPEN = 3'd1,
+    KIND_INDEX = 3'd2,
     KIND_WEIGHT = 3'd3,
-    KIND_BASE   = 3'd4
+    KIND_BASE = 3'd4,
+    KIND_SHORT_INDEX = 3'd5,
+    KIND_SHORT_WEIGHT = 3'd6
   } read_kind_e;
 
   // One burst wanted by a reader
@@ -85,6 +95,7 @@ package nh_csr_pkg;
     logic [WINDOW_W-1:0] win;
     logic [OFF_ENTRY_W-1:0] entry;
     logic last;
+    rd_err_e err;
     logic [CODE_W-1:0] code;
   } land_t;
 
@@ -116,17 +127,29 @@ package nh_csr_pkg;
     logic [BEAT_ADDR_W-1:0] wgt_addr;
     logic [BEATS_W-1:0] wgt_beats;
     logic [LANE_W-1:0] wgt_lane;
+    logic short_bag;
+    logic [SHORT_ENTRY_W-1:0] idx_entry;
+    logic [SHORT_ENTRY_W-1:0] wgt_entry;
   } bag_t;
+
+  // Short-bag ring entries that a close hands back, all those before each mark
+  typedef struct packed {
+    logic valid;
+    logic [SHORT_COUNT_W-1:0] idx;
+    logic [SHORT_COUNT_W-1:0] wgt;
+  } freed_t;
 
   // From the opener to the window: a bag, or the end of a job
   typedef struct packed {
-    logic eoj;
-    bag_t bag;
+    logic   eoj;
+    freed_t freed;
+    bag_t   bag;
   } open_item_t;
 
   // Order in which bags close, and where each job's end falls
   typedef struct packed {
     logic eoj;
+    freed_t freed;
     logic [JOB_SLOT_W-1:0] job;
     logic [WINDOW_W-1:0] win;
   } close_t;
@@ -144,6 +167,11 @@ package nh_csr_pkg;
     logic read_wgt;
     logic idx_first_use;
     logic wgt_first_use;
+    logic short_bag;
+    logic idx_fail;
+    logic wgt_fail;
+    logic idx_timeout;
+    logic wgt_timeout;
     logic [POS_W-1:0] pos;
   } pick_t;
 

@@ -199,6 +199,7 @@ module nh_csr_reads
       land_r.win   <= rsp_tag.win;
       land_r.entry <= rsp_tag.entry;
       land_r.last  <= rsp_r.last;
+      land_r.err   <= rsp_r.err;
       land_r.code  <= rsp_code ^ inject_flip;
     end
   end
@@ -206,10 +207,12 @@ module nh_csr_reads
   assign o_land_valid = land_valid_r;
   assign o_land = land_r;
 
-  // A failed or timed-out beat ends the job that asked for it
+  // A failed or timed-out beat ends the job that asked for it. A short-bag
+  // beat lands failed instead, and ends the job only when a bag reads it.
   always_comb begin
     o_end = '0;
-    o_end.valid = rsp_valid_r && rsp_r.err != RD_OK;
+    o_end.valid = rsp_valid_r && rsp_r.err != RD_OK
+        && rsp_tag.kind != KIND_SHORT_INDEX && rsp_tag.kind != KIND_SHORT_WEIGHT;
     o_end.job = rsp_tag.job;
     o_end.reason = (rsp_r.err == RD_TIMEOUT) ? ERR_CSR_TIMEOUT : ERR_CSR_READ;
     o_end.pos = rsp_tag.pos;

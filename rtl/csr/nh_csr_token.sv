@@ -1,8 +1,8 @@
 // Buffer read and decode for picked tokens. The index and weight words are
 // read in the pick cycle, registered, and decoded in the next stage, where
 // the lane is selected and an uncorrectable word turns the token into a
-// poisoned marker. A third stage (nh_csr_decode) turns delta codes into row
-// numbers. Tokens then wait in a five-entry queue, and the pick is held back
+// poisoned marker, as does a failed short-bag beat. A third stage
+// (nh_csr_decode) turns delta codes into row numbers. Tokens then wait in a five-entry queue, and the pick is held back
 // while that queue and the three stages could not take one more.
 module nh_csr_token
   import nh_pkg::*;
@@ -22,6 +22,7 @@ module nh_csr_token
     // Landed beats
     input logic                  i_land_idx,
     input logic                  i_land_wgt,
+    input logic                  i_land_short,
     input logic [BUF_ADDR_W-1:0] i_land_addr,
     input logic [    CODE_W-1:0] i_land_code,
 
@@ -40,53 +41,60 @@ module nh_csr_token
   localparam int TOKEN_COUNT_W = $clog2(TOKEN_DEPTH + 1);
   localparam int KILL_STAGES = 2;
 
-  logic                                       read_idx;
-  logic                                       read_wgt;
-  logic   [       CODE_W-1:0]                 idx_code;
-  logic   [       CODE_W-1:0]                 wgt_code;
-  logic                                       t1_valid_r;
-  pick_t                                      t1_r;
-  logic                                       t2_valid_r;
-  pick_t                                      t2_r;
-  logic   [       CODE_W-1:0]                 t2_idx_code_r;
-  logic   [       CODE_W-1:0]                 t2_wgt_code_r;
-  logic   [       WORD_W-1:0]                 idx_word;
-  logic   [       WORD_W-1:0]                 wgt_word;
-  logic                                       idx_single;
-  logic                                       idx_double;
-  logic                                       wgt_single;
-  logic                                       wgt_double;
-  logic   [              2:0]                 unused_idx_single_count;
-  logic   [              2:0]                 unused_wgt_single_count;
-  logic                                       token_bad;
-  logic   [  KILL_STAGES-1:0]                 kill_valid_r;
-  logic   [  KILL_STAGES-1:0][JOB_SLOT_W-1:0] kill_job_r;
-  logic                                       token_killed;
-  token_t                                     token_out;
-  logic   [             63:0]                 lane_value;
-  logic                                       decode;
-  logic                                       t3_valid;
-  token_t                                     t3_token;
-  logic                                       token_push_ready;
-  logic   [TOKEN_COUNT_W-1:0]                 token_count;
-  logic                                       unused_token_empty;
-  logic                                       unused_token_full;
+  logic                                            read_idx;
+  logic                                            read_wgt;
+  logic        [       CODE_W-1:0]                 idx_code;
+  logic        [       CODE_W-1:0]                 wgt_code;
+  logic        [       CODE_W-1:0]                 slot_idx_code;
+  logic        [       CODE_W-1:0]                 slot_wgt_code;
+  logic        [       CODE_W-1:0]                 short_idx_code;
+  logic        [       CODE_W-1:0]                 short_wgt_code;
+  logic                                            idx_bad;
+  logic                                            wgt_bad;
+  err_reason_e                                     bad_reason;
+  logic                                            t1_valid_r;
+  pick_t                                           t1_r;
+  logic                                            t2_valid_r;
+  pick_t                                           t2_r;
+  logic        [       CODE_W-1:0]                 t2_idx_code_r;
+  logic        [       CODE_W-1:0]                 t2_wgt_code_r;
+  logic        [       WORD_W-1:0]                 idx_word;
+  logic        [       WORD_W-1:0]                 wgt_word;
+  logic                                            idx_single;
+  logic                                            idx_double;
+  logic                                            wgt_single;
+  logic                                            wgt_double;
+  logic        [              2:0]                 unused_idx_single_count;
+  logic        [              2:0]                 unused_wgt_single_count;
+  logic                                            token_bad;
+  logic        [  KILL_STAGES-1:0]                 kill_valid_r;
+  logic        [  KILL_STAGES-1:0][JOB_SLOT_W-1:0] kill_job_r;
+  logic                                            token_killed;
+  token_t                                          token_out;
+  logic        [             63:0]                 lane_value;
+  logic                                            decode;
+  logic                                            t3_valid;
+  token_t                                          t3_token;
+  logic                                            token_push_ready;
+  logic        [TOKEN_COUNT_W-1:0]                 token_count;
+  logic                                            unused_token_empty;
+  logic                                            unused_token_full;
 
   // Reads held off in reset, when the pick may still be unknown
   assign read_idx = i_rst_n && i_pick_valid && i_pick.read_idx;
   assign read_wgt = i_rst_n && i_pick_valid && i_pick.read_wgt;
 
-  // Buffers
+  // Slot rings
   nh_ram_1r1w #(
       .DEPTH     (BUF_DEPTH),
       .WIDTH     (CODE_W),
       .HOLD_RDATA(1'b0)
   ) u_idx_ram (
       .i_clk  (i_clk),
-      .i_re   (read_idx),
+      .i_re   (read_idx && !i_pick.short_bag),
       .i_raddr(i_idx_addr),
-      .o_rdata(idx_code),
-      .i_we   (i_land_idx),
+      .o_rdata(slot_idx_code),
+      .i_we   (i_land_idx && !i_land_short),
       .i_waddr(i_land_addr),
       .i_wdata(i_land_code)
   );
@@ -97,13 +105,45 @@ module nh_csr_token
       .HOLD_RDATA(1'b0)
   ) u_wgt_ram (
       .i_clk  (i_clk),
-      .i_re   (read_wgt),
+      .i_re   (read_wgt && !i_pick.short_bag),
       .i_raddr(i_wgt_addr),
-      .o_rdata(wgt_code),
-      .i_we   (i_land_wgt),
+      .o_rdata(slot_wgt_code),
+      .i_we   (i_land_wgt && !i_land_short),
       .i_waddr(i_land_addr),
       .i_wdata(i_land_code)
   );
+
+  // Short-bag rings
+  nh_ram_1r1w #(
+      .DEPTH     (SHORT_BEATS),
+      .WIDTH     (CODE_W),
+      .HOLD_RDATA(1'b0)
+  ) u_short_idx_ram (
+      .i_clk  (i_clk),
+      .i_re   (read_idx && i_pick.short_bag),
+      .i_raddr(i_idx_addr[SHORT_ENTRY_W-1:0]),
+      .o_rdata(short_idx_code),
+      .i_we   (i_land_idx && i_land_short),
+      .i_waddr(i_land_addr[SHORT_ENTRY_W-1:0]),
+      .i_wdata(i_land_code)
+  );
+
+  nh_ram_1r1w #(
+      .DEPTH     (SHORT_BEATS),
+      .WIDTH     (CODE_W),
+      .HOLD_RDATA(1'b0)
+  ) u_short_wgt_ram (
+      .i_clk  (i_clk),
+      .i_re   (read_wgt && i_pick.short_bag),
+      .i_raddr(i_wgt_addr[SHORT_ENTRY_W-1:0]),
+      .o_rdata(short_wgt_code),
+      .i_we   (i_land_wgt && i_land_short),
+      .i_waddr(i_land_addr[SHORT_ENTRY_W-1:0]),
+      .i_wdata(i_land_code)
+  );
+
+  assign idx_code = t1_r.short_bag ? short_idx_code : slot_idx_code;
+  assign wgt_code = t1_r.short_bag ? short_wgt_code : slot_wgt_code;
 
   // Read, then decode in the next stage
   always_ff @(posedge i_clk) begin
@@ -151,8 +191,21 @@ module nh_csr_token
       .o_single_count(unused_wgt_single_count)
   );
 
-  // A token read from an uncorrectable word carries no row and poisons its bag
-  assign token_bad = t2_valid_r && ((t2_r.read_idx && idx_double) || (t2_r.read_wgt && wgt_double));
+  // A token read from an uncorrectable word or a failed short-bag beat carries
+  // no row and poisons its bag. The index's cause comes before the weight's.
+  assign idx_bad   = t2_r.read_idx && (t2_r.idx_fail || idx_double);
+  assign wgt_bad   = t2_r.read_wgt && (t2_r.wgt_fail || wgt_double);
+  assign token_bad = t2_valid_r && (idx_bad || wgt_bad);
+
+  always_comb begin
+    if (idx_bad && t2_r.idx_fail) begin
+      bad_reason = t2_r.idx_timeout ? ERR_CSR_TIMEOUT : ERR_CSR_READ;
+    end else if (!idx_bad && t2_r.wgt_fail) begin
+      bad_reason = t2_r.wgt_timeout ? ERR_CSR_TIMEOUT : ERR_CSR_READ;
+    end else begin
+      bad_reason = ERR_CSR_ECC;
+    end
+  end
 
   // The job's end takes effect three cycles after the bad token was picked, and
   // the two tokens of the job picked in between are poisoned as well. A bag
@@ -204,7 +257,7 @@ module nh_csr_token
       token_out.weight = '0;
       token_out.no_row = 1'b1;
       token_out.poison = 1'b1;
-      token_out.reason = ERR_CSR_ECC;
+      token_out.reason = token_bad ? bad_reason : ERR_CSR_ECC;
     end
   end
 
@@ -212,15 +265,17 @@ module nh_csr_token
     o_end = '0;
     o_end.valid = token_bad;
     o_end.job = t2_r.token.job_slot;
-    o_end.reason = ERR_CSR_ECC;
+    o_end.reason = bad_reason;
     o_end.pos = t2_r.pos;
   end
 
-  // Each buffer word is counted once, at its first read
-  assign o_ecc_single = 2'(t2_valid_r && t2_r.read_idx && t2_r.idx_first_use && idx_single)
-      + 2'(t2_valid_r && t2_r.read_wgt && t2_r.wgt_first_use && wgt_single);
-  assign o_ecc_double = 2'(t2_valid_r && t2_r.read_idx && t2_r.idx_first_use && idx_double)
-      + 2'(t2_valid_r && t2_r.read_wgt && t2_r.wgt_first_use && wgt_double);
+  // Each buffer word is counted once, at its first read, and a failed beat never
+  assign o_ecc_single = 2'(t2_valid_r && t2_r.read_idx && t2_r.idx_first_use && !t2_r.idx_fail
+      && idx_single) + 2'(t2_valid_r && t2_r.read_wgt && t2_r.wgt_first_use && !t2_r.wgt_fail
+      && wgt_single);
+  assign o_ecc_double = 2'(t2_valid_r && t2_r.read_idx && t2_r.idx_first_use && !t2_r.idx_fail
+      && idx_double) + 2'(t2_valid_r && t2_r.read_wgt && t2_r.wgt_first_use && !t2_r.wgt_fail
+      && wgt_double);
 
   // Row numbers of delta tokens
   assign decode = t2_r.delta && t2_r.read_idx && !token_bad && !token_killed;
@@ -255,6 +310,10 @@ module nh_csr_token
 
   assign o_credit = (token_count + TOKEN_COUNT_W'(t1_valid_r) + TOKEN_COUNT_W'(t2_valid_r)
       + TOKEN_COUNT_W'(t3_valid)) < TOKEN_COUNT_W'(TOKEN_DEPTH);
+
+  // Which ring a token came from matters only in the read stage
+  logic unused_bits;
+  assign unused_bits = t2_r.short_bag;
 
   // Jobs with a token still being read, so that their end waits for a late
   // uncorrectable word

@@ -5,7 +5,8 @@
 // a bag's last token waits until every earlier bag has closed. The close
 // queue also orders the poisoned closes and the end-of-job token of a job
 // that ends early. A beat holds 4 or 8 indices, or 8 to 32 delta codes, and
-// a delta bag keeps its base with it for the token stage.
+// a delta bag keeps its base with it for the token stage. A short bag reads
+// the short-bag rings of nh_csr_short instead of its slot's rings.
 module nh_csr_window
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -37,6 +38,15 @@ module nh_csr_window
     // Landed beats
     input logic  i_land_valid,
     input land_t i_land,
+
+    // Short-bag rings, the entries read and those handed back
+    input  logic   [1:0][  SHORT_BEATS-1:0] i_short_landed,
+    input  logic   [1:0][  SHORT_BEATS-1:0] i_short_fail,
+    input  logic   [1:0][  SHORT_BEATS-1:0] i_short_timeout,
+    input  logic   [1:0][  SHORT_BEATS-1:0] i_short_used,
+    output logic   [1:0]                    o_short_use_valid,
+    output logic   [1:0][SHORT_ENTRY_W-1:0] o_short_use_entry,
+    output freed_t                          o_freed,
 
     // Tokens
     output logic   o_token_valid,
@@ -71,100 +81,104 @@ module nh_csr_window
   } prefetch_e;
 
   // Bags per slot, the issuing one in entry 0 and the next in entry 1
-  bag_t      [ WINDOW_SLOTS-1:0][              1:0]                   queue_r;
-  bag_t      [ WINDOW_SLOTS-1:0][              1:0]                   queue_nxt;
-  logic      [ WINDOW_SLOTS-1:0][              1:0]                   queue_count_r;
-  logic      [ WINDOW_SLOTS-1:0][              1:0]                   queue_count_nxt;
-  logic      [     WINDOW_W-1:0]                                      seq_r;
+  bag_t      [ WINDOW_SLOTS-1:0][              1:0]                    queue_r;
+  bag_t      [ WINDOW_SLOTS-1:0][              1:0]                    queue_nxt;
+  logic      [ WINDOW_SLOTS-1:0][              1:0]                    queue_count_r;
+  logic      [ WINDOW_SLOTS-1:0][              1:0]                    queue_count_nxt;
+  logic      [     WINDOW_W-1:0]                                       seq_r;
 
   // Issue progress of each slot's bag
-  logic      [ WINDOW_SLOTS-1:0][    BAG_LEN_W-1:0]                   left_r;
-  logic      [ WINDOW_SLOTS-1:0][    BAG_LEN_W-1:0]                   left_nxt;
-  logic      [ WINDOW_SLOTS-1:0][        POS_W-1:0]                   pos_r;
-  logic      [ WINDOW_SLOTS-1:0][        POS_W-1:0]                   pos_nxt;
-  logic      [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                   idx_lane_r;
-  logic      [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                   idx_lane_nxt;
-  logic      [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                   idx_lane_max;
-  logic      [ WINDOW_SLOTS-1:0][       LANE_W-1:0]                   wgt_lane_r;
-  logic      [ WINDOW_SLOTS-1:0][       LANE_W-1:0]                   wgt_lane_nxt;
-  logic      [ WINDOW_SLOTS-1:0]                                      started_r;
-  logic      [ WINDOW_SLOTS-1:0]                                      started_nxt;
-  logic      [ WINDOW_SLOTS-1:0]                                      drain_r;
-  logic      [ WINDOW_SLOTS-1:0]                                      drain_nxt;
-  logic      [ WINDOW_SLOTS-1:0][OUTSTANDING_W-1:0]                   outstanding_r;
-  logic      [ WINDOW_SLOTS-1:0][OUTSTANDING_W-1:0]                   outstanding_nxt;
+  logic      [ WINDOW_SLOTS-1:0][    BAG_LEN_W-1:0]                    left_r;
+  logic      [ WINDOW_SLOTS-1:0][    BAG_LEN_W-1:0]                    left_nxt;
+  logic      [ WINDOW_SLOTS-1:0][        POS_W-1:0]                    pos_r;
+  logic      [ WINDOW_SLOTS-1:0][        POS_W-1:0]                    pos_nxt;
+  logic      [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                    idx_lane_r;
+  logic      [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                    idx_lane_nxt;
+  logic      [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                    idx_lane_max;
+  logic      [ WINDOW_SLOTS-1:0][       LANE_W-1:0]                    wgt_lane_r;
+  logic      [ WINDOW_SLOTS-1:0][       LANE_W-1:0]                    wgt_lane_nxt;
+  logic      [ WINDOW_SLOTS-1:0]                                       started_r;
+  logic      [ WINDOW_SLOTS-1:0]                                       started_nxt;
+  logic      [ WINDOW_SLOTS-1:0]                                       drain_r;
+  logic      [ WINDOW_SLOTS-1:0]                                       drain_nxt;
+  logic      [ WINDOW_SLOTS-1:0][OUTSTANDING_W-1:0]                    outstanding_r;
+  logic      [ WINDOW_SLOTS-1:0][OUTSTANDING_W-1:0]                    outstanding_nxt;
+  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][SHORT_ENTRY_W-1:0] short_ptr_r;
+  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][SHORT_ENTRY_W-1:0] short_ptr_nxt;
 
   // Rings and prefetch, per kind and slot
-  prefetch_e [        KINDS-1:0][ WINDOW_SLOTS-1:0]                   pf_state_r;
-  prefetch_e [        KINDS-1:0][ WINDOW_SLOTS-1:0]                   pf_state_nxt;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][ BEAT_ADDR_W-1:0] pf_addr_r;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][ BEAT_ADDR_W-1:0] pf_addr_nxt;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][     BEATS_W-1:0] pf_left_r;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][     BEATS_W-1:0] pf_left_nxt;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][SLOT_ENTRY_W-1:0] write_ptr_r;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][SLOT_ENTRY_W-1:0] write_ptr_nxt;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][SLOT_ENTRY_W-1:0] read_ptr_r;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][SLOT_ENTRY_W-1:0] read_ptr_nxt;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][ SLOT_USED_W-1:0] used_r;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][ SLOT_USED_W-1:0] used_nxt;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][  SLOT_BEATS-1:0] landed_r;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][  SLOT_BEATS-1:0] landed_nxt;
+  prefetch_e [        KINDS-1:0][ WINDOW_SLOTS-1:0]                    pf_state_r;
+  prefetch_e [        KINDS-1:0][ WINDOW_SLOTS-1:0]                    pf_state_nxt;
+  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][  BEAT_ADDR_W-1:0] pf_addr_r;
+  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][  BEAT_ADDR_W-1:0] pf_addr_nxt;
+  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][      BEATS_W-1:0] pf_left_r;
+  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][      BEATS_W-1:0] pf_left_nxt;
+  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][ SLOT_ENTRY_W-1:0] write_ptr_r;
+  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][ SLOT_ENTRY_W-1:0] write_ptr_nxt;
+  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][ SLOT_ENTRY_W-1:0] read_ptr_r;
+  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][ SLOT_ENTRY_W-1:0] read_ptr_nxt;
+  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][  SLOT_USED_W-1:0] used_r;
+  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][  SLOT_USED_W-1:0] used_nxt;
+  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][   SLOT_BEATS-1:0] landed_r;
+  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][   SLOT_BEATS-1:0] landed_nxt;
 
   // Prefetch choice
-  logic      [     PF_COUNT-1:0]                                      pf_want;
-  logic      [     PF_COUNT-1:0][      BURST_W-1:0]                   pf_beats;
-  logic      [     PF_COUNT-1:0]                                      pf_grant;
-  logic      [         PF_W-1:0]                                      pf_grant_idx;
-  logic                                                               pf_any;
-  logic                                                               pf_take;
-  logic      [      BURST_W-1:0]                                      take_beats;
-  logic      [      BEATS_W-1:0]                                      take_done;
-  logic      [              2:0]                                      take_lanes_log;
-  bag_t                                                               take_bag;
+  logic      [     PF_COUNT-1:0]                                       pf_want;
+  logic      [     PF_COUNT-1:0][      BURST_W-1:0]                    pf_beats;
+  logic      [     PF_COUNT-1:0]                                       pf_grant;
+  logic      [         PF_W-1:0]                                       pf_grant_idx;
+  logic                                                                pf_any;
+  logic                                                                pf_take;
+  logic      [      BURST_W-1:0]                                       take_beats;
+  logic      [      BEATS_W-1:0]                                       take_done;
+  logic      [              2:0]                                       take_lanes_log;
+  bag_t                                                                take_bag;
 
   // Close order
-  logic                                                               close_push;
-  logic                                                               close_push_ready;
-  close_t                                                             close_in;
-  logic                                                               close_valid;
-  logic                                                               close_pop;
-  close_t                                                             close_head;
-  logic      [CLOSE_COUNT_W-1:0]                                      unused_close_count;
-  logic                                                               unused_close_empty;
-  logic                                                               unused_close_full;
+  logic                                                                close_push;
+  logic                                                                close_push_ready;
+  close_t                                                              close_in;
+  logic                                                                close_valid;
+  logic                                                                close_pop;
+  close_t                                                              close_head;
+  logic      [CLOSE_COUNT_W-1:0]                                       unused_close_count;
+  logic                                                                unused_close_empty;
+  logic                                                                unused_close_full;
 
   // Picking
-  logic                                                               item_take;
-  logic                                                               item_drop;
-  logic                                                               item_bag;
-  logic      [ WINDOW_SLOTS-1:0]                                      slot_last;
-  logic      [ WINDOW_SLOTS-1:0]                                      slot_ready;
-  logic      [ WINDOW_SLOTS-1:0]                                      unused_slot_grant;
-  logic      [     WINDOW_W-1:0]                                      pick_slot;
-  logic                                                               slot_any;
-  logic                                                               credit;
-  logic                                                               eoj_clear;
-  logic                                                               pick_eoj;
-  logic                                                               pick_poison;
-  logic                                                               pick_row;
-  logic      [     WINDOW_W-1:0]                                      close_slot;
-  bag_t                                                               pick_bag;
-  logic                                                               pick_empty;
-  logic                                                               pick_last;
-  logic      [ WINDOW_SLOTS-1:0]                                      pop;
-  logic      [ WINDOW_SLOTS-1:0]                                      flush;
-  pick_t                                                              pick;
+  logic                                                                item_take;
+  logic                                                                item_drop;
+  logic                                                                item_bag;
+  logic      [ WINDOW_SLOTS-1:0]                                       slot_last;
+  logic      [ WINDOW_SLOTS-1:0]                                       slot_ready;
+  logic      [ WINDOW_SLOTS-1:0]                                       unused_slot_grant;
+  logic      [     WINDOW_W-1:0]                                       pick_slot;
+  logic                                                                slot_any;
+  logic                                                                credit;
+  logic                                                                eoj_clear;
+  logic                                                                pick_eoj;
+  logic                                                                pick_poison;
+  logic                                                                pick_row;
+  logic      [     WINDOW_W-1:0]                                       close_slot;
+  bag_t                                                                pick_bag;
+  logic                                                                pick_empty;
+  logic                                                                pick_last;
+  logic      [ WINDOW_SLOTS-1:0]                                       pop;
+  logic      [ WINDOW_SLOTS-1:0]                                       flush;
+  pick_t                                                               pick;
 
   // Buffer reads
-  logic      [   BUF_ADDR_W-1:0]                                      read_idx_addr;
-  logic      [   BUF_ADDR_W-1:0]                                      read_wgt_addr;
-  logic      [NUM_JOB_SLOTS-1:0]                                      reading;
+  logic      [   BUF_ADDR_W-1:0]                                       read_idx_addr;
+  logic      [   BUF_ADDR_W-1:0]                                       read_wgt_addr;
+  logic      [NUM_JOB_SLOTS-1:0]                                       reading;
 
   // Land writes
-  logic                                                               land_idx;
-  logic                                                               land_wgt;
-  logic      [   BUF_ADDR_W-1:0]                                      land_addr;
-  logic                                                               land_kind;
+  logic                                                                land_slot;
+  logic                                                                land_short;
+  logic                                                                land_idx;
+  logic                                                                land_wgt;
+  logic      [   BUF_ADDR_W-1:0]                                       land_addr;
+  logic                                                                land_kind;
 
   // Bags in. A bag of a job that has already ended is taken and dropped, so
   // that no bag opens after the end.
@@ -178,6 +192,7 @@ module nh_csr_window
   always_comb begin
     close_in = '0;
     close_in.eoj = i_item.eoj;
+    close_in.freed = i_item.freed;
     close_in.job = i_item.bag.job;
     close_in.win = seq_r;
   end
@@ -205,10 +220,15 @@ module nh_csr_window
   always_comb begin
     for (int slot = 0; slot < WINDOW_SLOTS; slot++) begin
       logic data_ready;
+      logic [KINDS-1:0] kind_ready;
+      for (int kind = 0; kind < KINDS; kind++) begin
+        kind_ready[kind] = queue_r[slot][0].short_bag
+            ? i_short_landed[kind][short_ptr_r[kind][slot]]
+            : landed_r[kind][slot][read_ptr_r[kind][slot]];
+      end
       slot_last[slot] = left_r[slot] <= BAG_LEN_W'(1);
       data_ready = left_r[slot] == '0
-          || (landed_r[KIND_IDX][slot][read_ptr_r[KIND_IDX][slot]]
-              && (!queue_r[slot][0].wsum || landed_r[KIND_WGT][slot][read_ptr_r[KIND_WGT][slot]]));
+          || (kind_ready[KIND_IDX] && (!queue_r[slot][0].wsum || kind_ready[KIND_WGT]));
       slot_ready[slot] = queue_count_r[slot] != '0 && !drain_r[slot]
           && !i_ending[queue_r[slot][0].job] && data_ready
           && (!slot_last[slot] || (close_valid && !close_head.eoj
@@ -276,11 +296,40 @@ module nh_csr_window
       pick.idx_first_use = !started_r[pick_slot] || idx_lane_r[pick_slot] == '0;
       pick.wgt_first_use = !started_r[pick_slot] || wgt_lane_r[pick_slot] == '0;
       pick.pos = pos_r[pick_slot];
+
+      // A short-bag entry can serve several bags, so its first read is its own
+      if (pick_bag.short_bag) begin
+        pick.short_bag = 1'b1;
+        pick.idx_first_use = !i_short_used[KIND_IDX][short_ptr_r[KIND_IDX][pick_slot]];
+        pick.wgt_first_use = !i_short_used[KIND_WGT][short_ptr_r[KIND_WGT][pick_slot]];
+        pick.idx_fail = i_short_fail[KIND_IDX][short_ptr_r[KIND_IDX][pick_slot]];
+        pick.idx_timeout = i_short_timeout[KIND_IDX][short_ptr_r[KIND_IDX][pick_slot]];
+        pick.wgt_fail = pick_bag.wsum && i_short_fail[KIND_WGT][short_ptr_r[KIND_WGT][pick_slot]];
+        pick.wgt_timeout = i_short_timeout[KIND_WGT][short_ptr_r[KIND_WGT][pick_slot]];
+      end
     end
   end
 
-  assign read_idx_addr = {pick_slot, read_ptr_r[KIND_IDX][pick_slot]};
-  assign read_wgt_addr = {pick_slot, read_ptr_r[KIND_WGT][pick_slot]};
+  // A short bag's entries sit in rings of their own in the token stage
+  assign read_idx_addr = pick_bag.short_bag ? BUF_ADDR_W'(short_ptr_r[KIND_IDX][pick_slot])
+                                            : {pick_slot, read_ptr_r[KIND_IDX][pick_slot]};
+  assign read_wgt_addr = pick_bag.short_bag ? BUF_ADDR_W'(short_ptr_r[KIND_WGT][pick_slot])
+                                            : {pick_slot, read_ptr_r[KIND_WGT][pick_slot]};
+
+  always_comb begin
+    for (int kind = 0; kind < KINDS; kind++) begin
+      o_short_use_valid[kind] = pick_row && !pick_empty && pick_bag.short_bag
+          && (kind == KIND_IDX || pick_bag.wsum);
+      o_short_use_entry[kind] = short_ptr_r[kind][pick_slot];
+    end
+  end
+
+  // A bag closed poisoned may leave reads of its entries under way, so only
+  // the job's end hands those back
+  always_comb begin
+    o_freed = close_head.freed;
+    o_freed.valid = (pick_eoj || (pick_row && slot_last[pick_slot])) && close_head.freed.valid;
+  end
 
   always_comb begin
     pop = '0;
@@ -374,11 +423,14 @@ module nh_csr_window
     end
   end
 
-  // Landing
-  assign land_kind = i_land.kind == KIND_WEIGHT;
-  assign land_idx  = i_land_valid && i_land.kind == KIND_INDEX;
-  assign land_wgt  = i_land_valid && i_land.kind == KIND_WEIGHT;
-  assign land_addr = {i_land.win, i_land.entry[SLOT_ENTRY_W-1:0]};
+  // Landing. A short-bag beat carries its stream read in the window field.
+  assign land_slot = i_land_valid && (i_land.kind == KIND_INDEX || i_land.kind == KIND_WEIGHT);
+  assign land_short = i_land.kind == KIND_SHORT_INDEX || i_land.kind == KIND_SHORT_WEIGHT;
+  assign land_kind = i_land.kind == KIND_WEIGHT || i_land.kind == KIND_SHORT_WEIGHT;
+  assign land_idx = i_land_valid && !land_kind;
+  assign land_wgt = i_land_valid && land_kind;
+  assign land_addr = land_short ? BUF_ADDR_W'(i_land.entry[SHORT_ENTRY_W-1:0])
+                                : {i_land.win, i_land.entry[SLOT_ENTRY_W-1:0]};
 
   // Slot state
   always_comb begin
@@ -391,6 +443,7 @@ module nh_csr_window
     started_nxt = started_r;
     drain_nxt = drain_r;
     outstanding_nxt = outstanding_r;
+    short_ptr_nxt = short_ptr_r;
     pf_state_nxt = pf_state_r;
     pf_addr_nxt = pf_addr_r;
     pf_left_nxt = pf_left_r;
@@ -416,18 +469,26 @@ module nh_csr_window
         started_nxt[slot] = 1'b1;
         if (pick_last || idx_lane_r[slot] == idx_lane_max[slot]) begin
           idx_lane_nxt[slot] = '0;
-          landed_nxt[KIND_IDX][slot][read_ptr_r[KIND_IDX][slot]] = 1'b0;
-          read_ptr_nxt[KIND_IDX][slot] = read_ptr_r[KIND_IDX][slot] + 1'b1;
-          used_nxt[KIND_IDX][slot] = used_nxt[KIND_IDX][slot] - 1'b1;
+          if (queue_r[slot][0].short_bag) begin
+            short_ptr_nxt[KIND_IDX][slot] = short_ptr_r[KIND_IDX][slot] + 1'b1;
+          end else begin
+            landed_nxt[KIND_IDX][slot][read_ptr_r[KIND_IDX][slot]] = 1'b0;
+            read_ptr_nxt[KIND_IDX][slot] = read_ptr_r[KIND_IDX][slot] + 1'b1;
+            used_nxt[KIND_IDX][slot] = used_nxt[KIND_IDX][slot] - 1'b1;
+          end
         end else begin
           idx_lane_nxt[slot] = idx_lane_r[slot] + 1'b1;
         end
         if (queue_r[slot][0].wsum) begin
           if (pick_last || wgt_lane_r[slot] == LANE_W'(LANES_32 - 1)) begin
             wgt_lane_nxt[slot] = '0;
-            landed_nxt[KIND_WGT][slot][read_ptr_r[KIND_WGT][slot]] = 1'b0;
-            read_ptr_nxt[KIND_WGT][slot] = read_ptr_r[KIND_WGT][slot] + 1'b1;
-            used_nxt[KIND_WGT][slot] = used_nxt[KIND_WGT][slot] - 1'b1;
+            if (queue_r[slot][0].short_bag) begin
+              short_ptr_nxt[KIND_WGT][slot] = short_ptr_r[KIND_WGT][slot] + 1'b1;
+            end else begin
+              landed_nxt[KIND_WGT][slot][read_ptr_r[KIND_WGT][slot]] = 1'b0;
+              read_ptr_nxt[KIND_WGT][slot] = read_ptr_r[KIND_WGT][slot] + 1'b1;
+              used_nxt[KIND_WGT][slot] = used_nxt[KIND_WGT][slot] - 1'b1;
+            end
           end else begin
             wgt_lane_nxt[slot] = wgt_lane_r[slot] + 1'b1;
           end
@@ -445,11 +506,11 @@ module nh_csr_window
       end
 
       // Beat landed
-      if (i_land_valid && i_land.win == WINDOW_W'(slot)) begin
+      if (land_slot && i_land.win == WINDOW_W'(slot)) begin
         landed_nxt[land_kind][slot][i_land.entry[SLOT_ENTRY_W-1:0]] = 1'b1;
       end
       outstanding_nxt[slot] = outstanding_r[slot] + OUTSTANDING_W'(take_here)
-          - OUTSTANDING_W'(i_land_valid && i_land.last && i_land.win == WINDOW_W'(slot));
+          - OUTSTANDING_W'(land_slot && i_land.last && i_land.win == WINDOW_W'(slot));
 
       // Bag closed, next bag moves up
       if (pop[slot]) begin
@@ -474,6 +535,8 @@ module nh_csr_window
         pos_nxt[slot] = queue_nxt[slot][0].pos;
         idx_lane_nxt[slot] = queue_nxt[slot][0].idx_lane;
         wgt_lane_nxt[slot] = queue_nxt[slot][0].wgt_lane;
+        short_ptr_nxt[KIND_IDX][slot] = queue_nxt[slot][0].idx_entry;
+        short_ptr_nxt[KIND_WGT][slot] = queue_nxt[slot][0].wgt_entry;
       end
 
       // Prefetch follows the bags
@@ -531,6 +594,7 @@ module nh_csr_window
       started_r <= '0;
       drain_r <= '0;
       outstanding_r <= '0;
+      short_ptr_r <= '0;
       pf_state_r <= {PF_COUNT{PF_NONE}};
       pf_addr_r <= '0;
       pf_left_r <= '0;
@@ -551,6 +615,7 @@ module nh_csr_window
       started_r <= started_nxt;
       drain_r <= drain_nxt;
       outstanding_r <= outstanding_nxt;
+      short_ptr_r <= short_ptr_nxt;
       pf_state_r <= pf_state_nxt;
       pf_addr_r <= pf_addr_nxt;
       pf_left_r <= pf_left_nxt;
@@ -573,6 +638,7 @@ module nh_csr_window
       .o_reading    (reading),
       .i_land_idx   (land_idx),
       .i_land_wgt   (land_wgt),
+      .i_land_short (land_short),
       .i_land_addr  (land_addr),
       .i_land_code  (i_land.code),
       .o_token_valid(o_token_valid),
@@ -585,7 +651,7 @@ module nh_csr_window
 
   // Fields read elsewhere
   logic unused_bits;
-  assign unused_bits = ^{i_land.job, take_bag, pick_bag};
+  assign unused_bits = ^{i_land.job, i_land.err, take_bag, pick_bag};
 
   assign o_bag_closed = pick_poison || (pick_row && pick_last);
   assign o_bag_closed_job = pick_bag.job;
@@ -612,13 +678,14 @@ module nh_csr_window
 
   a_read_landed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_row && pick.read_idx |-> landed_r[KIND_IDX][pick_slot][read_ptr_r[KIND_IDX][pick_slot]])
+      pick_row && pick.read_idx |-> (pick_bag.short_bag
+      ? i_short_landed[KIND_IDX][short_ptr_r[KIND_IDX][pick_slot]]
+      : landed_r[KIND_IDX][pick_slot][read_ptr_r[KIND_IDX][pick_slot]]))
   else $error("nh_csr_window: index read before it landed");
 
   a_land_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_land_valid |-> (i_land.kind == KIND_INDEX || i_land.kind == KIND_WEIGHT)
-      && outstanding_r[i_land.win] != '0
+      land_slot |-> outstanding_r[i_land.win] != '0
       && !landed_r[land_kind][i_land.win][i_land.entry[SLOT_ENTRY_W-1:0]])
   else $error("nh_csr_window: beat landed on an entry not waiting for one");
 
