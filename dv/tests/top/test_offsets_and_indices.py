@@ -63,12 +63,13 @@ async def index_beat_case(env, queue, tags, idx64, held="indices"):
     Every read of the held array waits until the reads before it are
     answered, the error is armed, and the reads are released oldest first.
     The first is bag 0's first read, so the record's INDEX must be o[0], not
-    the start of the beat.
+    the start of the beat. Every bag is long, so that its slot reads it and
+    no short-bag stream read comes first.
     """
     size = 8 if idx64 else 4
     element = size if held == "indices" else 4
     first = 32 // size + 32 // size // 2 + 1
-    lengths = [27, 6, 30, 4]
+    lengths = [27, 10, 30, 9]
     offsets = [first]
     for length in lengths:
         offsets.append(offsets[-1] + length)
