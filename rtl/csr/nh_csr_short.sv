@@ -1,6 +1,6 @@
 // Short bags on their way to the window. A bag of 1 to 8 positions reserves
 // the beats that hold its indices (and its weights) in a ring of 8 beats per
-// array, then waits in a queue of up to 48 bags while the stream reads those
+// array, then waits in a queue of up to 16 bags while the stream reads those
 // beats in bursts, ahead of the window. A beat shared with the previous short
 // bag of the job is reserved once. Faults stay with their beats until a bag
 // takes a position from them, and closing bags hand entries back.
