@@ -315,7 +315,7 @@ module nh_fv_csrjob
     // Base faults: a failed base read and an uncorrectable base word each end
     // a delta job, and a later fault of the same job changes nothing
     c_base_read : cover (i_rst_n && u_dut.end_set[1] && u_dut.end_req[1].valid
-        && u_dut.end_req[1].job == JOB_SLOT_W'(1) && u_dut.rsp_tag.kind == KIND_BASE
+        && u_dut.end_req[1].job == JOB_SLOT_W'(1) && u_dut.u_reads.rsp_tag.kind == KIND_BASE
         && ctx_r[1].delta);
     c_base_word : cover (i_rst_n && u_dut.end_set[3] && u_dut.end_req[5].valid
         && u_dut.end_req[5].job == JOB_SLOT_W'(3) && ctx_r[3].delta);
