@@ -36,6 +36,9 @@ WAYS_SEED = 0x5EED_0000
 # PREFETCH commands too, at most one per queue and batch, so that none drops another
 PREFETCH_SEED = 0x5EED_1000
 PREFETCH_CHANCE = 0.4
+# Jobs of mostly short bags as well, drawn with every choice of their own from a generator of their own
+SHORT_SEED = 0x5EED_2000
+SHORT_CHANCE = 0.2
 
 
 def random_ways(seed):
@@ -143,6 +146,23 @@ def random_bags(env, table, faulty, idx64, fault_rate, forced):
     return bags
 
 
+def short_bags(rng, table, faulty, idx64, fault_rate):
+    """Mostly one-index bags, some of two or three, a few empty and now and then one of 40."""
+    bad_rows = [row for rows in faulty.values() for row in rows]
+    healthy = [row for row in range(table.last_row + 1) if row not in bad_rows]
+    bags = []
+    for _ in range(rng.randint(8, 24)):
+        draw = rng.random()
+        length = 0 if draw < 0.05 else 40 if draw < 0.07 else 1 if draw < 0.8 else rng.choice([2, 3])
+        bag = [rng.choice(healthy) for _ in range(length)]
+        # Faults are rarer per bag than in the other jobs, which have a few bags each
+        if bag and rng.random() < fault_rate / 6:
+            bad = rng.choice(bad_rows) if bad_rows and rng.random() < 0.5 else out_of_range(rng, table, idx64)
+            bag[rng.randrange(len(bag))] = bad
+        bags.append(bag)
+    return bags
+
+
 def as_delta(rng, bags, code_w):
     """Bases and codes that decode to the bags' indices modulo 2^32, in codes of CODE_W or wider."""
     rows = [[index % (1 << 32) for index in bag] for bag in bags]
@@ -184,9 +204,11 @@ def random_prefetch(env, rng, faulty, tag):
 class JobMaker:
     """Draws jobs so that every choice comes round within a few jobs."""
 
-    def __init__(self, env, faulty):
+    def __init__(self, env, faulty, seed):
         self.env = env
         self.faulty = faulty
+        self.short_rng = random.Random(SHORT_SEED + seed)
+        self.shorts = 0
         rng = env.rng
         self.tables = deck(rng, range(len(faulty)))
         self.pools = deck(rng, list(Pool))
@@ -210,17 +232,22 @@ class JobMaker:
             number = rng.choice([n for n in range(len(self.faulty)) if forced in self.faulty[n]])
         table = env.tables[number]
         bags = random_bags(env, table, self.faulty[number], idx64, fault_rate, forced)
+        # A short-bag job replaces the bags drawn, so the main generator makes the same draws as before
+        short = forced is None and self.short_rng.random() < SHORT_CHANCE
+        draws = self.short_rng if short else rng
+        if short:
+            bags = short_bags(draws, table, self.faulty[number], idx64, fault_rate)
         weights = None
         if pool == Pool.WSUM or rng.random() < 0.25:
-            weights = random_weights(rng, sum(len(bag) for bag in bags))
+            weights = random_weights(draws, sum(len(bag) for bag in bags))
         delta = {}
         code_w = next(self.codes)
         if code_w is not None and forced is None:
-            bases, bags, code_w = as_delta(rng, bags, code_w)
+            bases, bags, code_w = as_delta(draws, bags, code_w)
             delta = dict(bases=bases, code_w=code_w)
         desc = env.make_job(number, bags, tag, pool=pool, out_fmt=next(self.outs), dest=next(self.dests),
                             idx64=idx64, skip=skip, weights=weights, **delta)
-        return desc, forced
+        return desc, forced, short
 
     def used(self, forced):
         if forced is not None and self.forced and self.forced[0] == forced:
@@ -244,7 +271,7 @@ async def run_seed(dut, seed, backpressure):
     if seed in FP8_SEEDS:
         kinds += [Fmt.FP8_E4M3, Fmt.FP8_E5M2]
     faulty = await random_tables(env, kinds)
-    maker = JobMaker(env, faulty)
+    maker = JobMaker(env, faulty, seed)
     hints = Hints(env)
     pf_rng = random.Random(PREFETCH_SEED + seed)
     prefetches = 0
@@ -277,11 +304,12 @@ async def run_seed(dut, seed, backpressure):
                 tag = (tag + 1) & 0xFFFF
                 # Draw again without faults while the batch would overflow the error log
                 for fault_rate in (0.15, 0.15, 0.0):
-                    desc, forced = maker.job(tag, fault_rate)
+                    desc, forced, short = maker.job(tag, fault_rate)
                     result = env.expect_result(queue, desc)
                     if records + len(result.errors) <= RECORD_BUDGET:
                         break
                 maker.used(forced)
+                maker.shorts += short
                 records += len(result.errors)
                 await env.submit(queue, desc, results=[result], ring=False)
                 table = env.tables[desc.table]
@@ -306,7 +334,7 @@ async def run_seed(dut, seed, backpressure):
     dut._log.info(f"seed {seed}: CACHE_WAYS {[hex(w) for w in ways]}, hits and misses "
                   f"{[env.cache_seen[queue] for queue in range(8)]}")
     dut._log.info(f"seed {seed}: {prefetches} PREFETCH commands with {prefetch_skips} rows skipped")
-    dut._log.info(f"seed {seed}: {jobs} jobs ({deltas} delta), {len(env.hbm.log)} row reads (slowest answer "
+    dut._log.info(f"seed {seed}: {jobs} jobs ({deltas} delta, {maker.shorts} of short bags), {len(env.hbm.log)} row reads (slowest answer "
                   f"{slowest} cycles), {env.cycle} cycles, events "
                   + ", ".join(f"{reason.name} {counts[reason]}" for reason in Reason if counts[reason]))
     wanted = {"pool": 4, "fmt": len(kinds), "out_fmt": 3, "dest": 2, "idx64": 2, "skip": 2, "has_weights": 2}
@@ -315,6 +343,8 @@ async def run_seed(dut, seed, backpressure):
         missing.append("dimensions 4 and 512")
     if not prefetches or not prefetch_skips:
         missing.append(f"PREFETCH commands with skipped rows ({prefetches} commands, {prefetch_skips} skips)")
+    if not maker.shorts:
+        missing.append("jobs of short bags")
     if code_widths != {0, 1, 2}:
         missing.append(f"delta codes of every width (seen {sorted(code_widths)})")
     missing += [reason.name for reason in (Reason.INDEX_OOR, Reason.INDEX_SKIPPED, Reason.ROW_SLVERR,
