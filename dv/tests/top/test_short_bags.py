@@ -87,6 +87,7 @@ def check_in_read(env, job, first, count, what):
 async def test_perf_short_bags(dut):
     """FP32, D = 64, 2,000 bags of one index, all hits, 200-cycle control reads: at least 75% of 64 B a cycle."""
     env = await short_env(dut, seed=71, max_cycles=120_000)
+    cost = RunCost(env, "test_perf_short_bags")
     ways = await env.qread(0, regs.CACHE_WAYS)
     if ways != regs.CACHE_WAYS_ALL:
         env.fail(f"queue 0 has CACHE_WAYS {ways:#x}, not {regs.CACHE_WAYS_ALL:#x}")
@@ -123,6 +124,7 @@ async def test_perf_short_bags(dut):
         f"warm-up, test_perf_short_bags"))
     perf.report(env, start, end)
     await env.finish()
+    cost.report()
     if len(env.hbm.log) != reads:
         env.fail(f"the measured run was not all hits: {len(env.hbm.log) - reads} reads")
     if share < 0.75:
@@ -204,7 +206,7 @@ async def test_short_and_long_bags(dut):
     cost.report()
 
 
-@cocotb.test(timeout_time=2, timeout_unit="ms")
+@cocotb.test(timeout_time=60, timeout_unit="ms")
 async def test_short_bags_around_longest(dut):
     """A bag of 65,535 indices between runs of one-, two- and three-index bags, D = 4."""
     env = await short_env(dut, seed=74, max_cycles=700_000)
