@@ -76,7 +76,7 @@ help:
 	@echo "make test-models   build the models of MODEL_BENCHES as make test does, run nothing"
 	@echo "make test-sim      every bench in SIM_BENCHES on the event-driven simulator"
 	@echo "make elab          synthesis elaboration: no latch, loop, undriven or multiply driven net"
-	@echo "make model         the Murphi models, outside CI"
+	@echo "make model         the Murphi models, outside CI (MODEL_ARGS=\"faults train_msgs\": one model and its faults)"
 	@echo "make check-tools   the version of every tool that CI needs"
 	@echo "make mutants       the mutation test on the benches in MUTANT_BENCHES"
 	@echo "make synth         synthesis and timing of nh_top (outside CI)"
@@ -115,9 +115,11 @@ MODEL_BENCHES ?= top
 test-models:
 	$(RUN_TESTS) --out $(BUILD)/test $(TEST_ARGS) --build-only $(MODEL_BENCHES)
 
+# MODEL_ARGS is passed to model/run.sh: "faults" and model names
+MODEL_ARGS ?=
 model:
 	@test -x model/run.sh || { echo "$@: model/run.sh is missing or not executable" >&2; exit 1; }
-	model/run.sh
+	model/run.sh $(MODEL_ARGS)
 
 
 clean:

@@ -1,15 +1,25 @@
 #!/usr/bin/env bash
 # Builds and checks the Murphi models of the cache protocol with rumur.
-# Usage: model/run.sh [faults]
+# Usage: model/run.sh [faults] [MODEL...]
 #   faults  also checks copies with a planted fault, each of which must fail
-# BUILD_DIR sets the work folder (default build/model under the repository).
+#   MODEL   checks only the models named (train_msgs, say) and their faults
+# BUILD_DIR sets the work folder (default build/model under the repository),
+# MODEL_THREADS the verifier's threads (default: every core).
 set -u
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/.." && pwd)
 build=${BUILD_DIR:-$root/build/model}
 limit=300
+threads=${MODEL_THREADS:-0}
 status=0
+
+faults=no
+if [ "${1:-}" = "faults" ]; then
+  faults=yes
+  shift
+fi
+models=" $* "
 
 mkdir -p "$build"
 
@@ -20,13 +30,18 @@ for tool in rumur cc timeout; do
   fi
 done
 
+# wanted SOURCE: the model is one of those named, or none was named
+wanted() {
+  [ "$models" = "  " ] || [[ $models == *" $(basename "$1" .m) "* ]]
+}
+
 # check NAME SOURCE EXPECT: EXPECT is pass or fail
 check() {
   local name=$1 source=$2 expect=$3
   local log=$build/$name.log
   local start end rc result
 
-  if ! rumur --quiet --output "$build/$name.c" "$source" > "$log" 2>&1; then
+  if ! rumur --quiet --threads "$threads" --output "$build/$name.c" "$source" > "$log" 2>&1; then
     echo "FAIL: $name: rumur could not build the verifier (see $log)"
     status=1
     return
@@ -57,8 +72,13 @@ check() {
     return
   fi
 
-  local states
+  local states steps
   states=$(grep -Eo "[0-9]+ states, [0-9]+ rules fired" "$log" | tail -n 1)
+  if [ "$result" = fail ]; then
+    # rules in the error trace after its start state
+    steps=$(grep -c '^Rule .* fired\.$' "$log")
+    states="$states; error trace of $steps rules"
+  fi
   if [ "$result" = "$expect" ]; then
     echo "ok: $name: ${result}ed as expected in $((end - start)) s ($states)"
   else
@@ -72,6 +92,7 @@ check() {
 fault() {
   local name=$1 source=$2 old=$3 new=$4
   local copy=$build/$name.m
+  wanted "$source" || return 0
   if ! grep -qF -- "$old" "$source"; then
     echo "FAIL: $name: the line to change is not in $(basename "$source")"
     status=1
@@ -87,12 +108,20 @@ fault() {
   check "$name" "$copy" fail
 }
 
-check cache_msgs "$here/cache_msgs.m" pass
-check cache_pipe "$here/cache_pipe.m" pass
-check hint_msgs "$here/hint_msgs.m" pass
-check hint_pipe "$here/hint_pipe.m" pass
+for name in $models; do
+  if [ ! -f "$here/$name.m" ]; then
+    echo "FAIL: $name: no such model"
+    status=1
+  fi
+done
 
-if [ "${1:-}" = "faults" ]; then
+for name in cache_msgs cache_pipe hint_msgs hint_pipe; do
+  if wanted "$name"; then
+    check "$name" "$here/$name.m" pass
+  fi
+done
+
+if [ "$faults" = yes ]; then
   fault fault_victim_filling "$here/cache_msgs.m" \
     "        if !line[w].valid & !line[w].filling then" \
     "        if !line[w].valid then"
