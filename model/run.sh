@@ -115,7 +115,7 @@ for name in $models; do
   fi
 done
 
-for name in cache_msgs cache_pipe hint_msgs hint_pipe; do
+for name in cache_msgs cache_pipe hint_msgs hint_pipe train_msgs; do
   if wanted "$name"; then
     check "$name" "$here/$name.m" pass
   fi
@@ -143,6 +143,21 @@ if [ "$faults" = yes ]; then
   fault fault_hint_merge_after_fill "$here/hint_pipe.m" \
     "      if (mshr[m].st = M_WAIT | mshr[m].st = M_FILL | mshr[m].st = M_ERR & !mshr[m].tag_done)" \
     "      if (mshr[m].st = M_WAIT | mshr[m].st = M_FILL | mshr[m].st = M_LAND & mshr[m].hint | mshr[m].st = M_ERR & !mshr[m].tag_done)"
+  fault fault_walk_before_response "$here/train_msgs.m" \
+    "  job = J_ENDED" \
+    "  job = J_ENDED | job = J_OUT"
+  fault fault_walk_skips_filling "$here/train_msgs.m" \
+    "      if line[w].valid & line[w].filling then" \
+    "      if false then"
+  fault fault_walk_full_sectors_only "$here/train_msgs.m" \
+    "  return overlap = FULL | overlap = PART;" \
+    "  return overlap = FULL;"
+  fault fault_failed_write_not_bad "$here/train_msgs.m" \
+    "  coherent := !bad;" \
+    "  coherent := true;"
+  fault fault_repair_without_invalidate "$here/train_msgs.m" \
+    "  job = J_CLEARED" \
+    "  job = J_REWRITTEN"
 fi
 
 exit $status
