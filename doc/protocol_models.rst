@@ -7,9 +7,12 @@ are in ``model/`` and are checked with rumur. ``make model`` (or
 ``model/run.sh``) generates each verifier, compiles it with ``-O2 -mcx16`` and
 runs it with a limit of five minutes. The script fails if a model finds an
 error, gives no verdict or runs out of time. ``model/run.sh faults`` also
-checks seven copies with a deliberate test fault, each of which must fail.
-Two more models, of the planned prefetch hint command, are described in
-`Prefetch hints`_.
+checks twelve copies with a deliberate test fault, each of which must fail.
+Model names after ``faults`` (or in ``make model MODEL_ARGS="faults
+train_msgs"``) limit the run to those models and their faults, and
+``MODEL_THREADS`` sets the number of verifier threads. Two more models, of
+the planned prefetch hint command, are described in `Prefetch hints`_, and
+one of the planned training path in `Training path`_.
 
 Both models keep every field that means nothing in a state undefined (a free
 MSHR has no sector, an invalid way no tag), which keeps the state count small.
@@ -544,3 +547,247 @@ Deliberate test faults for hints
        waiter ("no request lost or answered twice").
      - *planned*: a cache bench test that sends a demand lookup of a hint's
        sector in the cycles around the hint's data response
+
+Training path
+-------------
+
+``model/train_msgs.m`` is a message model of the planned training path,
+written from its plan before any RTL of its walks. An UPDATE job writes
+trained rows back to a table that forward jobs and prefetch hints of other
+queues read through the cache, and the end walk over the table's region must
+leave no copy of a row from before the update. The model follows one 64-byte
+sector of the trained table, whose bytes of the trained row are either old
+or new in memory. It starts from the message model above and keeps its
+lines, MSHRs, fills, error fills and replays, but not its read port.
+
+Message model of the training path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The job goes through its steps in order, and everything else can happen at
+any point of it:
+
+* The row bag W(u) looks the sector up with way mask zero. A hit is read, a
+  filling line is merged into, and a miss bypasses with its own MSHR and
+  allocates nothing. The row write is issued only after the row bag has its
+  data. A poisoned row bag (any read error) writes nothing.
+* The row write goes around the cache. It lands in memory at some point, and
+  the sector becomes new. Its response is OKAY (only after it has landed),
+  SLVERR or DECERR (it has landed or never will), or a retirement by
+  nh_out's watchdog, after which the write can still land.
+* Once the write has ended, the end walk clears every valid line of the
+  sector, filling ones included. A filling line stays filling, and its fill
+  lands in the invalid line. The completion record follows the walk. A
+  failed write marks the table bad before the record.
+* Software repairs a bad table. Once the retired write can no longer land,
+  it rewrites the rows (the sector becomes new), invalidates the table's
+  region and then rewrites the descriptor.
+* Two lookups of another queue are decided at any time, each one atomic
+  step. A lookup hits, merges into a filling line, allocates a free way or
+  bypasses (always with way mask zero, else only when no way is free). It
+  waits while it needs an MSHR and none is free.
+* Another queue's hint lookup allocates a free way and an MSHR with no
+  waiter when the sector has no valid line. A hint that finds the line valid
+  only updates LRU, which has no effect with one sector, and any other hint
+  is dropped. Neither takes a step in the model.
+* A read is served by memory at one point, which fixes its data (the
+  sector's value then), and its data response or error arrives later. A
+  read error or a watchdog retirement can come before or after it is
+  served.
+
+A start state chooses how the row and the walk's range cover the sector,
+fully or in part (a table whose base or end is not a multiple of 64). The
+walk clears the sector in both cases.
+
+The checks are these:
+
+* After the end walk of a job that did not mark the table bad, and after the
+  repair of a bad table, every settled valid line holds memory's value.
+* A lookup decided after that point gets memory's value, whether it hits,
+  merges, allocates or bypasses.
+* The row bag always reads the row before its write.
+* The message model's invariants on lines and MSHRs hold: at most one valid
+  line of the sector, a filling line owned by a live MSHR of its way, an
+  MSHR that has not finished owning its filling line, and waiter counts that
+  match the lookups waiting.
+* A merge into an MSHR that no longer holds the line, or a fill or error
+  fill of a line not filling for that MSHR, is an assertion.
+* From every state, a state is reachable in which every lookup has been
+  answered, every MSHR is free, the write can no longer land and the job is
+  done (completed good, or repaired). Rumur's deadlock check is on as well.
+
+The model has two ways, two MSHRs and two lookups of another queue, beside
+the row bag and the hints. That is the smallest size at which a read from
+before the walk and one from after it are both in flight, each with its
+own line, while other lookups merge into them. A copy with three MSHRs and
+one with three lookups also passed when run by hand. Neither is part of
+``make model``.
+
+Left out: other sectors of the set (they can only evict a line), LRU and
+way masks other than all ways and zero, the waiter limit and lookups that go
+round again, the hint reserve, hint commands and records, counters, the read
+ports with their AR channel and generations (the message model above has
+them), ECC and reset. Lookups and the walk are single steps, since the walk
+holds every queue's lookups while it runs. How an invalidate op and lookups
+meet inside a bank is the pipeline model's subject. Only one row write is
+modelled. Neighbouring rows that share a sector are written by several
+writes, and the walk waits for all of them in the same way. The start walk
+over the gradients is not modelled, since the engine never writes them, and
+neither are two UPDATEs in a row.
+
+Run
+~~~
+
+The figures below are from ``make model MODEL_ARGS="faults train_msgs"``
+with ``MODEL_THREADS=2``, rumur 2025.02.02, at a load average of 16 to 17 on
+the shared 8-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 14 14 12
+
+   * - Model
+     - Size
+     - States
+     - Rules fired
+     - Time
+   * - train_msgs
+     - 2 ways, 2 MSHRs, 1 sector, 2 lookups of another queue, the row bag,
+       hints, 1 row write, full or partial overlap
+     - 45,522
+     - 272,518
+     - 2 s
+
+Rules decided for the training path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These came out of writing and running the model. The RTL of the training
+path must follow them, and they belong in its specification.
+
+1. nh_qmgr starts the end walk only when nh_out reports that every row write
+   of the job has ended, answered or retired, and writes the completion
+   record only after the walk. A walk that starts while a write is still
+   out lets a line allocated after the walk keep the row from before the
+   write.
+2. The end walk clears every valid line in its range, filling ones included,
+   as any invalidate does (rule 9 above). A walk that left filling lines
+   valid would let their fills land as valid lines with the old row.
+3. The end walk clears every sector that its range overlaps, so the first
+   and last sector of a table whose base or end is not a multiple of 64 are
+   cleared too.
+4. A row write that ends in SLVERR, DECERR or retirement marks the trained
+   table bad before the completion record, and the end walk still runs. A
+   retired write can land after the walk, and a line that another queue
+   allocated in between then keeps the row from before it. Waiting for the
+   retired write's late response instead is no remedy, because that
+   response may never come.
+5. Once the completion record of a good job is written, the rows are new for
+   every lookup decided after the end walk, which takes in every job
+   dispatched after the record. A lookup decided before the walk keeps its
+   read from before it. An allocating miss, a merge or a bypass (way mask
+   zero) decided before the walk can be answered after the walk, and after
+   the completion record, with the row from before the write. Such a lookup
+   counts as one that started before the walk, and the specification must
+   say so. A job of another queue that runs across the completion record can
+   therefore read old rows after it.
+6. The repair of a bad table starts once the retired write can no longer
+   land. Software then rewrites the rows, invalidates the table's region,
+   and only then rewrites the descriptor. The invalidate is needed even for
+   rows that are rewritten with the values the late write carried, because
+   a job or hint that was running when the table was marked can have cached
+   the row from before that write. How software learns that a retired write
+   can no longer land is not settled yet. The model takes it as given, and
+   the specification must say it.
+
+Counterexamples for the training path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first run of the model stopped on a deadlock. In the state where the
+job was done and the sector was cached, a lookup that hit changed nothing,
+so no rule led anywhere. That was a fault of the model. A lookup now begins
+with its own request step, as in the message model above. The planned
+protocol passed from then on. Two copies were then made that judge an
+answer by the time it arrives rather than the time its lookup was decided.
+Both failed, which gave rule 5. Each counterexample below, and each planted
+fault in the next table, is to become a test of the training path's top
+bench. None of these tests is written yet, since the training path has no
+RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Counterexample
+     - Planned top bench test
+   * - Answers judged at arrival: another queue's lookup misses and
+       allocates, the row bag merges into its read, the read is served old
+       and answers the row bag, the row write lands and is answered, the end
+       walk runs, and the lookup is then answered with the old row (11
+       rules).
+     - ``test_update_reads_across_completion`` runs forward jobs of another
+       queue with WAYS 0xFF and WAYS zero on slow read ports, so that their
+       reads of the trained rows are decided before the end walk and
+       answered after the completion record. Their rows may be old or new
+       per sector, and a job dispatched after the record reads only new
+       rows.
+   * - Answers judged at arrival, bypasses only: a lookup with way mask zero
+       bypasses, its read and the row bag's are served old, the row write
+       lands and is answered, the end walk runs, and the bypass is answered
+       with the old row (13 rules).
+     - The same test, with the WAYS zero job.
+
+Deliberate test faults for the training path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``model/run.sh faults`` makes these five copies, and each must fail. Every
+one fails the invariant "after the walk every settled valid line holds
+memory's value". The length is the number of rules in the error trace after
+the start state, from the same ``make model`` run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Fault
+     - Error trace
+     - Planned top bench test
+   * - The end walk starts while the row write is out
+     - The row bag reads the row, the write is issued, the walk runs, a
+       hint allocates and its read is served old, its fill lands, and then
+       the write lands (11 rules).
+     - ``test_update_walk_after_last_response`` holds row write responses
+       back while another queue's forward job and a PREFETCH read the
+       trained rows. The walk must start after the last response, and a
+       forward job after the completion record reads new rows.
+   * - The walk skips filling lines
+     - A hint allocates, the row bag merges into its read, which is served
+       old, the write lands and is answered, the walk runs, and the hint's
+       fill then lands as a valid line (10 rules).
+     - ``test_update_walk_over_filling_lines`` keeps another queue's reads
+       of the trained rows in flight across the walk, with a read latency
+       longer than the walk. A forward job after the completion record
+       reads new rows.
+   * - The walk takes only sectors that its range covers fully (partial
+       overlap)
+     - A hint fills the sector old, the row bag hits it, the write lands
+       and is answered, and the walk leaves the line (9 rules).
+     - ``test_update_unaligned_table`` trains a table whose base and end
+       are not multiples of 64, with its first and last sectors cached
+       before the UPDATE. A forward job after the completion record reads
+       new rows.
+   * - A failed row write leaves the table good
+     - The write is retired, the walk runs, a hint allocates and its read
+       is served old, its fill lands, and then the retired write lands (12
+       rules).
+     - ``test_update_write_retired_lands_late`` has a row write retired by
+       the watchdog land after the walk (with SLVERR and DECERR variants),
+       while another queue's forward job and PREFETCH run across it. The
+       table is marked bad before the completion record, and a later
+       UPDATE, forward job and PREFETCH on it are rejected.
+   * - The repair rewrites the descriptor before it invalidates
+     - The write ends in an error without landing, the walk runs, a hint
+       caches the old row, the completion record is written, software
+       rewrites the rows and then the descriptor (14 rules).
+     - In ``test_update_bad_table_repair`` a job that was running at the
+       mark caches old rows. The test then rewrites the rows, invalidates
+       the region and rewrites the descriptor, and a forward job reads the
+       repaired rows.
