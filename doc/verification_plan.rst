@@ -172,8 +172,8 @@ responses and control and output write errors (test_dropped_and_late_response,
 test_port_blocks_ar, test_generation_wrap,
 test_row_read_timeout_at_reset_limit, test_control_read_errors,
 test_control_late_response, test_completion_write_errors and
-test_output_write_timeout), and the delta tests of base faults, abort and
-queue reset.
+test_output_write_timeout), the delta tests of base faults, abort and
+queue reset, and the short-bag tests of faults, abort and queue reset.
 
 Top-level test cases
 --------------------
@@ -221,7 +221,10 @@ Jobs and results
        that is never answered (ROW_TIMEOUT at a 1,024-cycle limit), and bags
        take out-of-range indices and faulty rows at a rate of 15%. Read
        latency is 10 to 100 cycles, with random stalls of 10, 20 or 30% on
-       every channel by seed. The run fails if it leaves out a mode, a format,
+       every channel by seed. About one job in five is a job of 8 to 24
+       bags of mostly one index (some of two or three, a few empty and now
+       and then one of 40), drawn from a generator of its own so that the
+       other jobs keep their draws. The run fails if it draws none. The run fails if it leaves out a mode, a format,
        D = 4 or 512, or one of INDEX_OOR, INDEX_SKIPPED, ROW_SLVERR,
        ROW_DECERR and ROW_TIMEOUT, or if the log drops a record.
      - X1 to X5, X7, E1, E6, E7, E8, I1, I2
@@ -887,6 +890,95 @@ turned into delta jobs whose rows decode to the drawn indices modulo 2^32, in
 codes of the drawn width or wider where a step does not fit. The run fails
 unless delta jobs of all three code widths were drawn.
 
+Short bags
+~~~~~~~~~~
+
+These tests are in ``test_short_bags.py``. Their jobs have mostly
+one-index bags, so a window of 16 open bags holds few rows and the engine
+must bring in the indices of many bags per control latency. Control reads
+are answered after a fixed 200 cycles, and at random from 0 to 400 cycles in
+the second half of the shape tests. Every output, record and counter is
+compared with the model.
+
+The fault tests use a job of 24 short bags (one to three indices, a few
+empty), three bags of 40 and 24 more short bags, and place the fault at the
+first position of bag 0 (early), bag 12 (in a run of short bags), bag 24
+(the switch to long bags) and bag 27 (the switch back). The fault takes the
+first read of the array that starts at or after that position's beat. Every
+job that ends early must meet the bounds of the interface specification,
+section Early end of a job, with F the bag of the record's INDEX p, p the
+first position of the failed read in F, and p inside the failed read (or
+the beat that took the double error). A good job follows each fault in the
+same queue, and the resource probes must read idle at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_one_index_bags
+     - Jobs of 48 one-index bags in every pooling mode on an FP32 (D = 16)
+       and an INT8 (D = 40) table, int32 and int64, both destinations and a
+       random output format. Then single out-of-range indices under poison
+       and skip (a skipped one gives a +0 row), and four jobs of 64 bags at
+       random control latency.
+     - X1, X2, X3, E8
+     -
+   * - test_short_and_long_bags
+     - Bags of 1, 2, 3 and 40 indices in runs and shuffled, and empty bags
+       alone, in runs and next to bags of 40, each under sum and weighted
+       sum with int32 and int64, then mean and max of the shuffled shape at
+       random control latency.
+     - X1, X2, X8
+     -
+   * - test_short_bags_around_longest
+     - A bag of 65,535 indices between two runs of 20 short bags under max,
+       D = 4. About 526,000 cycles, set by the long bag.
+     - X1
+     -
+   * - test_short_delta_bags
+     - Delta jobs of 48 bags of mostly one code for 8-, 16- and 32-bit codes
+       with int32 and int64 offsets, a tenth of the bags empty and some of
+       two codes, then one job per code size with rows past LAST_ROW under
+       skip at random control latency.
+     -
+     -
+   * - test_short_bags_read_errors
+     - SLVERR and DECERR on an index read at each of the four places, and on
+       a weight read of a weighted job at both switches: CSR_READ and an
+       early end within the bounds.
+     - E6
+     -
+   * - test_short_bags_read_timeout
+     - An index read at each place, and a weight read in the run, answered
+       2,500 cycles after its address under a 1,000-cycle control watchdog:
+       CSR_TIMEOUT, an early end within the bounds, and one LATE_RESPONSE
+       each.
+     - E6, E7
+     -
+   * - test_short_bags_buffer_double_error
+     - Every index read (and weight read, in two weighted jobs) that starts
+       at or after a place's beat is held. Once the other reads have landed
+       a double error is armed in RAM 2 and the held reads are released
+       oldest first, so the first beat of the first one takes it: CSR_ECC,
+       INDEX in that beat, one ECC_DOUBLE count each. Fails: the engine
+       outputs up to 18 poisoned bags from the first open one where the
+       bound is 16 (``dv/known_issues.txt``).
+     - E6
+     -
+   * - test_short_bags_abort_and_reset
+     - ABORT once 40 bags of the first of two jobs of 600 short bags have
+       come out, and RESET once 40 bags of the first of three jobs of 400
+       have, at control latencies of 100 to 300 cycles with another queue
+       running. The first job must end ABORTED in its middle, the other
+       queue complete OK, the queue run again, and every resource probe read
+       idle.
+     - M2, I3
+     -
+
 Cache partitions
 ~~~~~~~~~~~~~~~~
 
@@ -1270,6 +1362,15 @@ Performance
      - About half hits at two lookups per cycle.
      -
      - R12
+   * - test_perf_short_bags (``test_short_bags.py``)
+     - FP32, D = 64, 2,000 bags of one index over 512 rows that a first job
+       of bags of 32 has cached, every control read answered after 200
+       cycles, FP32 output to memory. The measured job must read nothing,
+       and its output bytes over the cycles from its doorbell to its
+       completion must be at least 75% of 64 bytes per cycle. Fails (see
+       below).
+     -
+     -
 
 Both throughput targets are measured by ``make test``, which runs the top
 bench. In the run of ``make test`` on the tree with FP8 rows and delta-encoded
@@ -1297,6 +1398,12 @@ completion of a one-row bag) raised its round trip to 203. The data RAM
 misses T4 by two cycles, which is a known issue. The refetched sector is
 also not kept in the cache, so the next bag that reads it misses once
 more.
+
+The short-bag target was measured with ``make -C dv/tests/top
+COCOTB_TEST_FILTER=test_perf_short_bags`` on the tree before the index
+stream for consecutive short bags. It came to 27.3% (512,000 bytes in
+29,336 cycles) against 75%, with one control read for each bag, and is
+listed in ``dv/known_issues.txt``.
 
 ECC errors
 ~~~~~~~~~~
@@ -1831,7 +1938,8 @@ Items are numbered in the order of their section of the requirements.
      - row read error poisons the bag, control read error rejects the job
      - test_row_read_errors, test_random, test_control_read_errors,
        test_offsets_second_pass, test_offsets_read_error_with_bad_offsets,
-       test_control_late_response.
+       test_control_late_response, test_short_bags_read_errors,
+       test_short_bags_read_timeout, test_short_bags_buffer_double_error.
    * - E7
      - per-port watchdog, late responses dropped by generation
      - test_dropped_and_late_response, test_port_blocks_ar,
@@ -1839,7 +1947,8 @@ Items are numbered in the order of their section of the requirements.
        test_watchdog_window and test_dropped_then_lookup_and_late_on_reused_id,
        test_control_late_response, test_output_write_timeout,
        test_completion_write_errors, test_default_watchdog (the reset
-       limit) and test_answer_on_wrong_port
+       limit), test_answer_on_wrong_port and
+       test_short_bags_read_timeout
    * - E8
      - out-of-range index poisons or is skipped, per job
      - test_out_of_range, test_random, test_last_row_at_top, red
@@ -1856,7 +1965,7 @@ Items are numbered in the order of their section of the requirements.
    * - M2
      - pause, abort and reset of one queue leave the others alone
      - test_abort, test_pause_with_jobs_waiting, test_queue_reset,
-       test_doorbell_after_queue_reset
+       test_doorbell_after_queue_reset, test_short_bags_abort_and_reset
    * - T1
      - INT8 lanes busy at least 85%
      - test_perf_lane_occupancy, test_perf_lane_occupancy_fp8 (the same
@@ -1881,8 +1990,9 @@ Items are numbered in the order of their section of the requirements.
    * - I3
      - every ROB slot, MSHR and ID free after abort or timeout
      - test_resources_after_abort, and the resource probes at the end of
-       test_abort, test_queue_reset, test_random and the timeout and late
-       response tests (see `Benches`_), test_default_watchdog and
+       test_abort, test_queue_reset, test_random, the timeout and late
+       response tests and the short-bag tests of faults, abort and reset
+       (see `Benches`_), test_default_watchdog and
        test_index_beat_double_error (after the time-outs and after the early
        end). test_generation_wrap (MSHR indices used again), cache bench
        (every MSHR free at the end of a test).
