@@ -904,8 +904,10 @@ The fault tests use a job of 24 short bags (one to three indices, a few
 empty), three bags of 40 and 24 more short bags, and place the fault at the
 first position of bag 0 (early), bag 12 (in a run of short bags), bag 24
 (the switch to long bags) and bag 27 (the switch back). The fault takes the
-first read of the array that starts at or after that position's beat. Every
-job that ends early must meet the bounds of the interface specification,
+first read of the array that starts in that position's beat, or, where no
+read starts there, the first read that holds the position, in a second job
+after the first ran whole and matched the model. Every job that ends
+early must meet the bounds of the interface specification,
 section Early end of a job, with F the bag of the record's INDEX p, p the
 first position of the failed read in F, and p inside the failed read (or
 the beat that took the double error). A good job follows each fault in the
@@ -960,8 +962,8 @@ same queue, and the resource probes must read idle at the end.
      - E6, E7
      -
    * - test_short_bags_buffer_double_error
-     - Every index read (and weight read, in two weighted jobs) that starts
-       at or after a place's beat is held. Once the other reads have landed
+     - The index reads (and weight reads, in two weighted jobs) that the
+       fault takes at each place are held. Once the other reads have landed
        a double error is armed in RAM 2 and the held reads are released
        oldest first, so the first beat of the first one takes it: CSR_ECC,
        INDEX in that beat, one ECC_DOUBLE count each. Fails: the engine
@@ -970,10 +972,9 @@ same queue, and the resource probes must read idle at the end.
      - E6
      -
    * - test_short_bags_abort_and_reset
-     - ABORT once 40 bags of the first of two jobs of 600 short bags have
-       come out, and RESET once 40 bags of the first of three jobs of 400
-       have, at control latencies of 100 to 300 cycles with another queue
-       running. The first job must end ABORTED in its middle, the other
+     - ABORT, and then RESET, once 40 bags of a job of 1,000 short bags have
+       come out, with one or two jobs of 100 behind it, at control latencies
+       of 100 to 300 cycles with another queue running. The first job must end ABORTED in its middle, the other
        queue complete OK, the queue run again, and every resource probe read
        idle.
      - M2, I3

@@ -262,26 +262,39 @@ def one_code_bags(rng, count, code_w, empty=0.1, skip_rate=0.0):
 # Control read faults
 
 class StartsIn(Fault):
-    """A fault for reads that start in a byte range. The first one it takes is kept in taken."""
+    """A fault for reads that start in a byte range, or with overlap set for reads that overlap it.
+
+    The first read it takes is kept in taken.
+    """
 
     taken = None
+    overlap = False
 
     def matches(self, number, address, length):
-        if not self.start <= address < self.end:
-            return False
-        if self.taken is None:
+        if self.overlap:
+            hit = address < self.end and self.start < address + length
+        else:
+            hit = self.start <= address < self.end
+        if hit and self.taken is None:
             self.taken = (address, length)
-        return True
+        return hit
 
 
-def from_beat(base, element, position, count, **fault):
-    """A fault on the first read that starts at or after the beat of a position, up to the end of the array.
+def fault_at(base, element, position, overlap=False, **fault):
+    """A fault on a read of an array at a position.
 
-    A read that starts before the beat and holds the position was made for
-    an earlier bag, so it is left alone.
+    Without overlap it takes the first read that starts in the position's
+    beat. Where each bag has reads of its own, that is the first read made
+    for the position's bag, since a read that starts earlier and holds the
+    position was made for an earlier bag. Where reads carry many bags, none
+    may start there, and with overlap the fault takes the first read that
+    holds the position.
     """
     start = base + element * position
-    return StartsIn(start - start % 32, base + element * count, **fault)
+    beat = start - start % 32
+    fault = StartsIn(start, start + element, **fault) if overlap else StartsIn(beat, beat + 32, **fault)
+    fault.overlap = overlap
+    return fault
 
 
 CTRL_WATCHDOG = 1000
@@ -295,24 +308,29 @@ async def read_fault_case(env, queue, tags, point, idx64, array, **fault):
     with p the first position of the failed read in the bag it names.
     """
     rng = env.rng
-    bags = fault_bags(rng)
     weighted = array == "weights"
-    desc = env.make_job(0, bags, next(tags), pool=Pool.WSUM if weighted else Pool.SUM, idx64=idx64, dest=queue,
-                        weights=True if weighted else None)
     element = 8 if idx64 and not weighted else 4
-    base = getattr(desc, array)
-    offsets = offsets_of(bags)
-    position = offsets[POINTS[point]]
-    failing = from_beat(base, element, position, offsets[-1], **fault)
-    env.ctrl_faults.append(failing)
     reason = Reason.CSR_TIMEOUT if fault.get("delay") else Reason.CSR_READ
-    early = EarlyEnd(Status.REJECTED, reason, "bag")
-    job = await env.submit(queue, desc, early=early)
-    await env.submit(queue, env.make_job(0, bags_of(rng, short_lengths(rng, 8)), next(tags), dest=queue))
-    await env.wait_jobs()
-    if failing.taken is None:
+    for overlap in (False, True):
+        bags = fault_bags(rng)
+        desc = env.make_job(0, bags, next(tags), pool=Pool.WSUM if weighted else Pool.SUM, idx64=idx64,
+                            dest=queue, weights=True if weighted else None)
+        base = getattr(desc, array)
+        offsets = offsets_of(bags)
+        position = offsets[POINTS[point]]
+        failing = fault_at(base, element, position, overlap, **fault)
+        env.ctrl_faults.append(failing)
+        early = EarlyEnd(Status.REJECTED, reason, "bag")
+        job = await env.submit(queue, desc, early=early)
+        await env.submit(queue, env.make_job(0, bags_of(rng, short_lengths(rng, 8)), next(tags), dest=queue))
+        await env.wait_jobs()
+        if failing.taken is not None:
+            break
+        # The job ran whole, as the model gives it
         env.ctrl_faults.clear()
-        env.fail(f"{point}: no control read of the {array} started at or after the beat of position {position}")
+        env.dut._log.info(f"{point}: no read of the {array} started in the beat of position {position}, so the "
+                          f"fault goes on the first read that holds it")
+        await env.check()
     address, length = failing.taken
     first, count = (address - base) // element, length // element
     early.first_position = first
@@ -372,25 +390,34 @@ async def test_short_bags_read_timeout(dut):
 # Buffer double errors
 
 async def double_error_case(env, queue, tags, point, idx64, weighted, doubles):
-    """Hold every index (and weight) read from the beat of a point's first position on, arm a double error in
-    RAM 2 once all other reads have landed, and release them oldest first, so the first beat of the first held
-    read takes the error."""
+    """Hold the index (and weight) reads of a point's first position, arm a double error in RAM 2 once all
+    other reads have landed, and release them oldest first, so the first beat of the first held read takes
+    the error."""
     rng = env.rng
-    bags = fault_bags(rng)
-    desc = env.make_job(0, bags, next(tags), pool=Pool.WSUM if weighted else Pool.SUM, idx64=idx64, dest=queue,
-                        weights=True if weighted else None)
-    position = offsets_of(bags)[POINTS[point]]
-    arrays = {"indices": (desc.indices, 8 if idx64 else 4)}
-    if weighted:
-        arrays["weights"] = (desc.weights, 4)
-    count = offsets_of(bags)[-1]
-    for base, element in arrays.values():
-        env.ctrl_faults.append(from_beat(base, element, position, count, hold=True, uses=1000))
-    early = EarlyEnd(Status.REJECTED, Reason.CSR_ECC, "bag")
-    held_before = len(env.ctrl_delayed)
-    job = await env.submit(queue, desc, early=early)
     responder = env.ctrl_read.responder
-    await wait_until(env, lambda: len(env.ctrl_delayed) > held_before, 10_000, f"the first held read at {point}")
+    for overlap in (False, True):
+        bags = fault_bags(rng)
+        desc = env.make_job(0, bags, next(tags), pool=Pool.WSUM if weighted else Pool.SUM, idx64=idx64,
+                            dest=queue, weights=True if weighted else None)
+        position = offsets_of(bags)[POINTS[point]]
+        arrays = {"indices": (desc.indices, 8 if idx64 else 4)}
+        if weighted:
+            arrays["weights"] = (desc.weights, 4)
+        count = offsets_of(bags)[-1]
+        for base, element in arrays.values():
+            env.ctrl_faults.append(fault_at(base, element, position, overlap, hold=True, uses=1000))
+        early = EarlyEnd(Status.REJECTED, Reason.CSR_ECC, "bag")
+        held_before = len(env.ctrl_delayed)
+        job = await env.submit(queue, desc, early=early)
+        await wait_until(env, lambda: len(env.ctrl_delayed) > held_before or job.record is not None, 10_000,
+                         f"the first held read at {point}")
+        if len(env.ctrl_delayed) > held_before:
+            break
+        # The job ran whole, as the model gives it
+        env.ctrl_faults.clear()
+        env.dut._log.info(f"{point}: no read started in the beat of position {position}, so the reads that hold "
+                          f"it are held")
+        await env.check()
     await wait_until(env, lambda: responder.waiting == len(responder.held) and env.ctrl_read.r_channel.idle(),
                      5_000, "the reads before it answered")
     await ClockCycles(env.dut.clk, 20)
@@ -416,10 +443,10 @@ async def double_error_case(env, queue, tags, point, idx64, weighted, doubles):
     await env.submit(queue, env.make_job(0, bags_of(rng, short_lengths(rng, 8)), next(tags), dest=queue))
     await env.wait_jobs()
     offsets = offsets_of(bags)
-    poisoned = job.record.bags_out - job.record.bags_poisoned
+    clean = job.record.bags_out - job.record.bags_poisoned
     env.dut._log.info(f"{what}: record {Reason(job.record.reason).name} INDEX {job.record.index}, "
                       f"{job.record.bags_out} bags out, {job.record.bags_poisoned} poisoned; offsets from bag "
-                      f"{poisoned}: {offsets[poisoned:job.record.bags_out + 1]}")
+                      f"{clean}: {offsets[clean:job.record.bags_out + 1]}")
     check_in_read(env, job, early.first_position, 32 // element, what)
     env.expected_ecc[Ram.CSRBUF] = (0, doubles, doubles)
 
@@ -452,6 +479,8 @@ async def test_short_bags_buffer_double_error(dut):
 
 # Abort and queue reset
 
+LONG_JOB = 1000
+
 async def wait_packets(env, queue, count, limit=20_000):
     """Wait until count stream packets of the queue have arrived since the last check."""
     await wait_until(env, lambda: len(env.scoreboard.packets[queue]) >= count, limit,
@@ -468,10 +497,11 @@ async def test_short_bags_abort_and_reset(dut):
     tags = tag_counter(0x7900)
     rng = env.rng
 
-    # Abort once 40 bags of the first of two long jobs have come out
+    # Abort once 40 bags of a long job have come out, with a short job behind it. The long job has more bags
+    # than the gather buffer has slots, so it cannot have issued all its rows by then.
     jobs = []
-    for _ in range(2):
-        desc = env.make_job(0, bags_of(rng, short_lengths(rng, 600)), next(tags), dest=1)
+    for count in (LONG_JOB, 100):
+        desc = env.make_job(0, bags_of(rng, short_lengths(rng, count)), next(tags), dest=1)
         jobs.append(await env.submit(0, desc, early=(Status.ABORTED, Reason.ABORTED)))
     other = await env.submit(1, env.make_job(0, bags_of(rng, short_lengths(rng, 200)), next(tags)))
     await wait_packets(env, 0, 40)
@@ -484,9 +514,9 @@ async def test_short_bags_abort_and_reset(dut):
     else:
         env.fail("queue 0 never read PAUSED after the abort")
     record = jobs[0].record
-    dut._log.info(f"abort: first job {Status(record.status).name} with {record.bags_out} of 600 bags out, "
+    dut._log.info(f"abort: first job {Status(record.status).name} with {record.bags_out} of {LONG_JOB} bags out, "
                   f"{record.bags_poisoned} poisoned")
-    if record.status != Status.ABORTED or not 0 < record.bags_out < 600:
+    if record.status != Status.ABORTED or not 0 < record.bags_out < LONG_JOB:
         env.fail(f"the abort did not end the first job in its middle: status {record.status}, "
                  f"{record.bags_out} bags out")
     await env.consume_records()
@@ -497,10 +527,10 @@ async def test_short_bags_abort_and_reset(dut):
         env.fail("the other queue's job was disturbed by the abort")
     await check_idle_resources(env)
 
-    # Reset queue 0 once 40 bags of the first of three jobs have come out, with queue 1 running
+    # Reset queue 0 once 40 bags of a long job have come out, with two short jobs behind it and queue 1 running
     jobs = []
-    for _ in range(3):
-        desc = env.make_job(0, bags_of(rng, short_lengths(rng, 400)), next(tags), dest=1, idx64=1)
+    for count in (LONG_JOB, 100, 100):
+        desc = env.make_job(0, bags_of(rng, short_lengths(rng, count)), next(tags), dest=1, idx64=1)
         jobs.append(await env.submit(0, desc, early=(Status.ABORTED, Reason.ABORTED)))
     other = await env.submit(1, env.make_job(0, bags_of(rng, short_lengths(rng, 200)), next(tags)))
     await wait_packets(env, 0, 40)
@@ -517,9 +547,9 @@ async def test_short_bags_abort_and_reset(dut):
         if value:
             env.fail(f"queue 0 {name} reads {value} after its reset")
     record = jobs[0].record
-    if record is None or record.status != Status.ABORTED or not 0 < record.bags_out < 400:
+    if record is None or record.status != Status.ABORTED or not 0 < record.bags_out < LONG_JOB:
         env.fail(f"the reset did not end the first job in its middle: {record}")
-    dut._log.info(f"reset: first job ABORTED with {record.bags_out} of 400 bags out, "
+    dut._log.info(f"reset: first job ABORTED with {record.bags_out} of {LONG_JOB} bags out, "
                   f"{sum(job.record is not None for job in jobs)} of 3 jobs with records")
     env.scoreboard.drop_waiting(0)
     env.queues[0].update(tail=0, consumed=0)
