@@ -895,7 +895,8 @@ Short bags
 
 These tests are in ``test_short_bags.py``. Their jobs have mostly
 one-index bags, so a window of 16 open bags holds few rows and the engine
-must bring in the indices of many bags per control latency. Control reads
+must bring in the indices of many bags per control latency (interface
+specification, section Short bags). Control reads
 are answered after a fixed 200 cycles, and at random from 0 to 400 cycles in
 the second half of the shape tests. Every output, record and counter is
 compared with the model.
@@ -949,9 +950,13 @@ same queue, and the resource probes must read idle at the end.
      -
      -
    * - test_short_bags_read_errors
-     - SLVERR and DECERR on an index read at each of the four places, and on
-       a weight read of a weighted job at both switches: CSR_READ and an
-       early end within the bounds.
+     - SLVERR and DECERR on an index read at each of the four places, on a
+       weight read of a weighted job at both switches, and from the second
+       beat of an index read of two or more beats within the first run:
+       CSR_READ and an early end within the bounds. For the later beat,
+       INDEX may be the read's first position in its bag (a read made for
+       one bag) or the first position of its failed beats (a stream read of
+       short bags), since the ports do not show which kind of read it was.
      - E6
      -
    * - test_short_bags_read_timeout

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 from cocotb.utils import get_sim_time
 
-from nh_model import EarlyEnd, Fmt, OutFmt, Pool, Ram, Reason, Status
+from nh_model import EarlyEnd, Fmt, OutFmt, Pool, Ram, Reason, Status, bag_of_position
 from nhtb import perf, regs
 from nhtb.common import tag_counter, wait_until
 from nhtb.ctrl import Fault
@@ -344,9 +344,64 @@ async def read_fault_case(env, queue, tags, point, idx64, array, **fault):
     return job
 
 
+class LaterBeat(StartsIn):
+    """A fault from the second beat on, for the first read of two or more beats that lies in the beats of a range."""
+
+    def matches(self, number, address, length):
+        first = self.start - self.start % 32
+        hit = length >= 64 and first <= address and address + length <= -(-self.end // 32) * 32
+        if hit and self.taken is None:
+            self.taken = (address, length)
+        return hit
+
+
+async def later_beat_case(env, queue, tags, response, attempts=3):
+    """An index read of the first run of short bags answered OKAY on its first beat and with an error after it.
+
+    A read made for one bag gives p its first position in the bag, and a
+    stream read of short bags the first position of its failed beats in the
+    bag that first takes one of them, so either is accepted. Where no read
+    of two beats holds a position of the run, the job runs whole and is
+    drawn again.
+    """
+    rng = env.rng
+    for _ in range(attempts):
+        bags = fault_bags(rng)
+        desc = env.make_job(0, bags, next(tags), idx64=1, dest=queue)
+        offsets = offsets_of(bags)
+        failing = LaterBeat(desc.indices + 8 * offsets[1], desc.indices + 8 * offsets[SHORT_RUN], response=response,
+                            from_beat=1, beat_gap=40)
+        env.ctrl_faults.append(failing)
+        early = EarlyEnd(Status.REJECTED, Reason.CSR_READ, "bag")
+        job = await env.submit(queue, desc, early=early)
+        await env.submit(queue, env.make_job(0, bags_of(rng, short_lengths(rng, 8)), next(tags), dest=queue))
+        await env.wait_jobs()
+        if failing.taken is not None:
+            break
+        env.ctrl_faults.clear()
+        env.dut._log.info("no index read of two beats held a position of the first run, so the job ran whole")
+        await env.check()
+    else:
+        env.fail(f"no index read of two beats held a position of the first run in {attempts} jobs")
+    address, length = failing.taken
+    first, count = (address - desc.indices) // 8, length // 8
+    index = job.record.index
+    bag = bag_of_position(offsets, index)
+    allowed = {max(first, offsets[bag]), max(first + 4, offsets[bag])} if bag is not None else set()
+    what = f"{response} from the second beat of the read of positions {first} to {first + count - 1}"
+    env.dut._log.info(f"{what}: record {Reason(job.record.reason).name} INDEX {index} (bag {bag}), "
+                      f"{job.record.bags_out} bags out, {job.record.bags_poisoned} poisoned")
+    if job.record.status != Status.REJECTED:
+        env.fail(f"{what}: the job completed with status {job.record.status}, not REJECTED")
+    if index not in allowed or not first <= index < first + count:
+        env.fail(f"{what}: record INDEX {index} is neither the read's first position in bag {bag} nor that of its "
+                 f"failed beats")
+
+
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_short_bags_read_errors(dut):
-    """SLVERR and DECERR on an index or weight read early, in a run of short bags and at each switch of length."""
+    """SLVERR and DECERR on an index or weight read early, in a run of short bags and at each switch of length, and
+    from the second beat of a read."""
     env = await short_env(dut, seed=76, max_cycles=150_000, queues=2)
     cost = RunCost(env, "test_short_bags_read_errors")
     await env.write_table(0, env.new_table(TABLE_ROWS, 16, Fmt.FP32))
@@ -359,6 +414,10 @@ async def test_short_bags_read_errors(dut):
     # Weight reads at the two switches
     for number, point in enumerate(("to long", "back to short")):
         await read_fault_case(env, number, tags, point, number, "weights", response=("slverr", "decerr")[number])
+        await env.check()
+    # A later beat of a read fails, after the first beat was answered
+    for queue, response in enumerate(("slverr", "decerr")):
+        await later_beat_case(env, queue, tags, response)
         await env.check()
     await env.finish()
     await check_idle_resources(env)
