@@ -334,7 +334,8 @@ async def run_seed(dut, seed, backpressure):
     dut._log.info(f"seed {seed}: CACHE_WAYS {[hex(w) for w in ways]}, hits and misses "
                   f"{[env.cache_seen[queue] for queue in range(8)]}")
     dut._log.info(f"seed {seed}: {prefetches} PREFETCH commands with {prefetch_skips} rows skipped")
-    dut._log.info(f"seed {seed}: {jobs} jobs ({deltas} delta, {maker.shorts} of short bags), {len(env.hbm.log)} row reads (slowest answer "
+    dut._log.info(f"seed {seed}: {jobs} jobs ({deltas} delta, {maker.shorts} of short bags), {len(env.hbm.log)} row "
+                  f"reads (slowest answer "
                   f"{slowest} cycles), {env.cycle} cycles, events "
                   + ", ".join(f"{reason.name} {counts[reason]}" for reason in Reason if counts[reason]))
     wanted = {"pool": 4, "fmt": len(kinds), "out_fmt": 3, "dest": 2, "idx64": 2, "skip": 2, "has_weights": 2}
