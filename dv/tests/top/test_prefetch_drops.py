@@ -9,17 +9,14 @@ from nhtb.common import tag_counter, wait_until
 from nhtb.ctrl import Fault
 from nhtb.env import Env
 from nhtb.hbm import DECERR
-from nhtb.prefetch import Hints, make_prefetch, read_pf_counters, reads_in, region_sectors, wait_pf_idle
+from nhtb.prefetch import (HINT_DIM, SET_SPAN, Hints, hint_table, list_read, make_prefetch, read_pf_counters, reads_in,
+                           region_sectors, row_sectors, wait_pf_idle)
 from nhtb.resources import check_idle_resources
 
 NUM_MSHRS = 256
 # MSHRs that hints leave to demand
 RESERVE = 64
 SECTOR = 64
-# Byte addresses this far apart share a set (512 sets of 64-byte sectors)
-SET_SPAN = 512 * SECTOR
-# Hinted tables are FP32 rows of D = 16 on sector boundaries, so every row is one sector
-HINT_DIM = 16
 # Latest AR handshake of a dropped command's read after the write response that dropped it. The Drops
 # subsection lets lookups already in a bank allocate up to 8 cycles after they entered, and the read
 # then needs its way to AR, which we allow another 8 cycles with both ports always ready.
@@ -27,29 +24,6 @@ DROP_BOUND = 16
 PROBE = 7
 # Control watchdog of the tests that lose a list read
 CTRL_LIMIT = 8000
-
-
-async def hint_table(env, number, rows, base=None):
-    """Commit an FP32 table of one-sector rows; returns its descriptor."""
-    if base is None:
-        base = env.alloc(rows * SECTOR, SET_SPAN)
-    table = env.new_table(rows, HINT_DIM, Fmt.FP32, stride=SECTOR, base=base)
-    await env.write_table(number, table)
-    return table
-
-
-def row_sectors(table, rows):
-    return {table.row_address(row) // SECTOR for row in rows}
-
-
-def list_read(env, desc, position):
-    """(first position, address, beats) of the first list read of desc that holds this list position."""
-    size = desc.elem_bytes
-    target = desc.indices + size * position
-    for _, _, address, beats in env.ctrl_reads:
-        if address <= target < address + 32 * beats:
-            return max(0, (address - desc.indices) // size), address, beats
-    env.fail(f"no control read held list position {position} of the command with tag {desc.tag:#x}")
 
 
 async def wait_record(env, job, max_cycles):

@@ -2,12 +2,16 @@
 
 from dataclasses import dataclass
 
-from nh_model import JobDesc, Opcode
+from nh_model import Fmt, JobDesc, Opcode
 
 from . import regs
 
 PF_NAMES = ("rows", "skipped", "rows_dropped", "present", "fetched", "dropped")
 SECTOR = 64
+# Byte addresses this far apart share a set (512 sets of 64-byte sectors)
+SET_SPAN = 512 * SECTOR
+# Hinted tables of hint_table are FP32 rows of D = 16 on sector boundaries, so every row is one sector
+HINT_DIM = 16
 PF_IDLE_CYCLES = 20_000
 COUNTER_MASK = 0xFFFF_FFFF
 
@@ -17,6 +21,30 @@ def region_sectors(table):
     first = table.base // SECTOR
     last = (table.row_address(table.last_row) + table.row_size - 1) // SECTOR
     return set(range(first, last + 1))
+
+
+async def hint_table(env, number, rows, base=None):
+    """Commit an FP32 table of one-sector rows; returns its descriptor."""
+    if base is None:
+        base = env.alloc(rows * SECTOR, SET_SPAN)
+    table = env.new_table(rows, HINT_DIM, Fmt.FP32, stride=SECTOR, base=base)
+    await env.write_table(number, table)
+    return table
+
+
+def row_sectors(table, rows):
+    """Sectors of one-sector rows."""
+    return {table.row_address(row) // SECTOR for row in rows}
+
+
+def list_read(env, desc, position):
+    """(first position, address, beats) of the first list read of desc that holds this list position."""
+    size = desc.elem_bytes
+    target = desc.indices + size * position
+    for _, _, address, beats in env.ctrl_reads:
+        if address <= target < address + 32 * beats:
+            return max(0, (address - desc.indices) // size), address, beats
+    env.fail(f"no control read held list position {position} of the command with tag {desc.tag:#x}")
 
 
 def reads_in(env, sectors, first=0):
