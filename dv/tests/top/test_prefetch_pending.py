@@ -19,12 +19,12 @@ OUT_OF_RANGE = (TABLE_ROWS, TABLE_ROWS + 77, -1, -(1 << 31))
 # Few hint reads are outstanding at this latency, so no hint lookup meets the MSHR reserve
 LATENCY = (20, 60)
 # The running command's list read that holds this position is held until the test releases it. A list
-# read holds at most 128 int32 rows, so the rows before that read are never none.
+# read holds at most 128 int32 rows, so some rows always come before the held one.
 RUNNING_ROWS = 200
 RUNNING_HOLD = 160
 # A command that has more behind it gets its first row's read answered this late, so that it is still
 # running when the counters are read
-ROW_HOLD = 1000
+ROW_HOLD = 500
 # Held reads stay well inside this control watchdog
 CTRL_LIMIT = 20_000
 HANDOFF_CYCLES = 2000
@@ -34,7 +34,7 @@ SETTLE = 32
 RUNNING = 0
 
 
-@dataclass
+@dataclass(eq=False)
 class Command:
     name: str
     queue: int
