@@ -1220,6 +1220,73 @@ always ready.
      -
      - P4
 
+Commands of several queues waiting behind a running one are tested in
+``test_prefetch_pending.py``. Queue 0's command of 200 rows, four of them
+out of range, is held on the list read that holds position 160. It looks up
+the rows of the reads before that one and cannot finish until the test
+releases the read. The other commands are rung one at a time, each once the
+completion record of the one before has arrived, so the hand-off order is
+the one the test chose. Each command names rows of its own on one-sector
+hint tables and has its own count of rows and of skipped rows, so a command
+run out of turn, merged with another or lost changes the counts. A command
+with another behind it gets its first row answered 500 cycles late, so
+that it is still running when the test looks. Row reads take 20 to 60
+cycles, so no hint lookup meets the MSHR reserve and every lookup must
+fetch.
+
+At each step the read ports must show one read of every row of the
+finished commands and of the running one (for queue 0's, of the rows before
+the held read), and none of a waiting or dropped command. PF_ROWS,
+PF_SKIPPED and PF_FETCHED must have grown by exactly those rows, skips and
+reads, PF_ROWS_DROPPED by the COUNT of every dropped command, and
+PF_PRESENT and PF_DROPPED must stay zero. The first read of each command
+must come after the last answer to the command before it. At the end a job
+in each command's queue on 12 of its rows must read none of them, or each of
+them once for a dropped command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_prefetch_pending_in_hand_off_order
+     - B (24 rows, one skipped, queue 5), C (40 rows, queue 2), D (56 rows,
+       three skipped, queue 7) and E (16 rows, two skipped, queue 3) are
+       handed off in that order behind queue 0's command. A job behind C in
+       queue 2 must complete while queue 0's list read is still held, and
+       each command's completion must come before its first row read. Once
+       the read is released, B, C, D and E must run one at a time in that
+       order.
+     -
+     -
+   * - test_prefetch_pending_replaced
+     - Behind queue 0's command, queue 6 hands off P1 (30 rows, two
+       skipped), queue 1 hands off Q (36 rows), queue 6 hands off P2 (20
+       rows), which replaces P1, and queue 4 hands off S (12 rows).
+       PF_ROWS_DROPPED must grow by P1's 32 rows before queue 0's read is
+       released, and P1 must read none of its rows and write no record. Q,
+       P2 and S must then run in that order, so P2 waits behind Q.
+     -
+     - P1
+   * - test_prefetch_pending_one_dropped (ways, commit, abort, reset)
+     - Queues 5, 2 and 7 hand off B, C and D behind queue 0's command, C on
+       a table of its own. Queue 2's CACHE_WAYS is then written, C's table
+       committed at a new base, or queue 2 aborted or reset. Exactly C's 46
+       rows must be dropped, B and D must run whole in order, and the job of
+       queue 2 must read C's rows (in the new region after the commit).
+     -
+     - P5
+
+Run alone through ``make -C dv/tests/top`` with ``COCOTB_TEST_FILTER``,
+test_prefetch_pending_in_hand_off_order simulates 4,763 cycles,
+test_prefetch_pending_replaced 3,881 and each of the four cases of
+test_prefetch_pending_one_dropped about 3,170. On the loaded 8-core machine
+they took 4.2, 3.8 and 6.4 s of CPU time (user and system time of the make,
+the four cases together in one process).
+
 Performance
 ~~~~~~~~~~~
 
@@ -2338,14 +2405,17 @@ Not verified yet
   the bounded depths given in Formal proofs, section Prefetch unit, and in
   the pf bench, and that a running command finishes under fair inputs has no
   proof.
-* No top test has PREFETCH commands of several queues pending at once, or
-  replaces a command that is still pending behind a running one. Two mutant
-  rows of nh_pf's hand-off order and pending drops (M45, M46) pass every top
-  test named for them and are caught only by the pf bench. The top tests of
-  P5 check the bound on reads of a dropped command with an allowance of 8
-  cycles from MSHR to AR of their own, beside the 8 cycles the specification
-  gives to lookups already in a bank, and no test drops a command that was
-  dispatched between a register write and its response.
+* The mutant rows of nh_pf's pending drops and hand-off order (M45, M46)
+  name the pf bench only, because a row names one bench. The top tests of
+  pending commands kill both (Mutation test, section Results), but ``make
+  mutants`` does not run them against these rows. The top tests of P5 check
+  the bound on reads of a dropped command with an allowance of 8 cycles from
+  MSHR to AR of their own, beside the 8 cycles the specification gives to
+  lookups already in a bank, and no test drops a command that was
+  dispatched between a register write and its response. The tests of pending
+  commands ring one command at a time and wait for its completion record,
+  so two hand-offs a few cycles apart, or a hand-off in the cycle in which
+  the unit starts or finishes a command, are not aimed at.
 * The formal proof of the nh_csr window is bounded at 10 cycles from reset,
   and the line, replay and ID checks of nh_mshr at 9, at small sizes. Neither
   depth reaches every state (for example a ring that wraps or an MSHR used
