@@ -1,4 +1,4 @@
-// Register block: AXI4-Lite slave, queue rings, table descriptors, error log
+// Register block: AXI4-Lite slave, global registers and the counter blocks
 //
 // Write address and data are taken independently and the write happens once
 // both are held and the response channel is free. A read is registered: the
@@ -6,7 +6,8 @@
 // next. A table commit holds the write response until the descriptor is in its
 // RAM, and a read of the error-log head waits until the head record is loaded.
 // A CACHE_WAYS write and a table commit each raise a pulse for nh_pf in the
-// first cycle in which a dispatch reads the new value.
+// first cycle in which a dispatch reads the new value. The queue registers
+// live in nh_regs_queue.
 module nh_regs
   import nh_pkg::*;
 (
@@ -108,24 +109,6 @@ module nh_regs
   localparam int PF_COUNTERS = 6;
   localparam logic [15:0] REG_QUEUE = 16'h1000;
 
-  // Queue register offsets within a queue's 64 bytes
-  localparam logic [5:0] Q_RING_BASE_LO = 6'h00;
-  localparam logic [5:0] Q_RING_BASE_HI = 6'h04;
-  localparam logic [5:0] Q_RING_SIZE = 6'h08;
-  localparam logic [5:0] Q_RING_TAIL = 6'h0C;
-  localparam logic [5:0] Q_RING_HEAD = 6'h10;
-  localparam logic [5:0] Q_CPL_BASE_LO = 6'h14;
-  localparam logic [5:0] Q_CPL_BASE_HI = 6'h18;
-  localparam logic [5:0] Q_CPL_SIZE = 6'h1C;
-  localparam logic [5:0] Q_CPL_HEAD = 6'h20;
-  localparam logic [5:0] Q_CPL_TAIL = 6'h24;
-  localparam logic [5:0] Q_WEIGHT = 6'h28;
-  localparam logic [5:0] Q_QCTRL = 6'h2C;
-  localparam logic [5:0] Q_QSTATUS = 6'h30;
-  localparam logic [5:0] Q_IRQ_EN = 6'h34;
-  localparam logic [5:0] Q_IRQ_STATUS = 6'h38;
-  localparam logic [5:0] Q_CACHE_WAYS = 6'h3C;
-
   localparam logic [31:0] ID_VALUE = 32'h4E48_534C;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
 
@@ -160,24 +143,6 @@ module nh_regs
   table_desc_t staged_r;
   logic [TABLE_W-1:0] commit_table_r;
   logic commit_ok_r;
-
-  // Queue registers
-  logic [NUM_QUEUES-1:0][ADDR_W-1:0] ring_base_r;
-  logic [NUM_QUEUES-1:0][RING_SIZE_W-1:0] ring_size_r;
-  logic [NUM_QUEUES-1:0][RING_PTR_W-1:0] ring_tail_r;
-  logic [NUM_QUEUES-1:0][ADDR_W-1:0] cpl_base_r;
-  logic [NUM_QUEUES-1:0][RING_SIZE_W-1:0] cpl_size_r;
-  logic [NUM_QUEUES-1:0][RING_PTR_W-1:0] cpl_head_r;
-  logic [NUM_QUEUES-1:0][WRR_WEIGHT_W-1:0] weight_r;
-  logic [NUM_QUEUES-1:0] enable_r;
-  logic [NUM_QUEUES-1:0] pause_r;
-  logic [NUM_QUEUES-1:0] irq_en_r;
-  logic [NUM_QUEUES-1:0] irq_status_r;
-  logic [NUM_QUEUES-1:0] abort_r;
-  logic [NUM_QUEUES-1:0] reset_r;
-  logic [NUM_QUEUES-1:0] resetting_prev_r;
-  logic [NUM_QUEUES-1:0][CACHE_WAYS-1:0] cache_ways_r;
-  logic [NUM_QUEUES-1:0] ways_write_r;
 
   // Sub-blocks
   logic commit_start;
@@ -220,6 +185,18 @@ module nh_regs
   logic [QUEUE_W-1:0] wq;
   logic [5:0] wq_offset;
   logic write_ok;
+  logic queue_write;
+  logic wq_write_hit;
+
+  // Decoded read
+  logic [15:0] raddr;
+  logic rq_hit;
+  logic [QUEUE_W-1:0] rq;
+  logic [5:0] rq_offset;
+  logic read_head;
+  logic [31:0] ecc_read;
+  logic queue_read_hit;
+  logic [31:0] queue_read_value;
 
   function automatic logic [WDOG_W-1:0] wdog_clamp(input logic [WDOG_W-1:0] limit);
     wdog_clamp = (limit < WDOG_W'(WDOG_MIN)) ? WDOG_W'(WDOG_MIN) : limit;
@@ -241,7 +218,7 @@ module nh_regs
     if (w_strb_r != 4'hF) begin
       write_ok = 1'b0;
     end else if (wq_hit) begin
-      write_ok = (wq_offset <= Q_CACHE_WAYS);
+      write_ok = wq_write_hit;
     end else begin
       unique case (waddr) inside
         REG_ID, REG_VERSION, REG_STATUS, REG_WDOG_CTRL, REG_WDOG_RD0, REG_WDOG_RD1, REG_WDOG_OUT,
@@ -356,94 +333,28 @@ module nh_regs
   assign inject_used = |(inject_done_all & inject_arm);
 
   // Queue registers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ring_base_r <= '0;
-      ring_size_r <= '0;
-      ring_tail_r <= '0;
-      cpl_base_r <= '0;
-      cpl_size_r <= '0;
-      cpl_head_r <= '0;
-      weight_r <= {NUM_QUEUES{WRR_WEIGHT_W'(1)}};
-      enable_r <= '0;
-      pause_r <= '0;
-      irq_en_r <= '0;
-      irq_status_r <= '0;
-      abort_r <= '0;
-      reset_r <= '0;
-      resetting_prev_r <= '0;
-      cache_ways_r <= {NUM_QUEUES{CACHE_WAYS'('1)}};
-      ways_write_r <= '0;
-    end else begin
-      abort_r <= '0;
-      reset_r <= '0;
-      ways_write_r <= '0;
-      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-        resetting_prev_r[queue] <= i_queue_status[queue].resetting;
-        if (i_cpl_event[queue]) begin
-          irq_status_r[queue] <= 1'b1;
-        end
-        // The engine clears its own counts when a queue reset ends; these are ours
-        if (resetting_prev_r[queue] && !i_queue_status[queue].resetting) begin
-          ring_tail_r[queue] <= '0;
-          cpl_head_r[queue] <= '0;
-          pause_r[queue] <= 1'b0;
-          irq_status_r[queue] <= 1'b0;
-        end
-      end
-      if (write_fire && write_ok && wq_hit) begin
-        unique case (wq_offset)
-          Q_RING_BASE_LO: ring_base_r[wq][31:6] <= wdata[31:6];
-          Q_RING_BASE_HI: ring_base_r[wq][47:32] <= wdata[15:0];
-          Q_RING_SIZE: ring_size_r[wq] <= wdata[RING_SIZE_W-1:0];
-          Q_RING_TAIL: ring_tail_r[wq] <= wdata[RING_PTR_W-1:0];
-          Q_CPL_BASE_LO: cpl_base_r[wq][31:5] <= wdata[31:5];
-          Q_CPL_BASE_HI: cpl_base_r[wq][47:32] <= wdata[15:0];
-          Q_CPL_SIZE: cpl_size_r[wq] <= wdata[RING_SIZE_W-1:0];
-          Q_CPL_HEAD: cpl_head_r[wq] <= wdata[RING_PTR_W-1:0];
-          Q_WEIGHT: weight_r[wq] <= wdata[WRR_WEIGHT_W-1:0];
-          Q_QCTRL: begin
-            enable_r[wq] <= wdata[0];
-            pause_r[wq]  <= wdata[1] || wdata[2] || wdata[3];
-            abort_r[wq]  <= wdata[2] || wdata[3];
-            reset_r[wq]  <= wdata[3];
-          end
-          Q_IRQ_EN: irq_en_r[wq] <= wdata[0];
-          Q_CACHE_WAYS: begin
-            cache_ways_r[wq] <= wdata[CACHE_WAYS-1:0];
-            ways_write_r[wq] <= 1'b1;
-          end
-          Q_IRQ_STATUS: begin
-            if (wdata[0] && !i_cpl_event[wq]) begin
-              irq_status_r[wq] <= 1'b0;
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
+  assign queue_write = write_fire && write_ok && wq_hit;
 
-  always_comb begin
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      o_queue_cfg[queue].ring_base = ring_base_r[queue];
-      o_queue_cfg[queue].ring_size_log2 = ring_size_r[queue];
-      o_queue_cfg[queue].ring_tail = ring_tail_r[queue];
-      o_queue_cfg[queue].cpl_base = cpl_base_r[queue];
-      o_queue_cfg[queue].cpl_size_log2 = cpl_size_r[queue];
-      o_queue_cfg[queue].cpl_head = cpl_head_r[queue];
-      o_queue_cfg[queue].weight = weight_r[queue];
-      o_queue_cfg[queue].enable = enable_r[queue];
-      o_queue_cfg[queue].pause = pause_r[queue];
-      o_queue_cfg[queue].cache_ways = cache_ways_r[queue];
-    end
-  end
-
-  // The pulse comes with the new value and with the write response
-  assign o_ways_write = ways_write_r;
-  assign o_queue_abort = abort_r;
-  assign o_queue_reset = reset_r;
-  assign o_irq = irq_status_r & irq_en_r;
+  nh_regs_queue u_queue (
+      .i_clk,
+      .i_rst_n,
+      .i_write(queue_write),
+      .i_write_queue(wq),
+      .i_write_offset(wq_offset),
+      .i_write_data(wdata),
+      .o_write_hit(wq_write_hit),
+      .i_read_queue(rq),
+      .i_read_offset(rq_offset),
+      .o_read_hit(queue_read_hit),
+      .o_read_value(queue_read_value),
+      .o_queue_cfg,
+      .o_queue_abort,
+      .o_queue_reset,
+      .o_ways_write,
+      .i_queue_status,
+      .i_cpl_event,
+      .o_irq
+  );
 
   assign o_wdog_ctrl = wdog_ctrl_r;
   assign o_wdog_read[0] = wdog_rd0_r;
@@ -571,13 +482,6 @@ module nh_regs
   );
 
   // Read decode
-  logic [15:0] raddr;
-  logic rq_hit;
-  logic [QUEUE_W-1:0] rq;
-  logic [5:0] rq_offset;
-  logic read_head;
-  logic [31:0] ecc_read;
-
   assign raddr = {i_s_axil_araddr[15:2], 2'b00};
   assign rq_hit = (raddr[15:9] == REG_QUEUE[15:9]);
   assign rq = raddr[8:6];
@@ -618,33 +522,8 @@ module nh_regs
     read_hit   = 1'b1;
     read_value = '0;
     if (rq_hit) begin
-      unique case (rq_offset)
-        Q_RING_BASE_LO: read_value = ring_base_r[rq][31:0];
-        Q_RING_BASE_HI: read_value = 32'(ring_base_r[rq][47:32]);
-        Q_RING_SIZE: read_value = 32'(ring_size_r[rq]);
-        Q_RING_TAIL: read_value = 32'(ring_tail_r[rq]);
-        Q_RING_HEAD: read_value = 32'(i_queue_status[rq].ring_head);
-        Q_CPL_BASE_LO: read_value = cpl_base_r[rq][31:0];
-        Q_CPL_BASE_HI: read_value = 32'(cpl_base_r[rq][47:32]);
-        Q_CPL_SIZE: read_value = 32'(cpl_size_r[rq]);
-        Q_CPL_HEAD: read_value = 32'(cpl_head_r[rq]);
-        Q_CPL_TAIL: read_value = 32'(i_queue_status[rq].cpl_tail);
-        Q_WEIGHT: read_value = 32'(weight_r[rq]);
-        Q_QCTRL: read_value = {30'b0, pause_r[rq], enable_r[rq]};
-        Q_QSTATUS:
-        read_value = {
-          25'b0,
-          i_queue_status[rq].jobs_in_flight,
-          i_queue_status[rq].busy,
-          i_queue_status[rq].resetting,
-          i_queue_status[rq].paused,
-          enable_r[rq]
-        };
-        Q_IRQ_EN: read_value = {31'b0, irq_en_r[rq]};
-        Q_IRQ_STATUS: read_value = {31'b0, irq_status_r[rq]};
-        Q_CACHE_WAYS: read_value = 32'(cache_ways_r[rq]);
-        default: read_hit = 1'b0;
-      endcase
+      read_hit   = queue_read_hit;
+      read_value = queue_read_value;
     end else begin
       unique case (raddr) inside
         REG_ID: read_value = ID_VALUE;
@@ -726,13 +605,7 @@ module nh_regs
   else $error("register slave ready in reset");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_done |-> commit_wait_r)
   else $error("commit finished without a waiting write");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(write_fire && write_ok && wq_hit && wq_offset == Q_CACHE_WAYS)
-                   |=> $stable(
-      cache_ways_r
-  ))
-  else $error("CACHE_WAYS changed without a write to it");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ways_write_r != '0 |-> o_s_axil_bvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ways_write != '0 |-> o_s_axil_bvalid)
   else $error("CACHE_WAYS pulse without its write response");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_wait_r |-> !o_s_axil_bvalid)
   else $error("commit response sent before its pulse");
