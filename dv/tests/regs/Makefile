@@ -12,9 +12,12 @@ $(error the design file lists could not be read)
 endif
 endif
 VERILOG_SOURCES = $(DESIGN_FILES) $(CURDIR)/tb_regs.sv
+ifeq ($(SIM),verilator)
+VERILOG_SOURCES += $(CURDIR)/tb_regs.vlt
+endif
 
 COCOTB_TOPLEVEL = tb_regs
-COCOTB_TEST_MODULES = test_tdesc,test_regs
+COCOTB_TEST_MODULES = test_tdesc,test_regs,test_counters
 export PYTHONPATH := $(CURDIR):$(ROOT)/dv/tests/red:$(PYTHONPATH)
 
 SIM_BUILD ?= $(ROOT)/build/regs/sim_tdesc

@@ -27,54 +27,53 @@ module tb_regs
     output logic                         o_inject_done,
 
     // nh_regs
-    input  logic                         i_s_axil_awvalid,
-    output logic                         o_s_axil_awready,
-    input  logic       [AXIL_ADDR_W-1:0] i_s_axil_awaddr,
-    input  logic                         i_s_axil_wvalid,
-    output logic                         o_s_axil_wready,
-    input  logic       [AXIL_DATA_W-1:0] i_s_axil_wdata,
-    input  logic       [            3:0] i_s_axil_wstrb,
-    output logic                         o_s_axil_bvalid,
-    input  logic                         i_s_axil_bready,
-    output logic       [            1:0] o_s_axil_bresp,
-    input  logic                         i_s_axil_arvalid,
-    output logic                         o_s_axil_arready,
-    input  logic       [AXIL_ADDR_W-1:0] i_s_axil_araddr,
-    output logic                         o_s_axil_rvalid,
-    input  logic                         i_s_axil_rready,
-    output logic       [AXIL_DATA_W-1:0] o_s_axil_rdata,
-    output logic       [            1:0] o_s_axil_rresp,
-    output queue_cfg_t [ NUM_QUEUES-1:0] o_queue_cfg,
-    output logic       [ NUM_QUEUES-1:0] o_queue_abort,
-    output logic       [ NUM_QUEUES-1:0] o_queue_reset,
-    output logic       [ NUM_QUEUES-1:0] o_ways_write,
-    output logic                         o_commit_valid,
-    output logic       [    TABLE_W-1:0] o_commit_table,
-    input  logic                         i_tdesc_req_valid,
-    output logic                         o_tdesc_req_ready,
-    input  logic       [    TABLE_W-1:0] i_tdesc_req_table,
-    output logic                         o_tdesc_rsp_valid,
-    output tdesc_rsp_t                   o_tdesc_rsp,
-    input  logic                         i_cache_ready,
-    input  logic                         i_pf_busy,
-    input  pf_count_t                    i_pf_count
+    input  logic                             i_s_axil_awvalid,
+    output logic                             o_s_axil_awready,
+    input  logic          [ AXIL_ADDR_W-1:0] i_s_axil_awaddr,
+    input  logic                             i_s_axil_wvalid,
+    output logic                             o_s_axil_wready,
+    input  logic          [ AXIL_DATA_W-1:0] i_s_axil_wdata,
+    input  logic          [             3:0] i_s_axil_wstrb,
+    output logic                             o_s_axil_bvalid,
+    input  logic                             i_s_axil_bready,
+    output logic          [             1:0] o_s_axil_bresp,
+    input  logic                             i_s_axil_arvalid,
+    output logic                             o_s_axil_arready,
+    input  logic          [ AXIL_ADDR_W-1:0] i_s_axil_araddr,
+    output logic                             o_s_axil_rvalid,
+    input  logic                             i_s_axil_rready,
+    output logic          [ AXIL_DATA_W-1:0] o_s_axil_rdata,
+    output logic          [             1:0] o_s_axil_rresp,
+    output queue_cfg_t    [  NUM_QUEUES-1:0] o_queue_cfg,
+    output logic          [  NUM_QUEUES-1:0] o_queue_abort,
+    output logic          [  NUM_QUEUES-1:0] o_queue_reset,
+    output logic          [  NUM_QUEUES-1:0] o_ways_write,
+    output logic                             o_commit_valid,
+    output logic          [     TABLE_W-1:0] o_commit_table,
+    input  logic                             i_tdesc_req_valid,
+    output logic                             o_tdesc_req_ready,
+    input  logic          [     TABLE_W-1:0] i_tdesc_req_table,
+    output logic                             o_tdesc_rsp_valid,
+    output tdesc_rsp_t                       o_tdesc_rsp,
+    input  logic                             i_cache_ready,
+    input  logic                             i_pf_busy,
+    input  pf_count_t                        i_pf_count,
+    input  logic          [NUM_ERR_SRCS-1:0] i_err_valid,
+    output logic          [NUM_ERR_SRCS-1:0] o_err_ready,
+    input  err_event_t    [NUM_ERR_SRCS-1:0] i_err_event,
+    input  ecc_count_t    [    NUM_RAMS-1:0] i_ecc_count,
+    input  lookup_count_t [ CACHE_BANKS-1:0] i_lookup_count,
+    input  logic                             i_checks_off
 );
 
   queue_status_t [    NUM_QUEUES-1:0]             queue_status;
-  err_event_t    [  NUM_ERR_SRCS-1:0]             err_event;
-  ecc_count_t    [      NUM_RAMS-1:0]             ecc_count;
-  lookup_count_t [   CACHE_BANKS-1:0]             lookup_count;
   logic          [        WDOG_W-1:0]             wdog_ctrl;
   logic          [NUM_READ_PORTS-1:0][WDOG_W-1:0] wdog_read;
   logic          [        WDOG_W-1:0]             wdog_out;
-  logic          [  NUM_ERR_SRCS-1:0]             err_ready;
   ecc_inject_t                                    ecc_inject;
   logic          [    NUM_QUEUES-1:0]             irq;
 
   assign queue_status = '0;
-  assign err_event = '0;
-  assign ecc_count = '0;
-  assign lookup_count = '0;
 
   nh_regs_tdesc u_tdesc (
       .i_clk,
@@ -138,20 +137,30 @@ module tb_regs
       .o_wdog_ctrl      (wdog_ctrl),
       .o_wdog_read      (wdog_read),
       .o_wdog_out       (wdog_out),
-      .i_err_valid      ('0),
-      .o_err_ready      (err_ready),
-      .i_err_event      (err_event),
-      .i_ecc_count      (ecc_count),
+      .i_err_valid,
+      .o_err_ready,
+      .i_err_event,
+      .i_ecc_count,
       .o_ecc_inject     (ecc_inject),
       .i_ecc_inject_done('0),
       .i_cache_ready,
       .i_pf_busy,
-      .i_lookup_count   (lookup_count),
+      .i_lookup_count,
       .i_pf_count,
       .o_irq            (irq)
   );
 
+  // The counter tests load a counter register from the testbench, which the
+  // counter's own step checks would report as a wrong step
+  always_ff @(posedge i_clk) begin
+    if (i_checks_off) begin
+      $assertoff;
+    end else begin
+      $asserton;
+    end
+  end
+
   logic unused_tb;
-  assign unused_tb = ^{wdog_ctrl, wdog_read, wdog_out, err_ready, ecc_inject, irq};
+  assign unused_tb = ^{wdog_ctrl, wdog_read, wdog_out, ecc_inject, irq};
 
 endmodule

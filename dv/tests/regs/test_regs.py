@@ -37,7 +37,8 @@ TDESC_INPUTS = ["i_commit_valid", "i_commit_disable", "i_commit_table", "i_commi
                 "i_req_table", "i_inject_arm", "i_inject_double", "i_inject_bit"]
 REGS_INPUTS = ["i_s_axil_awvalid", "i_s_axil_awaddr", "i_s_axil_wvalid", "i_s_axil_wdata", "i_s_axil_wstrb",
                "i_s_axil_bready", "i_s_axil_arvalid", "i_s_axil_araddr", "i_s_axil_rready", "i_tdesc_req_valid",
-               "i_tdesc_req_table", "i_cache_ready", "i_pf_busy", "i_pf_count"]
+               "i_tdesc_req_table", "i_cache_ready", "i_pf_busy", "i_pf_count", "i_err_valid", "i_err_event",
+               "i_ecc_count", "i_lookup_count", "i_checks_off"]
 
 
 def idle_inputs(dut, names):
