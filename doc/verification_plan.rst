@@ -125,7 +125,8 @@ Benches
      - commit checks, lookups, ECC counts, a double error clearing the valid
        bit once, a lookup of the old word asked for from three cycles before
        a commit of its table to eight after, the prefetch counters,
-       STATUS.PF_BUSY and the CACHE_WAYS and TD_COMMIT pulses
+       STATUS.PF_BUSY, the CACHE_WAYS and TD_COMMIT pulses, and every kind of
+       32-bit counter across its top
    * - pf
      - ``nh_fv_pf_tb``: ``nh_pf`` inside its proof harness (SystemVerilog on
        Verilator)
@@ -1431,7 +1432,8 @@ Unit test cases
    * - regs
      - commits_and_lookups, ecc_counts, lookup_meets_commit,
        prefetch_counters, counter_wrap, status_pf_busy, ways_write_pulse,
-       commit_pulse
+       commit_pulse, error_counters_wrap, overflow_counter_wraps,
+       ecc_counters_wrap, cache_counters_wrap, prefetch_counter_clear_at_top
      - each commit check on its own, a table ending exactly at 2^48, DISABLE,
        unwritten tables, a single error counted on every lookup until the
        next commit, a double error counted once and then TABLE_INVALID, no
@@ -1441,7 +1443,19 @@ Unit test cases
        that beats an increment in its cycle and a 32-bit wrap, STATUS[1], and
        each pulse two cycles after the write is accepted on W, no later than
        the write response, with the new value or descriptor read from its
-       cycle on
+       cycle on. ERR_COUNT of a logged reason and of the late response,
+       ELOG_OVERFLOW with the log full, ECC_SINGLE and ECC_DOUBLE,
+       CACHE_HIT and CACHE_MISS and PF_ROWS_DROPPED are each taken one
+       increment at a time from 2^32 - 2 to 1, then over the top with
+       random increments, and then cleared in the cycle of an increment that
+       would take them over it (one below the top for the counters that
+       gain one a cycle, where a lost clear would also read zero). The
+       expected values follow the specification's rule (32 bits that wrap, a
+       clear that leaves zero) from the increments seen at the ports.
+       PF_ROWS_DROPPED gets to the top through its port. The others would
+       need up to 2^31 cycles, so the test loads the counter register from
+       the testbench in an idle cycle, with the design's assertions off for
+       three cycles around the load
      - E2, E5
    * - cache
      - the 21 tests of `Cache bench`_
@@ -2317,9 +2331,15 @@ in Formal proofs, Cache and MSHR protocol models and Mutation test.
 Not verified yet
 ----------------
 
-* The 32-bit counters (ERR_COUNT, ECC_SINGLE, ECC_DOUBLE and ELOG_OVERFLOW)
-  are never taken across their wrap, which needs 2^32 events. The counts of
-  2^16 are taken across their wrap on one queue only (test_ring_counts_wrap).
+* The 32-bit counters are taken across their wrap only in the regs bench,
+  at the ports of ``nh_regs``. All but PF_ROWS_DROPPED get there by a load
+  of the counter register from the testbench, because 2^32 events through
+  the ports would take up to 2^31 cycles, so the increments below the
+  loaded value are not shown. Only one reason of ERR_COUNT besides the late
+  response, one RAM of ECC_SINGLE and ECC_DOUBLE (a RAM outside
+  ``nh_regs``), one queue of CACHE_HIT and CACHE_MISS and one prefetch
+  counter are taken over the top in a run. The counts of 2^16 are taken
+  across their wrap on one queue only (test_ring_counts_wrap).
 * test_commit_meets_descriptor_double_error steps the commit one cycle at a
   time across the job's descriptor lookup, and it passed on an earlier design
   in which a TABLE_ECC clear of the old word, decoded in the cycle after the
@@ -2383,8 +2403,8 @@ Not verified yet
 * Which way a line is in is not visible at the ports. The partition tests
   infer it from the probe queue's reads, so a victim rule that happens to
   leave the same lines in the cache would pass. A clear of CACHE_HIT or
-  CACHE_MISS in the cycle of an increment is not aimed at, and the counters
-  are not taken across their wrap. The lookup counts are checked only by the
+  CACHE_MISS in the cycle of an increment, and their wrap, are checked in
+  the regs bench only (see the 32-bit counters above). The lookup counts are checked only by the
   partition tests and test_random, whose jobs never end early, because the
   rows issued by a job ended early are not known.
 * A double error in a bag's last write to an accumulator chunk is not read,
