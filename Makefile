@@ -13,7 +13,7 @@ SEED ?= 1
 # arithmetic is not in nh_top yet, so it is checked as a list of its own.
 CHECK_BUILDS ?= rtl/nh.f:nh_top rtl/upd_alone.f
 MACRO_LIST ?= rtl/macros.f
-BENCHES ?= common fp red fin regs cache pf model top
+BENCHES ?= common fp red fin regs cache pf upd model top
 SIM_BENCHES ?= fp top
 BENCH_DIR ?= dv/tests
 KNOWN_ISSUES ?= dv/known_issues.txt
