@@ -2,8 +2,8 @@
 //
 // We normalize the operand, make its exponent even by moving one bit into the
 // significand, and take the integer root of the 50-bit radicand by restoring
-// digit recurrence, one root bit per step and two steps per stage. The root
-// has 25 bits, the last being the round bit. A root of a floating-point
+// digit recurrence, two root bits per stage. The root has 25 bits, the last
+// being the round bit. A root of a floating-point
 // number is never exactly halfway between two FP32 values, so the round bit
 // alone decides the rounding and no sticky bit is kept.
 module nh_upd_sqrt
@@ -25,9 +25,9 @@ module nh_upd_sqrt
   localparam int RADICAND_W = 2 * ROOT_W - FP32_SIG_W;
   localparam int REMAINDER_W = ROOT_W + 1;
   localparam int TRIAL_W = REMAINDER_W + 2;
-  localparam int STEPS_PER_STAGE = 2;
-  localparam int STEPS = ROOT_W - 1;
-  localparam int STEP_STAGES = STEPS / STEPS_PER_STAGE;
+  localparam int PAIR_TRIAL_W = REMAINDER_W + 5;
+  localparam int TRIPLE_W = ROOT_W + 2;
+  localparam int STEP_STAGES = (ROOT_W - 1) / 2;
   localparam int EXP_SUM_W = FP32_EXP_W + 1;
   localparam int LZC_W = $clog2(FP32_SIG_W + 1);
 
@@ -61,6 +61,45 @@ module nh_upd_sqrt
       root_step.remainder = REMAINDER_W'(trial);
       root_step.root = {current.root[ROOT_W-2:0], 1'b1};
     end
+  endfunction
+
+  // Two restoring steps at once. With x = 16 r + 4 p1 + p2 the second trial
+  // is x - (8 q + 1) after a 0 and x - (24 q + 9) after a 1, so all three
+  // subtractions start together when t = 3 q + 1 is kept beside the root.
+  // Two chained steps met the clock by only 7 ps in synthesis.
+  function automatic root_state_t root_pair(
+      input root_state_t current, input logic [TRIPLE_W-1:0] triple, input logic [3:0] pairs);
+    logic [PAIR_TRIAL_W-1:0] widened;
+    logic [PAIR_TRIAL_W-1:0] once;
+    logic [PAIR_TRIAL_W-1:0] twice_low;
+    logic [PAIR_TRIAL_W-1:0] twice_high;
+    logic                    first;
+    logic [PAIR_TRIAL_W-1:0] partial;
+    logic [PAIR_TRIAL_W-1:0] trial;
+    logic                    second;
+    widened = PAIR_TRIAL_W'({current.remainder, pairs});
+    once = PAIR_TRIAL_W'({current.remainder, pairs[3:2]}) - PAIR_TRIAL_W'({current.root, 2'b01});
+    twice_low = widened - PAIR_TRIAL_W'({current.root, 3'b001});
+    twice_high = widened - PAIR_TRIAL_W'({triple, 3'b001});
+
+    first = !once[PAIR_TRIAL_W-1];
+    partial = first ? (once << 2) | PAIR_TRIAL_W'(pairs[1:0]) : widened;
+    trial = first ? twice_high : twice_low;
+    second = !trial[PAIR_TRIAL_W-1];
+
+    root_pair.remainder = REMAINDER_W'(second ? trial : partial);
+    root_pair.root = {current.root[ROOT_W-3:0], first, second};
+  endfunction
+
+  // 3 q + 1 for the root after two more bits, from t - 1, t and t + 1
+  function automatic logic [TRIPLE_W-1:0] next_triple(input logic [TRIPLE_W-1:0] triple,
+                                                      input logic [1:0] bits);
+    case (bits)
+      2'b00:   next_triple = TRIPLE_W'({triple - TRIPLE_W'(1), 2'b01});
+      2'b01:   next_triple = TRIPLE_W'({triple, 2'b00});
+      2'b10:   next_triple = TRIPLE_W'({triple, 2'b11});
+      default: next_triple = TRIPLE_W'({triple + TRIPLE_W'(1), 2'b10});
+    endcase
   endfunction
 
   // Stage 1: classify, normalize, first root bit
@@ -101,30 +140,33 @@ module nh_upd_sqrt
     radicand = exponent_sum[0] ? {normalized, 2'b00} : {1'b0, normalized, 1'b0};
   end
 
-  root_state_t                  state_r   [STEP_STAGES+1];
-  logic        [RADICAND_W-1:0] radicand_r[STEP_STAGES+1];
-  carry_t                       carry_r   [STEP_STAGES+1];
+  root_state_t                  first_state;
+  root_state_t                  state_r     [STEP_STAGES+1];
+  logic        [  TRIPLE_W-1:0] triple_r    [STEP_STAGES+1];
+  logic        [RADICAND_W-1:0] radicand_r  [STEP_STAGES+1];
+  carry_t                       carry_r     [STEP_STAGES+1];
+
+  assign first_state = root_step('0, radicand[RADICAND_W-1-:2]);
 
   always_ff @(posedge i_clk) begin
-    state_r[0] <= root_step('0, radicand[RADICAND_W-1-:2]);
+    state_r[0] <= first_state;
+    triple_r[0] <= first_state.root[0] ? TRIPLE_W'(4) : TRIPLE_W'(1);
     radicand_r[0] <= radicand << 2;
     carry_r[0] <= carry_nxt;
   end
 
   // Stages 2 to 13: two root bits each
   for (genvar stage = 0; stage < STEP_STAGES; stage++) begin : g_stage
-    root_state_t steps[STEPS_PER_STAGE+1];
+    root_state_t next_state;
 
-    always_comb begin
-      steps[0] = state_r[stage];
-      for (int step = 0; step < STEPS_PER_STAGE; step++) begin
-        steps[step+1] = root_step(steps[step], radicand_r[stage][RADICAND_W-1-2*step-:2]);
-      end
-    end
+    assign next_state = root_pair(
+        state_r[stage], triple_r[stage], radicand_r[stage][RADICAND_W-1-:4]
+    );
 
     always_ff @(posedge i_clk) begin
-      state_r[stage+1] <= steps[STEPS_PER_STAGE];
-      radicand_r[stage+1] <= radicand_r[stage] << (2 * STEPS_PER_STAGE);
+      state_r[stage+1] <= next_state;
+      triple_r[stage+1] <= next_triple(triple_r[stage], next_state.root[1:0]);
+      radicand_r[stage+1] <= radicand_r[stage] << 4;
       carry_r[stage+1] <= carry_r[stage];
     end
   end
@@ -176,9 +218,6 @@ module nh_upd_sqrt
   initial begin
     if (LATENCY != STEP_STAGES + 2) begin
       $error("nh_upd_sqrt has a fixed latency of %0d", STEP_STAGES + 2);
-    end
-    if (STEPS % STEPS_PER_STAGE != 0) begin
-      $error("nh_upd_sqrt needs a whole number of steps in every stage");
     end
   end
 
