@@ -135,6 +135,14 @@ Benches
      - the properties of the nh_pf proof as SVA, with random commands,
        drops, failed list reads, MSHR shortage and record stalls, and the
        prefetch cover points (see `Prefetch unit proofs`_)
+   * - upd
+     - ``tb_upd``: eight copies of ``nh_upd_sqrt`` and one ``nh_upd_div``,
+       fed by a driver in SystemVerilog
+     - softfloatpy, and an exact integer test of square roots
+       (``upd_model.py``)
+     - the square root and division of the planned training path, every
+       significand of the root at two exponents, rate and latency (see
+       `Update arithmetic bench`_)
    * - cache
      - ``nh_cache_tb``: ``nh_cache`` and ``nh_mshr`` wired together
      - a memory that keeps a version of every sector (``cache_env.py``), a
@@ -1637,6 +1645,10 @@ Unit test cases
        the testbench in an idle cycle, with the design's assertions off for
        three cycles around the load
      - E2, E5
+   * - upd
+     - the eight tests of `Update arithmetic bench`_
+     - both units bit for bit, one operand per cycle, the latency
+     - none yet, as the planned training path has no requirement items
    * - cache
      - the 21 tests of `Cache bench`_
      - see `Cache bench`_
@@ -1946,6 +1958,91 @@ follow the MSHRs from the traffic between the two units.
 
 These tests drive the two units alone. Hints sent by nh_agen and counted by
 nh_pf are not part of this bench.
+
+Update arithmetic bench
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The scalar chain of the planned training path's update unit needs a square
+root and a division, both correctly rounded. ``nh_upd_sqrt`` and
+``nh_upd_div`` are built ahead of ``nh_upd`` and tested on their own in
+``dv/tests/upd``. The bench top, ``tb_upd``, holds eight copies of the square
+root, one divider and a driver with its own clock. For each run Python
+writes the operands to a file, or names a walk over the codes (a first code,
+a stride and a count), and then waits for the driver to finish. The driver
+gives one operand per cycle to each unit in use, or leaves random cycles
+idle, and writes every result to a file that Python reads in one piece.
+Python does no work per cycle. With the 16.8 million roots of its two walks
+and its build, the bench took 64 CPU-seconds under ``make test
+BENCHES=upd``.
+
+The reference is softfloatpy, rounding to nearest even, with 0x7FC00000 for
+every NaN result. The walks over every significand are checked by an exact
+integer test instead, over the whole block in NumPy. A root r of x is right
+when (r - h)^2 < x < (r + h)^2, where h is half the spacing of FP32 values
+on each side of r. When r is a power of two, the spacing below it is half as
+wide. A square root is never exactly halfway between two FP32 values, so
+neither bound can be met. A sample of 20,000 results of each walk is also
+compared with softfloatpy, which checks the integer test too.
+
+Every run without idle cycles checks the rate and the latency: n operands
+must go in over n cycles and come out over n consecutive cycles, the first
+result 14 cycles (square root) or 16 cycles (division) after the first
+operand. The driver's cycle watchdog ends a run in which a result is owed
+and none arrives for 1,000 cycles, and the test then fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 48 24
+
+   * - Test
+     - Operands
+     - Checked by
+   * - sqrt_every_significand_odd_exponent
+     - all 2^23 codes of biased exponent 127, the operands [1, 2), over the
+       eight roots
+     - integer test, softfloatpy sample, rate
+   * - sqrt_every_significand_even_exponent
+     - the same at biased exponent 128, [2, 4)
+     - integer test, softfloatpy sample, rate
+   * - sqrt_subnormal_sweep
+     - every 61st subnormal code (137,512), then the 4,096 smallest and the
+       4,096 largest
+     - integer test, softfloatpy sample, rate
+   * - sqrt_cases
+     - 45 edge operands, five significands at every exponent with either
+       sign, squares of 12-bit roots and their neighbours, 100,000 random
+       operands of every class, 5,000 random subnormals and 1,000 NaNs of
+       either sign, with idle cycles (123,605 in all)
+     - softfloatpy
+   * - div_edges
+     - every pair of the edge operands, and each edge operand against 20
+       random ones on either side, with idle cycles
+     - softfloatpy
+   * - div_random
+     - 100,000 random pairs of every class
+     - softfloatpy, rate
+   * - div_hard_cases
+     - 155,765 pairs: quotients within 2^-46 of a halfway point or of an
+       FP32 value, normal and subnormal, a = round(b x q) and its
+       neighbours, exact quotients, subnormal quotients and ties among them,
+       quotients near 2^-126, 2^-149 and 2^-150, overflow and the largest
+       finite value, long runs of ones, a / a, a / 1, a / -1 and powers of two
+     - softfloatpy, rate
+   * - reset_clears_pipeline
+     - a reset with both pipelines full, then 1,000 random pairs
+     - no valid result in the 40 cycles after reset, then softfloatpy
+
+Each unit also carries its own assertions: the valid pipeline, no unknown
+bit on a valid result, NaN exactly where IEEE 754 gives one and then only
+0x7FC00000, the sign of every other result, a normal root for every finite
+non-zero operand, and zeros and infinities of the divider by operand class.
+
+The square root's exponent only shifts the radicand by its parity, so the
+two walks take every path of the recurrence that a normal operand can. That
+other exponents behave the same is an argument, not a test, and only the
+random and edge operands try them. Subnormal operands are normalized first
+and are swept with a stride, not every code. The division has no walk over
+every significand. Its hard cases are those listed above.
 
 Requirements and test cases
 ---------------------------
@@ -2593,6 +2690,12 @@ Not verified yet
   the regs bench only (see the 32-bit counters above). The lookup counts are checked only by the
   partition tests and test_random, whose jobs never end early, because the
   rows issued by a job ended early are not known.
+* ``nh_upd_sqrt`` and ``nh_upd_div`` are tested only in their own bench, on
+  Verilator. They have no proof, no mutant rows and no run on the
+  event-driven simulator, and nothing in ``nh_top`` uses them yet. The
+  divider is tested on about 260,000 chosen and random pairs and the square
+  root on every significand at two exponents only (see `Update arithmetic
+  bench`_).
 * A double error in a bag's last write to an accumulator chunk is not read,
   and so neither counted nor logged, when the bag is already poisoned at its
   close. This is the specified rule, and no test injects such an error into

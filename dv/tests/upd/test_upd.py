@@ -166,9 +166,9 @@ async def sqrt_cases(dut):
     for exponent in range(256):
         for fraction in (0, 1, 0x400000, 0x7FFFFF, rng.getrandbits(23)):
             operands += [exponent << 23 | fraction, 0x80000000 | exponent << 23 | fraction]
-    # Squares of short roots are exact; their neighbours are the nearest to a halfway root
+    # Squares of roots of 12 significant bits are exact, and their neighbours come closest to a halfway root
     for _ in range(5000):
-        root = (rng.getrandbits(12) | 0x800) << 11 | rng.randint(100, 150) << 23
+        root = rng.getrandbits(11) << 12 | rng.randint(100, 150) << 23
         square = model.mul(root & 0x7FFFFFFF, root & 0x7FFFFFFF)
         operands += [square, (square + 1) & model.MASK32, (square - 1) & model.MASK32]
     for _ in range(RANDOM_VECTORS):
