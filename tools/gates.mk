@@ -33,19 +33,20 @@ gates-reset: gates-netlist
 
 # One small job on every queue, which passes through every unit, in four
 # states. The flops start from a seeded random state (-initreg), as in the
-# Verilator runs, while the RAM models start unknown. About 1,300 cycles.
+# Verilator runs, while the RAM models start unknown. About 1,550 cycles.
 gates-top: gates-netlist
 	@files="$(gates_files)" || exit 1; \
 	$(GATES_RUN) --timeout $(GATES_TIMEOUT) --out $(BUILD)/gates-top \
 	  --set POPPY_ARGS="-nospecify +define+NH_TB_NETLIST -initreg random:$(SEED)" \
 	  --set DESIGN_FILES="$$files" --set COCOTB_TEST_FILTER=$(GATES_TEST) top
 
-# The FP32 sum on all queues (about 8,700 cycles) on a cycle-based build of
-# the netlist: poppy verilate through the Verilator flow of the top bench, or
-# Verilator itself with GATES_VERILATOR=verilator. The flops take the
-# platform's plain models (dff.v) in place of the sequential UDPs and start
-# from a seeded random state, as the RTL does in Verilator. The C++ of a
-# million cells is compiled at -O1 (GATES_OPT) to keep the build short.
+# The FP32 sum on all queues (8,100 to 10,300 cycles, by the seed) on a
+# cycle-based build of the netlist: poppy verilate through the Verilator flow
+# of the top bench, or Verilator itself with GATES_VERILATOR=verilator. The
+# flops take the platform's plain models (dff.v) in place of the sequential
+# UDPs and start from a seeded random state, as the RTL does in Verilator.
+# The C++ of a million cells is compiled at -O1 (GATES_OPT) to keep the build
+# short.
 GATES_VERILATOR ?= poppy verilate
 GATES_CYCLE_TEST ?= test_fp32_sum_all_queues
 GATES_CYCLE_OUT ?= $(BUILD)/gates-top-cycle
