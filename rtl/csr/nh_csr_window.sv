@@ -137,6 +137,8 @@ module nh_csr_window
   logic                                                               item_take;
   logic                                                               item_drop;
   logic                                                               item_bag;
+  logic      [              1:0][ WINDOW_SLOTS-1:0]                   closing_r;
+  logic                                                               seq_room;
   logic      [ WINDOW_SLOTS-1:0]                                      slot_last;
   logic      [ WINDOW_SLOTS-1:0]                                      slot_ready;
   logic      [ WINDOW_SLOTS-1:0]                                      unused_slot_grant;
@@ -170,8 +172,13 @@ module nh_csr_window
   // that no bag opens after the end.
   assign item_drop = !i_item.eoj && i_ending[i_item.bag.job];
   assign item_bag = !i_item.eoj && !item_drop;
-  assign o_item_ready = item_drop
-      || (close_push_ready && (i_item.eoj || queue_count_r[seq_r] != 2'd2));
+
+  // A closed bag keeps its room while its last token is in the two read and
+  // decode stages. An uncorrectable word found there poisons that bag too, so
+  // it must still count among the window's open bags at the job's end.
+  assign seq_room = 3'(queue_count_r[seq_r]) + 3'(closing_r[0][seq_r])
+      + 3'(closing_r[1][seq_r]) < 3'd2;
+  assign o_item_ready = item_drop || (close_push_ready && (i_item.eoj || seq_room));
   assign item_take = i_item_valid && o_item_ready;
 
   assign close_push = item_take && !item_drop;
@@ -538,6 +545,7 @@ module nh_csr_window
       read_ptr_r <= '0;
       used_r <= '0;
       landed_r <= '0;
+      closing_r <= '0;
     end else begin
       queue_r <= queue_nxt;
       queue_count_r <= queue_count_nxt;
@@ -558,6 +566,7 @@ module nh_csr_window
       read_ptr_r <= read_ptr_nxt;
       used_r <= used_nxt;
       landed_r <= landed_nxt;
+      closing_r <= {closing_r[0], pop};
     end
   end
 
