@@ -680,6 +680,28 @@ module nh_csr_window
     else $error("nh_csr_window: base of the bag in slot %0d changed while it was open", slot);
   end
 
+  // Bags poisoned by their job's end, counted as their last tokens leave
+  logic [NUM_JOB_SLOTS-1:0][CLOSE_COUNT_W-1:0] end_poisoned_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_poisoned_r <= '0;
+    end else if (o_token_valid && i_token_ready) begin
+      if (o_token.eoj) begin
+        end_poisoned_r[o_token.job_slot] <= '0;
+      end else if (o_token.last && o_token.poison && end_poisoned_r[o_token.job_slot] != '1) begin
+        end_poisoned_r[o_token.job_slot] <= end_poisoned_r[o_token.job_slot] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar job = 0; job < NUM_JOB_SLOTS; job++) begin : g_end_checks
+    a_end_poisoned_bags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        end_poisoned_r[job] <= CLOSE_COUNT_W'(2 * WINDOW_SLOTS))
+    else $error("nh_csr_window: job slot %0d poisoned more bags than the window holds", job);
+  end
+
   a_one_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {pick_eoj, pick_poison, pick_row}
