@@ -9,10 +9,11 @@ SEED ?= 1
 #
 # Each build is a file list with its top after a colon. A list without a top
 # is checked once for every module in it that nothing instantiates. Anything
-# registered here that is missing fails the target.
-CHECK_BUILDS ?= rtl/nh.f:nh_top
+# registered here that is missing fails the target. The update unit's
+# arithmetic is not in nh_top yet, so it is checked as a list of its own.
+CHECK_BUILDS ?= rtl/nh.f:nh_top rtl/upd_alone.f
 MACRO_LIST ?= rtl/macros.f
-BENCHES ?= common fp red fin regs cache pf model top
+BENCHES ?= common fp red fin regs cache pf upd model top
 SIM_BENCHES ?= fp top
 BENCH_DIR ?= dv/tests
 KNOWN_ISSUES ?= dv/known_issues.txt
@@ -76,7 +77,7 @@ help:
 	@echo "make test-models   build the models of MODEL_BENCHES as make test does, run nothing"
 	@echo "make test-sim      every bench in SIM_BENCHES on the event-driven simulator"
 	@echo "make elab          synthesis elaboration: no latch, loop, undriven or multiply driven net"
-	@echo "make model         the Murphi models, outside CI"
+	@echo "make model         the Murphi models, outside CI (MODEL_ARGS=\"faults train_msgs\": one model and its faults)"
 	@echo "make check-tools   the version of every tool that CI needs"
 	@echo "make mutants       the mutation test on the benches in MUTANT_BENCHES"
 	@echo "make synth         synthesis and timing of nh_top (outside CI)"
@@ -116,9 +117,11 @@ MODEL_BENCHES ?= top
 test-models:
 	$(RUN_TESTS) --out $(BUILD)/test $(TEST_ARGS) --build-only $(MODEL_BENCHES)
 
+# MODEL_ARGS is passed to model/run.sh: "faults" and model names
+MODEL_ARGS ?=
 model:
 	@test -x model/run.sh || { echo "$@: model/run.sh is missing or not executable" >&2; exit 1; }
-	model/run.sh
+	model/run.sh $(MODEL_ARGS)
 
 
 clean:

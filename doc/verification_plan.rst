@@ -125,7 +125,8 @@ Benches
      - commit checks, lookups, ECC counts, a double error clearing the valid
        bit once, a lookup of the old word asked for from three cycles before
        a commit of its table to eight after, the prefetch counters,
-       STATUS.PF_BUSY and the CACHE_WAYS and TD_COMMIT pulses
+       STATUS.PF_BUSY, the CACHE_WAYS and TD_COMMIT pulses, and every kind of
+       32-bit counter across its top
    * - pf
      - ``nh_fv_pf_tb``: ``nh_pf`` inside its proof harness (SystemVerilog on
        Verilator)
@@ -134,6 +135,14 @@ Benches
      - the properties of the nh_pf proof as SVA, with random commands,
        drops, failed list reads, MSHR shortage and record stalls, and the
        prefetch cover points (see `Prefetch unit proofs`_)
+   * - upd
+     - ``tb_upd``: eight copies of ``nh_upd_sqrt`` and one ``nh_upd_div``,
+       fed by a driver in SystemVerilog
+     - softfloatpy, and an exact integer test of square roots
+       (``upd_model.py``)
+     - the square root and division of the planned training path, every
+       significand of the root at two exponents, rate and latency (see
+       `Update arithmetic bench`_)
    * - cache
      - ``nh_cache_tb``: ``nh_cache`` and ``nh_mshr`` wired together
      - a memory that keeps a version of every sector (``cache_env.py``), a
@@ -172,8 +181,8 @@ responses and control and output write errors (test_dropped_and_late_response,
 test_port_blocks_ar, test_generation_wrap,
 test_row_read_timeout_at_reset_limit, test_control_read_errors,
 test_control_late_response, test_completion_write_errors and
-test_output_write_timeout), and the delta tests of base faults, abort and
-queue reset.
+test_output_write_timeout), the delta tests of base faults, abort and
+queue reset, and the short-bag tests of faults, abort and queue reset.
 
 Top-level test cases
 --------------------
@@ -221,7 +230,10 @@ Jobs and results
        that is never answered (ROW_TIMEOUT at a 1,024-cycle limit), and bags
        take out-of-range indices and faulty rows at a rate of 15%. Read
        latency is 10 to 100 cycles, with random stalls of 10, 20 or 30% on
-       every channel by seed. The run fails if it leaves out a mode, a format,
+       every channel by seed. About one job in five is a job of 8 to 24
+       bags of mostly one index (some of two or three, a few empty and now
+       and then one of 40), drawn from a generator of its own so that the
+       other jobs keep their draws. The run fails if it draws none. The run fails if it leaves out a mode, a format,
        D = 4 or 512, or one of INDEX_OOR, INDEX_SKIPPED, ROW_SLVERR,
        ROW_DECERR and ROW_TIMEOUT, or if the log drops a record.
      - X1 to X5, X7, E1, E6, E7, E8, I1, I2
@@ -887,6 +899,101 @@ turned into delta jobs whose rows decode to the drawn indices modulo 2^32, in
 codes of the drawn width or wider where a step does not fit. The run fails
 unless delta jobs of all three code widths were drawn.
 
+Short bags
+~~~~~~~~~~
+
+These tests are in ``test_short_bags.py``. Their jobs have mostly
+one-index bags, so a window of 16 open bags holds few rows and the engine
+must bring in the indices of many bags per control latency (interface
+specification, section Short bags). Control reads
+are answered after a fixed 200 cycles, and at random from 0 to 400 cycles in
+the second half of the shape tests. Every output, record and counter is
+compared with the model.
+
+The fault tests use a job of 24 short bags (one to three indices, a few
+empty), three bags of 40 and 24 more short bags, and place the fault at the
+first position of bag 0 (early), bag 12 (in a run of short bags), bag 24
+(the switch to long bags) and bag 27 (the switch back). The fault takes the
+first read of the array that starts in that position's beat, or, where no
+read starts there, the first read that holds the position, in a second job
+after the first ran whole and matched the model. Every job that ends
+early must meet the bounds of the interface specification,
+section Early end of a job, with F the bag of the record's INDEX p, p the
+first position of the failed read in F, and p inside the failed read (or
+the beat that took the double error). A good job follows each fault in the
+same queue, and the resource probes must read idle at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_one_index_bags
+     - Jobs of 48 one-index bags in every pooling mode on an FP32 (D = 16)
+       and an INT8 (D = 40) table, int32 and int64, both destinations and a
+       random output format. Then single out-of-range indices under poison
+       and skip (a skipped one gives a +0 row), and four jobs of 64 bags at
+       random control latency.
+     - X1, X2, X3, E8
+     -
+   * - test_short_and_long_bags
+     - Bags of 1, 2, 3 and 40 indices in runs and shuffled, and empty bags
+       alone, in runs and next to bags of 40, each under sum and weighted
+       sum with int32 and int64, then mean and max of the shuffled shape at
+       random control latency.
+     - X1, X2, X8
+     -
+   * - test_short_bags_around_longest
+     - A bag of 65,535 indices between two runs of 20 short bags under max,
+       D = 4. About 526,000 cycles, set by the long bag.
+     - X1
+     -
+   * - test_short_delta_bags
+     - Delta jobs of 48 bags of mostly one code for 8-, 16- and 32-bit codes
+       with int32 and int64 offsets, a tenth of the bags empty and some of
+       two codes, then one job per code size with rows past LAST_ROW under
+       skip at random control latency.
+     -
+     -
+   * - test_short_bags_read_errors
+     - SLVERR and DECERR on an index read at each of the four places, on a
+       weight read of a weighted job at both switches, and from the second
+       beat of an index read of two or more beats within the first run:
+       CSR_READ and an early end within the bounds. For the later beat,
+       INDEX may be the read's first position in its bag (a read made for
+       one bag) or the first position of its failed beats (a stream read of
+       short bags), since the ports do not show which kind of read it was.
+     - E6
+     -
+   * - test_short_bags_read_timeout
+     - An index read at each place, and a weight read in the run, answered
+       2,500 cycles after its address under a 1,000-cycle control watchdog:
+       CSR_TIMEOUT, an early end within the bounds, and one LATE_RESPONSE
+       each.
+     - E6, E7
+     -
+   * - test_short_bags_buffer_double_error
+     - The index reads (and weight reads, in two weighted jobs) that the
+       fault takes at each place are held. Once the other reads have landed
+       a double error is armed in RAM 2 and the held reads are released
+       oldest first, so the first beat of the first one takes it: CSR_ECC,
+       INDEX in that beat, one ECC_DOUBLE count each. Fails: the engine
+       outputs up to 18 poisoned bags from the first open one where the
+       bound is 16 (``dv/known_issues.txt``).
+     - E6
+     -
+   * - test_short_bags_abort_and_reset
+     - ABORT, and then RESET, once 40 bags of a job of 1,000 short bags have
+       come out, with one or two jobs of 100 behind it, at control latencies
+       of 100 to 300 cycles with another queue running. The first job must end ABORTED in its middle, the other
+       queue complete OK, the queue run again, and every resource probe read
+       idle.
+     - M2, I3
+     -
+
 Cache partitions
 ~~~~~~~~~~~~~~~~
 
@@ -1220,6 +1327,73 @@ always ready.
      -
      - P4
 
+Commands of several queues waiting behind a running one are tested in
+``test_prefetch_pending.py``. Queue 0's command of 200 rows, four of them
+out of range, is held on the list read that holds position 160. It looks up
+the rows of the reads before that one and cannot finish until the test
+releases the read. The other commands are rung one at a time, each once the
+completion record of the one before has arrived, so the hand-off order is
+the one the test chose. Each command names rows of its own on one-sector
+hint tables and has its own count of rows and of skipped rows, so a command
+run out of turn, merged with another or lost changes the counts. A command
+with another behind it gets its first row answered 500 cycles late, so
+that it is still running when the test looks. Row reads take 20 to 60
+cycles, so no hint lookup meets the MSHR reserve and every lookup must
+fetch.
+
+At each step the read ports must show one read of every row of the
+finished commands and of the running one (for queue 0's, of the rows before
+the held read), and none of a waiting or dropped command. PF_ROWS,
+PF_SKIPPED and PF_FETCHED must have grown by exactly those rows, skips and
+reads, PF_ROWS_DROPPED by the COUNT of every dropped command, and
+PF_PRESENT and PF_DROPPED must stay zero. The first read of each command
+must come after the last answer to the command before it. At the end a job
+in each command's queue on 12 of its rows must read none of them, or each of
+them once for a dropped command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_prefetch_pending_in_hand_off_order
+     - B (24 rows, one skipped, queue 5), C (40 rows, queue 2), D (56 rows,
+       three skipped, queue 7) and E (16 rows, two skipped, queue 3) are
+       handed off in that order behind queue 0's command. A job behind C in
+       queue 2 must complete while queue 0's list read is still held, and
+       each command's completion must come before its first row read. Once
+       the read is released, B, C, D and E must run one at a time in that
+       order.
+     -
+     -
+   * - test_prefetch_pending_replaced
+     - Behind queue 0's command, queue 6 hands off P1 (30 rows, two
+       skipped), queue 1 hands off Q (36 rows), queue 6 hands off P2 (20
+       rows), which replaces P1, and queue 4 hands off S (12 rows).
+       PF_ROWS_DROPPED must grow by P1's 32 rows before queue 0's read is
+       released, and P1 must read none of its rows and write no record. Q,
+       P2 and S must then run in that order, so P2 waits behind Q.
+     -
+     - P1
+   * - test_prefetch_pending_one_dropped (ways, commit, abort, reset)
+     - Queues 5, 2 and 7 hand off B, C and D behind queue 0's command, C on
+       a table of its own. Queue 2's CACHE_WAYS is then written, C's table
+       committed at a new base, or queue 2 aborted or reset. Exactly C's 46
+       rows must be dropped, B and D must run whole in order, and the job of
+       queue 2 must read C's rows (in the new region after the commit).
+     -
+     - P5
+
+Run alone through ``make -C dv/tests/top`` with ``COCOTB_TEST_FILTER``,
+test_prefetch_pending_in_hand_off_order simulates 4,763 cycles,
+test_prefetch_pending_replaced 3,881 and each of the four cases of
+test_prefetch_pending_one_dropped about 3,170. On the loaded 8-core machine
+they took 4.2, 3.8 and 6.4 s of CPU time (user and system time of the make,
+the four cases together in one process).
+
 Performance
 ~~~~~~~~~~~
 
@@ -1270,6 +1444,15 @@ Performance
      - About half hits at two lookups per cycle.
      -
      - R12
+   * - test_perf_short_bags (``test_short_bags.py``)
+     - FP32, D = 64, 2,000 bags of one index over 512 rows that a first job
+       of bags of 32 has cached, every control read answered after 200
+       cycles, FP32 output to memory. The measured job must read nothing,
+       and its output bytes over the cycles from its doorbell to its
+       completion must be at least 75% of 64 bytes per cycle. Fails (see
+       below).
+     -
+     -
 
 Both throughput targets are measured by ``make test``, which runs the top
 bench. In the run of ``make test`` on the tree with FP8 rows and delta-encoded
@@ -1297,6 +1480,12 @@ completion of a one-row bag) raised its round trip to 203. The data RAM
 misses T4 by two cycles, which is a known issue. The refetched sector is
 also not kept in the cache, so the next bag that reads it misses once
 more.
+
+The short-bag target was measured with ``make -C dv/tests/top
+COCOTB_TEST_FILTER=test_perf_short_bags`` on the tree before the index
+stream for consecutive short bags. It came to 27.3% (512,000 bytes in
+29,336 cycles) against 75%, with one control read for each bag, and is
+listed in ``dv/known_issues.txt``.
 
 ECC errors
 ~~~~~~~~~~
@@ -1431,7 +1620,8 @@ Unit test cases
    * - regs
      - commits_and_lookups, ecc_counts, lookup_meets_commit,
        prefetch_counters, counter_wrap, status_pf_busy, ways_write_pulse,
-       commit_pulse
+       commit_pulse, error_counters_wrap, overflow_counter_wraps,
+       ecc_counters_wrap, cache_counters_wrap, prefetch_counter_clear_at_top
      - each commit check on its own, a table ending exactly at 2^48, DISABLE,
        unwritten tables, a single error counted on every lookup until the
        next commit, a double error counted once and then TABLE_INVALID, no
@@ -1441,8 +1631,24 @@ Unit test cases
        that beats an increment in its cycle and a 32-bit wrap, STATUS[1], and
        each pulse two cycles after the write is accepted on W, no later than
        the write response, with the new value or descriptor read from its
-       cycle on
+       cycle on. ERR_COUNT of a logged reason and of the late response,
+       ELOG_OVERFLOW with the log full, ECC_SINGLE and ECC_DOUBLE,
+       CACHE_HIT and CACHE_MISS and PF_ROWS_DROPPED are each taken one
+       increment at a time from 2^32 - 2 to 1, then over the top with
+       random increments, and then cleared in the cycle of an increment that
+       would take them over it (one below the top for the counters that
+       gain one a cycle, where a lost clear would also read zero). The
+       expected values follow the specification's rule (32 bits that wrap, a
+       clear that leaves zero) from the increments seen at the ports.
+       PF_ROWS_DROPPED gets to the top through its port. The others would
+       need up to 2^31 cycles, so the test loads the counter register from
+       the testbench in an idle cycle, with the design's assertions off for
+       three cycles around the load
      - E2, E5
+   * - upd
+     - the eight tests of `Update arithmetic bench`_
+     - both units bit for bit, one operand per cycle, the latency
+     - none yet, as the planned training path has no requirement items
    * - cache
      - the 21 tests of `Cache bench`_
      - see `Cache bench`_
@@ -1753,6 +1959,91 @@ follow the MSHRs from the traffic between the two units.
 These tests drive the two units alone. Hints sent by nh_agen and counted by
 nh_pf are not part of this bench.
 
+Update arithmetic bench
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The scalar chain of the planned training path's update unit needs a square
+root and a division, both correctly rounded. ``nh_upd_sqrt`` and
+``nh_upd_div`` are built ahead of ``nh_upd`` and tested on their own in
+``dv/tests/upd``. The bench top, ``tb_upd``, holds eight copies of the square
+root, one divider and a driver with its own clock. For each run Python
+writes the operands to a file, or names a walk over the codes (a first code,
+a stride and a count), and then waits for the driver to finish. The driver
+gives one operand per cycle to each unit in use, or leaves random cycles
+idle, and writes every result to a file that Python reads in one piece.
+Python does no work per cycle. With the 16.8 million roots of its two walks
+and its build, the bench took 64 CPU-seconds under ``make test
+BENCHES=upd``.
+
+The reference is softfloatpy, rounding to nearest even, with 0x7FC00000 for
+every NaN result. The walks over every significand are checked by an exact
+integer test instead, over the whole block in NumPy. A root r of x is right
+when (r - h)^2 < x < (r + h)^2, where h is half the spacing of FP32 values
+on each side of r. When r is a power of two, the spacing below it is half as
+wide. A square root is never exactly halfway between two FP32 values, so
+neither bound can be met. A sample of 20,000 results of each walk is also
+compared with softfloatpy, which checks the integer test too.
+
+Every run without idle cycles checks the rate and the latency: n operands
+must go in over n cycles and come out over n consecutive cycles, the first
+result 14 cycles (square root) or 16 cycles (division) after the first
+operand. The driver's cycle watchdog ends a run in which a result is owed
+and none arrives for 1,000 cycles, and the test then fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 48 24
+
+   * - Test
+     - Operands
+     - Checked by
+   * - sqrt_every_significand_odd_exponent
+     - all 2^23 codes of biased exponent 127, the operands [1, 2), over the
+       eight roots
+     - integer test, softfloatpy sample, rate
+   * - sqrt_every_significand_even_exponent
+     - the same at biased exponent 128, [2, 4)
+     - integer test, softfloatpy sample, rate
+   * - sqrt_subnormal_sweep
+     - every 61st subnormal code (137,512), then the 4,096 smallest and the
+       4,096 largest
+     - integer test, softfloatpy sample, rate
+   * - sqrt_cases
+     - 45 edge operands, five significands at every exponent with either
+       sign, squares of 12-bit roots and their neighbours, 100,000 random
+       operands of every class, 5,000 random subnormals and 1,000 NaNs of
+       either sign, with idle cycles (123,605 in all)
+     - softfloatpy
+   * - div_edges
+     - every pair of the edge operands, and each edge operand against 20
+       random ones on either side, with idle cycles
+     - softfloatpy
+   * - div_random
+     - 100,000 random pairs of every class
+     - softfloatpy, rate
+   * - div_hard_cases
+     - 155,765 pairs: quotients within 2^-46 of a halfway point or of an
+       FP32 value, normal and subnormal, a = round(b x q) and its
+       neighbours, exact quotients, subnormal quotients and ties among them,
+       quotients near 2^-126, 2^-149 and 2^-150, overflow and the largest
+       finite value, long runs of ones, a / a, a / 1, a / -1 and powers of two
+     - softfloatpy, rate
+   * - reset_clears_pipeline
+     - a reset with both pipelines full, then 1,000 random pairs
+     - no valid result in the 40 cycles after reset, then softfloatpy
+
+Each unit also carries its own assertions: the valid pipeline, no unknown
+bit on a valid result, NaN exactly where IEEE 754 gives one and then only
+0x7FC00000, the sign of every other result, a normal root for every finite
+non-zero operand, and zeros and infinities of the divider by operand class.
+
+The square root's exponent only shifts the radicand by its parity, so the
+two walks take every path of the recurrence that a normal operand can. That
+other exponents behave the same is an argument, not a test, and only the
+random and edge operands try them. Subnormal operands are normalized first
+and are swept with a stride, not every code. The division has no walk over
+every significand. Its hard cases are those listed above.
+
 Requirements and test cases
 ---------------------------
 
@@ -1831,7 +2122,8 @@ Items are numbered in the order of their section of the requirements.
      - row read error poisons the bag, control read error rejects the job
      - test_row_read_errors, test_random, test_control_read_errors,
        test_offsets_second_pass, test_offsets_read_error_with_bad_offsets,
-       test_control_late_response.
+       test_control_late_response, test_short_bags_read_errors,
+       test_short_bags_read_timeout, test_short_bags_buffer_double_error.
    * - E7
      - per-port watchdog, late responses dropped by generation
      - test_dropped_and_late_response, test_port_blocks_ar,
@@ -1839,7 +2131,8 @@ Items are numbered in the order of their section of the requirements.
        test_watchdog_window and test_dropped_then_lookup_and_late_on_reused_id,
        test_control_late_response, test_output_write_timeout,
        test_completion_write_errors, test_default_watchdog (the reset
-       limit) and test_answer_on_wrong_port
+       limit), test_answer_on_wrong_port and
+       test_short_bags_read_timeout
    * - E8
      - out-of-range index poisons or is skipped, per job
      - test_out_of_range, test_random, test_last_row_at_top, red
@@ -1856,7 +2149,7 @@ Items are numbered in the order of their section of the requirements.
    * - M2
      - pause, abort and reset of one queue leave the others alone
      - test_abort, test_pause_with_jobs_waiting, test_queue_reset,
-       test_doorbell_after_queue_reset
+       test_doorbell_after_queue_reset, test_short_bags_abort_and_reset
    * - T1
      - INT8 lanes busy at least 85%
      - test_perf_lane_occupancy, test_perf_lane_occupancy_fp8 (the same
@@ -1881,8 +2174,9 @@ Items are numbered in the order of their section of the requirements.
    * - I3
      - every ROB slot, MSHR and ID free after abort or timeout
      - test_resources_after_abort, and the resource probes at the end of
-       test_abort, test_queue_reset, test_random and the timeout and late
-       response tests (see `Benches`_), test_default_watchdog and
+       test_abort, test_queue_reset, test_random, the timeout and late
+       response tests and the short-bag tests of faults, abort and reset
+       (see `Benches`_), test_default_watchdog and
        test_index_beat_double_error (after the time-outs and after the early
        end). test_generation_wrap (MSHR indices used again), cache bench
        (every MSHR free at the end of a test).
@@ -2317,9 +2611,15 @@ in Formal proofs, Cache and MSHR protocol models and Mutation test.
 Not verified yet
 ----------------
 
-* The 32-bit counters (ERR_COUNT, ECC_SINGLE, ECC_DOUBLE and ELOG_OVERFLOW)
-  are never taken across their wrap, which needs 2^32 events. The counts of
-  2^16 are taken across their wrap on one queue only (test_ring_counts_wrap).
+* The 32-bit counters are taken across their wrap only in the regs bench,
+  at the ports of ``nh_regs``. All but PF_ROWS_DROPPED get there by a load
+  of the counter register from the testbench, because 2^32 events through
+  the ports would take up to 2^31 cycles, so the increments below the
+  loaded value are not shown. Only one reason of ERR_COUNT besides the late
+  response, one RAM of ECC_SINGLE and ECC_DOUBLE (a RAM outside
+  ``nh_regs``), one queue of CACHE_HIT and CACHE_MISS and one prefetch
+  counter are taken over the top in a run. The counts of 2^16 are taken
+  across their wrap on one queue only (test_ring_counts_wrap).
 * test_commit_meets_descriptor_double_error steps the commit one cycle at a
   time across the job's descriptor lookup, and it passed on an earlier design
   in which a TABLE_ECC clear of the old word, decoded in the cycle after the
@@ -2338,14 +2638,17 @@ Not verified yet
   the bounded depths given in Formal proofs, section Prefetch unit, and in
   the pf bench, and that a running command finishes under fair inputs has no
   proof.
-* No top test has PREFETCH commands of several queues pending at once, or
-  replaces a command that is still pending behind a running one. Two mutant
-  rows of nh_pf's hand-off order and pending drops (M45, M46) pass every top
-  test named for them and are caught only by the pf bench. The top tests of
-  P5 check the bound on reads of a dropped command with an allowance of 8
-  cycles from MSHR to AR of their own, beside the 8 cycles the specification
-  gives to lookups already in a bank, and no test drops a command that was
-  dispatched between a register write and its response.
+* The mutant rows of nh_pf's pending drops and hand-off order (M45, M46)
+  name the pf bench only, because a row names one bench. The top tests of
+  pending commands kill both (Mutation test, section Results), but ``make
+  mutants`` does not run them against these rows. The top tests of P5 check
+  the bound on reads of a dropped command with an allowance of 8 cycles from
+  MSHR to AR of their own, beside the 8 cycles the specification gives to
+  lookups already in a bank, and no test drops a command that was
+  dispatched between a register write and its response. The tests of pending
+  commands ring one command at a time and wait for its completion record,
+  so two hand-offs a few cycles apart, or a hand-off in the cycle in which
+  the unit starts or finishes a command, are not aimed at.
 * The formal proof of the nh_csr window is bounded at 10 cycles from reset,
   and the line, replay and ID checks of nh_mshr at 9, at small sizes. Neither
   depth reaches every state (for example a ring that wraps or an MSHR used
@@ -2383,10 +2686,16 @@ Not verified yet
 * Which way a line is in is not visible at the ports. The partition tests
   infer it from the probe queue's reads, so a victim rule that happens to
   leave the same lines in the cache would pass. A clear of CACHE_HIT or
-  CACHE_MISS in the cycle of an increment is not aimed at, and the counters
-  are not taken across their wrap. The lookup counts are checked only by the
+  CACHE_MISS in the cycle of an increment, and their wrap, are checked in
+  the regs bench only (see the 32-bit counters above). The lookup counts are checked only by the
   partition tests and test_random, whose jobs never end early, because the
   rows issued by a job ended early are not known.
+* ``nh_upd_sqrt`` and ``nh_upd_div`` are tested only in their own bench, on
+  Verilator. They have no proof, no mutant rows and no run on the
+  event-driven simulator, and nothing in ``nh_top`` uses them yet. The
+  divider is tested on about 260,000 chosen and random pairs and the square
+  root on every significand at two exponents only (see `Update arithmetic
+  bench`_).
 * A double error in a bag's last write to an accumulator chunk is not read,
   and so neither counted nor logged, when the bag is already poisoned at its
   close. This is the specified rule, and no test injects such an error into

@@ -149,6 +149,8 @@ module nh_csr_window
   logic                                                                item_take;
   logic                                                                item_drop;
   logic                                                                item_bag;
+  logic      [              1:0][ WINDOW_SLOTS-1:0]                    closing_r;
+  logic                                                                seq_room;
   logic      [ WINDOW_SLOTS-1:0]                                       slot_last;
   logic      [ WINDOW_SLOTS-1:0]                                       slot_ready;
   logic      [ WINDOW_SLOTS-1:0]                                       unused_slot_grant;
@@ -184,8 +186,13 @@ module nh_csr_window
   // that no bag opens after the end.
   assign item_drop = !i_item.eoj && i_ending[i_item.bag.job];
   assign item_bag = !i_item.eoj && !item_drop;
-  assign o_item_ready = item_drop
-      || (close_push_ready && (i_item.eoj || queue_count_r[seq_r] != 2'd2));
+
+  // A closed bag keeps its room while its last token is in the two read and
+  // decode stages. An uncorrectable word found there poisons that bag too, so
+  // it must still count among the window's open bags at the job's end.
+  assign seq_room = 3'(queue_count_r[seq_r]) + 3'(closing_r[0][seq_r])
+      + 3'(closing_r[1][seq_r]) < 3'd2;
+  assign o_item_ready = item_drop || (close_push_ready && (i_item.eoj || seq_room));
   assign item_take = i_item_valid && o_item_ready;
 
   assign close_push = item_take && !item_drop;
@@ -602,6 +609,7 @@ module nh_csr_window
       read_ptr_r <= '0;
       used_r <= '0;
       landed_r <= '0;
+      closing_r <= '0;
     end else begin
       queue_r <= queue_nxt;
       queue_count_r <= queue_count_nxt;
@@ -623,6 +631,7 @@ module nh_csr_window
       read_ptr_r <= read_ptr_nxt;
       used_r <= used_nxt;
       landed_r <= landed_nxt;
+      closing_r <= {closing_r[0], pop};
     end
   end
 
@@ -736,6 +745,28 @@ module nh_csr_window
         queue_r[slot][0].base
     ))
     else $error("nh_csr_window: base of the bag in slot %0d changed while it was open", slot);
+  end
+
+  // Bags poisoned by their job's end, counted as their last tokens leave
+  logic [NUM_JOB_SLOTS-1:0][CLOSE_COUNT_W-1:0] end_poisoned_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_poisoned_r <= '0;
+    end else if (o_token_valid && i_token_ready) begin
+      if (o_token.eoj) begin
+        end_poisoned_r[o_token.job_slot] <= '0;
+      end else if (o_token.last && o_token.poison && end_poisoned_r[o_token.job_slot] != '1) begin
+        end_poisoned_r[o_token.job_slot] <= end_poisoned_r[o_token.job_slot] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar job = 0; job < NUM_JOB_SLOTS; job++) begin : g_end_checks
+    a_end_poisoned_bags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        end_poisoned_r[job] <= CLOSE_COUNT_W'(2 * WINDOW_SLOTS))
+    else $error("nh_csr_window: job slot %0d poisoned more bags than the window holds", job);
   end
 
   a_one_pick :
