@@ -47,6 +47,7 @@ module nh_csr_short
   localparam int KIND_WGT = 1;
   localparam int READS = 1 << WINDOW_W;
   localparam int ITEM_COUNT_W = $clog2(LOOKAHEAD + 1);
+  localparam int MIN_BURST = 2;
 
   // Rings
   logic       [        KINDS-1:0][SHORT_COUNT_W-1:0]               alloc_r;
@@ -68,6 +69,7 @@ module nh_csr_short
   logic       [        KINDS-1:0][        READS-1:0]               id_busy_r;
   logic       [        KINDS-1:0][     WINDOW_W-1:0]               next_id_r;
   logic                                                            turn_r;
+  logic                                                            grew_r;
   logic                                                            long_seen_r;
 
   // Bags in
@@ -170,8 +172,10 @@ module nh_csr_short
       .o_full      (unused_item_full)
   );
 
-  // Stream reads, index and weight beats in turn. A run of an ending job is
-  // dropped, and its entries wait for the job's end.
+  // Stream reads, index and weight beats in turn. A run waits to grow to a
+  // few beats while short bags keep coming, and goes out as it is a cycle
+  // after they stop. A run of an ending job is dropped, and its entries wait
+  // for the job's end.
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
       logic [PAGE_BEAT_W:0] to_page;
@@ -183,7 +187,8 @@ module nh_csr_short
       run_entry[kind] = SHORT_ENTRY_W'(alloc_r[kind] - run_left_r[kind]);
       drop[kind] = run_left_r[kind] != '0 && i_ending[run_job_r[kind]];
       want[kind] = run_left_r[kind] != '0 && !i_ending[run_job_r[kind]]
-          && !id_busy_r[kind][next_id_r[kind]];
+          && !id_busy_r[kind][next_id_r[kind]]
+          && (run_left_r[kind] >= SHORT_COUNT_W'(MIN_BURST) || !grew_r);
     end
   end
 
@@ -240,11 +245,13 @@ module nh_csr_short
       id_busy_r <= '0;
       next_id_r <= '0;
       turn_r <= 1'b0;
+      grew_r <= 1'b0;
       long_seen_r <= 1'b0;
     end else begin
       if (i_req_take) begin
         turn_r <= !pick_wgt;
       end
+      grew_r <= take_in && short_item;
       if (take_in) begin
         long_seen_r <= !i_item.eoj && (long_seen_r || i_item.bag.len > BAG_LEN_W'(SHORT_LEN_MAX));
       end
