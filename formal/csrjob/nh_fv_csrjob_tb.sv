@@ -160,7 +160,7 @@ module nh_fv_csrjob_tb;
       rsp_valid <= 1'b0;
 
       // Now and then the next base beat lands with two bits flipped
-      if (read_addr.size() != 0 && u_fv.u_dut.tag_r[read_tag[0]].kind == KIND_BASE
+      if (read_addr.size() != 0 && u_fv.u_dut.u_reads.tag_r[read_tag[0]].kind == KIND_BASE
           && chance(fail_chance)) begin
         ecc_inject.arm[RAM_CSRBUF] <= 1'b1;
         ecc_inject.double <= 1'b1;
@@ -210,7 +210,7 @@ module nh_fv_csrjob_tb;
           && u_fv.closed_r[u_fv.u_dut.eoj_job] > 2) begin
         full_jobs <= full_jobs + 1;
       end
-      if (u_fv.u_dut.end_req[1].valid && u_fv.u_dut.rsp_tag.kind == KIND_BASE
+      if (u_fv.u_dut.end_req[1].valid && u_fv.u_dut.u_reads.rsp_tag.kind == KIND_BASE
           && u_fv.u_dut.end_set[u_fv.u_dut.end_req[1].job]) begin
         base_read_ends <= base_read_ends + 1;
       end
