@@ -8,12 +8,16 @@
 # version (git worktree add or git archive), whose own dv/run_tests.py
 # resolves its file lists. A proof that does not finish within
 # RTL_EQ_BUDGET_S ends with exit code 2, which fails the rule like any code
-# but 0.
+# but 0. RTL_EQ_UNSET_REGISTERS=chosen_after_reset lets the value of a
+# register that no reset sets be picked after the reset, a weaker claim that
+# eqcheck names in its verdict. A split of nh_csr found no relation between
+# its registers without it.
 #
 #   make rtl-equivalence RTL_EQ_UNIT=nh_csr RTL_EQ_TREE=../ref
 RTL_EQ_UNIT ?=
 RTL_EQ_TREE ?=
 RTL_EQ_BUDGET_S ?= 3000
+RTL_EQ_UNSET_REGISTERS ?=
 RTL_EQ_DIR = $(abspath $(BUILD)/rtl-eq/$(RTL_EQ_UNIT))
 rtl_eq_lists = rtl/common.f rtl/fp.f $(call pnr_list,$(RTL_EQ_UNIT))
 
@@ -55,6 +59,7 @@ rtl-equivalence:
 	  echo "reset: {i_rst_n: 0}"; \
 	  echo "reset_cycles: 2"; \
 	  echo "hints: ['in/stages']"; \
+	  $(if $(RTL_EQ_UNSET_REGISTERS),echo "unset_registers: $(RTL_EQ_UNSET_REGISTERS)";) \
 	} > $$eq/rtl.yaml; \
 	echo "eqcheck: $(RTL_EQ_UNIT) against $(RTL_EQ_TREE), log in $$eq/rtl.log"; \
 	( cd $$eq && prlimit --as=$$(($(EQ_MEMORY_GB) * 1024 * 1024 * 1024)) \
