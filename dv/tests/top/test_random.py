@@ -1,6 +1,7 @@
 """Constrained-random jobs on all eight queues, every mode and format, against the reference model."""
 
 import random
+import time
 
 import cocotb
 
@@ -255,6 +256,7 @@ class JobMaker:
 
 
 async def run_seed(dut, seed, backpressure):
+    started = time.process_time()
     env = await Env.create(dut, seed=seed, max_cycles=40_000, backpressure=backpressure)
     rng = env.rng
     env.hbm.set_latency(*LATENCY)
@@ -338,6 +340,7 @@ async def run_seed(dut, seed, backpressure):
                   f"reads (slowest answer "
                   f"{slowest} cycles), {env.cycle} cycles, events "
                   + ", ".join(f"{reason.name} {counts[reason]}" for reason in Reason if counts[reason]))
+    dut._log.info(f"seed {seed}: {time.process_time() - started:.1f} s of CPU in the test's process")
     wanted = {"pool": 4, "fmt": len(kinds), "out_fmt": 3, "dest": 2, "idx64": 2, "skip": 2, "has_weights": 2}
     missing = [name for name, count in wanted.items() if len(seen[name]) < count]
     if not {4, 512} <= seen["dim"]:
