@@ -1,7 +1,9 @@
 """Constrained-random jobs on all eight queues, every mode and format, against the reference model."""
 
+import hashlib
 import random
 import time
+from contextlib import contextmanager
 
 import cocotb
 
@@ -29,15 +31,20 @@ HALF_SPECIALS = {Fmt.FP16: [0x0000, 0x8000, 0x7C00, 0xFC00, 0x7E01, 0x0001, 0x83
                  Fmt.BF16: [0x0000, 0x8000, 0x7F80, 0xFF80, 0x7FC1, 0x0001, 0x807F, 0x7F7F]}
 FP8_SPECIALS = {Fmt.FP8_E4M3: [0x00, 0x80, 0x7F, 0xFF, 0x01, 0x87, 0x7E, 0xFE],
                 Fmt.FP8_E5M2: [0x00, 0x80, 0x7C, 0xFC, 0x7D, 0xFF, 0x01, 0x83, 0x7B, 0xFB]}
-# Seeds that draw the FP8 formats with the others. Seeds 1 to 3 keep the draws they had before FP8.
+# Seeds that draw the FP8 formats with the others
 FP8_SEEDS = (4, 5)
 WEIGHT_SPECIALS = [0x00000000, 0x80000000, 0x3F800000, 0xBF800000, 0x00000001]
-# Way masks come from a generator of their own, so that each seed keeps the jobs it drew before partitions
+
+# Generators of the draws, each seeded from the test's seed. The environment's
+# own generator is left to the latency and stall models, whose draws follow the
+# engine's timing, so that a seed draws the same run whatever the timing.
+TABLES_SEED = 0x5EED_3000
+JOBS_SEED = 0x5EED_4000
 WAYS_SEED = 0x5EED_0000
-# PREFETCH commands too, at most one per queue and batch, so that none drops another
+# PREFETCH commands, at most one per queue and batch, so that none drops another
 PREFETCH_SEED = 0x5EED_1000
 PREFETCH_CHANCE = 0.4
-# Jobs of mostly short bags as well, drawn with every choice of their own from a generator of their own
+# Jobs of mostly short bags, with every choice of their own
 SHORT_SEED = 0x5EED_2000
 SHORT_CHANCE = 0.2
 
@@ -52,10 +59,24 @@ def random_ways(seed):
     return ways
 
 
-def special_row(env, fmt, dim):
+@contextmanager
+def lend(env, rng):
+    """Let Env's helpers draw from rng for calls that never wait.
+
+    Env places arrays and fills rows from env.rng, which the control read
+    model also draws its latencies from, so nothing inside may wait.
+    """
+    own = env.rng
+    env.rng = rng
+    try:
+        yield
+    finally:
+        env.rng = own
+
+
+def special_row(env, rng, fmt, dim):
     """A random row with a few special values among its elements."""
     data = bytearray(env.random_row(fmt, dim))
-    rng = env.rng
     if fmt == Fmt.FP32:
         for k in range(dim):
             if rng.random() < 0.02:
@@ -79,9 +100,8 @@ def deck(rng, values):
         yield from order
 
 
-async def random_tables(env, kinds):
+async def random_tables(env, rng, kinds):
     """Two tables of each row format, one with D = 4 and one with D = 512; returns their faulty rows by reason."""
-    rng = env.rng
     formats = list(kinds) * 2
     rng.shuffle(formats)
     dims = [4, 512] + [4 * rng.randint(1, 128) for _ in range(len(formats) - 2)]
@@ -90,7 +110,9 @@ async def random_tables(env, kinds):
         size = TableDesc(fmt=fmt, dim=dim).row_size
         stride = size + 4 * rng.choice([0, 0, 1, 3, 16])
         rows = rng.randint(24, 48)
-        table = env.new_table(rows, dim, fmt, stride=stride, fill=lambda row, f=fmt, d=dim: special_row(env, f, d))
+        with lend(env, rng):
+            table = env.new_table(rows, dim, fmt, stride=stride,
+                                  fill=lambda row, f=fmt, d=dim: special_row(env, rng, f, d))
         await env.write_table(number, table)
 
         # One sector answers SLVERR or DECERR, and in every other table another is never answered
@@ -123,9 +145,8 @@ def out_of_range(rng, table, idx64):
     return rng.choice(values)
 
 
-def random_bags(env, table, faulty, idx64, fault_rate, forced):
+def random_bags(rng, table, faulty, idx64, fault_rate, forced):
     """Bags of healthy rows, with out-of-range indices and faulty rows at fault_rate and where forced."""
-    rng = env.rng
     bad_rows = [row for rows in faulty.values() for row in rows]
     healthy = [row for row in range(table.last_row + 1) if row not in bad_rows]
     bags = []
@@ -205,12 +226,12 @@ def random_prefetch(env, rng, faulty, tag):
 class JobMaker:
     """Draws jobs so that every choice comes round within a few jobs."""
 
-    def __init__(self, env, faulty, seed):
+    def __init__(self, env, rng, faulty, seed):
         self.env = env
+        self.rng = rng
         self.faulty = faulty
         self.short_rng = random.Random(SHORT_SEED + seed)
         self.shorts = 0
-        rng = env.rng
         self.tables = deck(rng, range(len(faulty)))
         self.pools = deck(rng, list(Pool))
         self.outs = deck(rng, list(OutFmt))
@@ -223,7 +244,7 @@ class JobMaker:
         self.forced = ["poison", Reason.ROW_SLVERR, "skip", Reason.ROW_DECERR, Reason.ROW_TIMEOUT]
 
     def job(self, tag, fault_rate):
-        env, rng = self.env, self.env.rng
+        env, rng = self.env, self.rng
         pool, idx64, skip = next(self.pools), next(self.widths), next(self.skips)
         forced = self.forced[0] if self.forced and fault_rate else None
         if forced in ("poison", "skip"):
@@ -232,8 +253,8 @@ class JobMaker:
         if forced not in (None, "poison", "skip"):
             number = rng.choice([n for n in range(len(self.faulty)) if forced in self.faulty[n]])
         table = env.tables[number]
-        bags = random_bags(env, table, self.faulty[number], idx64, fault_rate, forced)
-        # A short-bag job replaces the bags drawn, so the main generator makes the same draws as before
+        bags = random_bags(rng, table, self.faulty[number], idx64, fault_rate, forced)
+        # A short-bag job replaces the bags drawn, so the other jobs draw the same whether it is short or not
         short = forced is None and self.short_rng.random() < SHORT_CHANCE
         draws = self.short_rng if short else rng
         if short:
@@ -246,8 +267,9 @@ class JobMaker:
         if code_w is not None and forced is None:
             bases, bags, code_w = as_delta(draws, bags, code_w)
             delta = dict(bases=bases, code_w=code_w)
-        desc = env.make_job(number, bags, tag, pool=pool, out_fmt=next(self.outs), dest=next(self.dests),
-                            idx64=idx64, skip=skip, weights=weights, **delta)
+        with lend(env, rng):
+            desc = env.make_job(number, bags, tag, pool=pool, out_fmt=next(self.outs), dest=next(self.dests),
+                                idx64=idx64, skip=skip, weights=weights, **delta)
         return desc, forced, short
 
     def used(self, forced):
@@ -258,7 +280,7 @@ class JobMaker:
 async def run_seed(dut, seed, backpressure):
     started = time.process_time()
     env = await Env.create(dut, seed=seed, max_cycles=40_000, backpressure=backpressure)
-    rng = env.rng
+    rng = random.Random(JOBS_SEED + seed)
     env.hbm.set_latency(*LATENCY)
     await env.write(regs.WDOG_RD0, ROW_WATCHDOG)
     await env.write(regs.WDOG_RD1, ROW_WATCHDOG)
@@ -272,14 +294,16 @@ async def run_seed(dut, seed, backpressure):
     kinds = [Fmt.FP32, Fmt.FP16, Fmt.BF16, Fmt.INT8, Fmt.INT4]
     if seed in FP8_SEEDS:
         kinds += [Fmt.FP8_E4M3, Fmt.FP8_E5M2]
-    faulty = await random_tables(env, kinds)
-    maker = JobMaker(env, faulty, seed)
+    faulty = await random_tables(env, random.Random(TABLES_SEED + seed), kinds)
+    maker = JobMaker(env, rng, faulty, seed)
     hints = Hints(env)
     pf_rng = random.Random(PREFETCH_SEED + seed)
     prefetches = 0
     prefetch_skips = 0
 
     tag = rng.randrange(1 << 16)
+    # Digest of every descriptor and its expected records, to compare the draws of two runs
+    drawn = hashlib.sha256()
     seen = {name: set() for name in ("pool", "fmt", "out_fmt", "dest", "idx64", "skip", "has_weights", "dim")}
     code_widths = set()
     deltas = 0
@@ -300,6 +324,7 @@ async def run_seed(dut, seed, backpressure):
                         records += len(result.errors)
                         prefetch_skips += len(result.errors)
                         prefetches += 1
+                        drawn.update(desc.encode() + repr(result.errors).encode())
                         await hints.submit(queue, desc, ring=False, result=result)
                 if entry == entries:
                     break
@@ -313,6 +338,7 @@ async def run_seed(dut, seed, backpressure):
                 maker.used(forced)
                 maker.shorts += short
                 records += len(result.errors)
+                drawn.update(desc.encode() + repr(result.errors).encode())
                 await env.submit(queue, desc, results=[result], ring=False)
                 table = env.tables[desc.table]
                 for name in seen:
@@ -340,7 +366,8 @@ async def run_seed(dut, seed, backpressure):
                   f"reads (slowest answer "
                   f"{slowest} cycles), {env.cycle} cycles, events "
                   + ", ".join(f"{reason.name} {counts[reason]}" for reason in Reason if counts[reason]))
-    dut._log.info(f"seed {seed}: {time.process_time() - started:.1f} s of CPU in the test's process")
+    dut._log.info(f"seed {seed}: draws {drawn.hexdigest()[:16]}, {time.process_time() - started:.1f} s of CPU in "
+                  f"the test's process")
     wanted = {"pool": 4, "fmt": len(kinds), "out_fmt": 3, "dest": 2, "idx64": 2, "skip": 2, "has_weights": 2}
     missing = [name for name, count in wanted.items() if len(seen[name]) < count]
     if not {4, 512} <= seen["dim"]:
