@@ -157,7 +157,9 @@ def random_bags(rng, table, faulty, idx64, fault_rate, forced):
         bag = [rng.choice(healthy) for _ in range(rng.randint(1, 6))]
         if forced in ("poison", "skip") or rng.random() < fault_rate:
             bag[rng.randrange(len(bag))] = out_of_range(rng, table, idx64)
-            forced = None
+            # A forced row fault stays for the insert below
+            if forced in ("poison", "skip"):
+                forced = None
         rows = faulty.get(forced, bad_rows)
         if rows and (forced or rng.random() < fault_rate):
             bag.insert(rng.randrange(len(bag) + 1), rng.choice(rows))
@@ -272,8 +274,11 @@ class JobMaker:
                                 idx64=idx64, skip=skip, weights=weights, **delta)
         return desc, forced, short
 
-    def used(self, forced):
-        if forced is not None and self.forced and self.forced[0] == forced:
+    def used(self, forced, result):
+        """Take a forced fault off the list once the job's expected records hold it."""
+        reason = {"poison": Reason.INDEX_OOR, "skip": Reason.INDEX_SKIPPED}.get(forced, forced)
+        if (forced is not None and self.forced and self.forced[0] == forced
+                and any(record.reason == reason for record in result.errors)):
             self.forced.pop(0)
 
 
@@ -335,7 +340,7 @@ async def run_seed(dut, seed, backpressure):
                     result = env.expect_result(queue, desc)
                     if records + len(result.errors) <= RECORD_BUDGET:
                         break
-                maker.used(forced)
+                maker.used(forced, result)
                 maker.shorts += short
                 records += len(result.errors)
                 drawn.update(desc.encode() + repr(result.errors).encode())
