@@ -222,20 +222,22 @@ Jobs and results
        (about 37 in all), on ten tables: two of each row format, one with
        D = 4, one with D = 512 and the rest random, with padded strides and
        special values. Seeds 4 and 5 draw from the seven formats, FP8 E4M3
-       and E5M2 included, on fourteen tables. Seeds 1 to 3 leave FP8 out, so
-       they draw what they drew before FP8. Pooling mode, output format,
-       destination, int32 or int64, SKIP and weights each come round within
-       a few jobs. Each table
+       and E5M2 included, on fourteen tables, and seeds 1 to 3 leave FP8
+       out. Pooling mode, output format, destination, int32 or int64, SKIP
+       and weights each come round within a few jobs. Each table
        has a sector that answers SLVERR or DECERR, every other table a row
        that is never answered (ROW_TIMEOUT at a 1,024-cycle limit), and bags
-       take out-of-range indices and faulty rows at a rate of 15%. Read
-       latency is 10 to 100 cycles, with random stalls of 10, 20 or 30% on
-       every channel by seed. About one job in five is a job of 8 to 24
+       take out-of-range indices and faulty rows at a rate of 15%. The first
+       jobs force, one job each, an out-of-range index under poison and one
+       under skip, and a faulty row of each kind (SLVERR, DECERR, never
+       answered). A forced fault stays on the list until a job whose model
+       records hold it is accepted. Read latency is 10 to 100 cycles, with
+       random stalls of 10, 20 or 30% on every channel by seed. About one job in five is a job of 8 to 24
        bags of mostly one index (some of two or three, a few empty and now
-       and then one of 40), drawn from a generator of its own so that the
-       other jobs keep their draws. The run fails if it draws none. The run fails if it leaves out a mode, a format,
-       D = 4 or 512, or one of INDEX_OOR, INDEX_SKIPPED, ROW_SLVERR,
-       ROW_DECERR and ROW_TIMEOUT, or if the log drops a record.
+       and then one of 40). The run fails if it draws none, if it leaves
+       out a mode, a format, D = 4 or 512, or one of INDEX_OOR,
+       INDEX_SKIPPED, ROW_SLVERR, ROW_DECERR and ROW_TIMEOUT, or if the log
+       drops a record.
      - X1 to X5, X7, E1, E6, E7, E8, I1, I2
      -
    * - test_empty_bags_and_zero_bag_jobs
@@ -894,6 +896,18 @@ same queue.
      -
      -
 
+test_random draws its tables with their faults, its jobs, its CACHE_WAYS
+values, its PREFETCH commands and its short-bag jobs from five generators of
+their own, each seeded from the test's seed. The latency and stall models
+keep the environment's generator, whose draws follow the engine's timing. So
+a seed runs the same jobs and expects the same records whatever the design's
+timing, and a timing change cannot take a fault out of a seed. Each seed logs
+a digest of its descriptors and expected records, so that the draws of two
+runs can be compared. A faulty sector is never held by the cache (a failed
+fill clears its line), and no healthy row of any table shares a sector with
+a faulty row, so every read of a faulty row meets its fault whatever was read
+before it.
+
 test_random draws delta jobs too. Half the jobs without a forced fault are
 turned into delta jobs whose rows decode to the drawn indices modulo 2^32, in
 codes of the drawn width or wider where a step does not fit. The run fails
@@ -1093,9 +1107,8 @@ per row).
      -
 
 test_random draws a CACHE_WAYS value per queue before its jobs, one queue
-with none and one with all eight ways, from a generator of its own so that
-each seed keeps its jobs, and checks the lookup counts as above. The two
-measured shapes (test_perf_lane_occupancy and test_perf_read_bandwidth) run
+with none and one with all eight ways, and checks the lookup counts as
+above. The two measured shapes (test_perf_lane_occupancy and test_perf_read_bandwidth) run
 with the reset value 0xFF, which they read before they start. The
 partitions have no item of their own in the requirements.
 
@@ -1192,9 +1205,8 @@ must not move CACHE_HIT or CACHE_MISS, which every test here counts as in
      -
      -
 
-test_random draws PREFETCH commands among its jobs from a generator of its
-own, so each seed keeps the jobs it drew before. A queue whose ring holds at
-least four entries gets one command per batch with a chance of 0.4, of up to
+test_random draws PREFETCH commands among its jobs. A queue whose ring holds
+at least four entries gets one command per batch with a chance of 0.4, of up to
 24 healthy rows of a random table, a tenth of them out of range, and now and
 then COUNT 0. The counters are compared after every batch, and the seed
 fails if it ran no command with a skipped row.
