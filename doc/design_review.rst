@@ -360,3 +360,103 @@ The partition cases below held up in the review. Each is kept as a test.
        the mask.
      - top ``test_partition_double_error`` (the data word costs 204 cycles
        against a 202-cycle round trip in it, a known issue)
+
+Training path
+-------------
+
+The last later feature, the training path (an UPDATE job that applies a
+row-wise Adagrad step and writes the rows back), was reviewed the same way
+before its RTL was written, by a reviewer who had the requirements and the
+whole architecture with its plan for the feature. The rate bound held up: 17
+lookups per entry on two banks and nine write beats per 516-byte row give
+about 9 cycles per row, with about 208 MSHRs, 400 ROB slots and 26 of 32 write
+slots in use. The five findings below were fixed in the plan. Only T4's fix is
+built so far, as the short-bag stream of nh_csr (specification, Short bags),
+because forward jobs of one-index bags need it too. The UPDATE job itself is
+not built, so the tests named for T1, T2, T3 and T5 are planned and not
+written yet. The message model of the training path's coherence
+(``doc/protocol_models.rst``, Training path) already covers a walk over a
+range that covers part of a sector (T5) and a retired row write that lands
+after the walk (T2).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - An UPDATE with one contribution per entry and another queue's job
+       behind it. The window alternates gradient and row bags, so G(u+4)
+       often opens before W(u+4). An abort, a queue reset or a second-pass
+       read fault closes the open bags and opens no later one, so the update
+       unit gets a lone poisoned G(u+4) and waits for ever or pairs it with
+       the next job's first bag. Bag numbers 2u also overflow the 16-bit bag
+       fields past u = 32,767.
+     - high
+     - A training job ends early only on an entry boundary: when G(u) is
+       open without W(u), nh_csr also issues W(u) as a poisoned bag with no
+       row. G and W carry the entry number u and a G/W flag, and the update
+       unit checks that each W matches its G.
+     - planned top tests: abort and queue reset at many points of an UPDATE
+       with one contribution per entry, second-pass ROWS, offsets and
+       CONTRIB read faults, each with a forward job of another queue behind
+       it, and U = 65,535 (not written, UPDATE not built)
+   * - T2
+     - Queue 0 holds UPDATEs k and k+1 on one table. A row write of k times
+       out and is retired, k completes with ERROR and k+1 reads the old row
+       and writes its update. k's late write then lands and undoes step
+       k+1, and a forward job that cached the row in between keeps a stale
+       line.
+     - medium
+     - An output write error or timeout in an UPDATE marks the trained
+       table bad before the completion record, as a descriptor double error
+       does, so every later job, UPDATE and PREFETCH on it is rejected until
+       software rewrites the descriptor.
+     - message model ``train_msgs`` (its planted fault "failed write leaves
+       the table good" fails it); planned top tests: SLVERR, DECERR and a
+       timeout with a late response on a row write, with an UPDATE, a
+       forward job and a PREFETCH of the table queued behind it in the same
+       and in another queue (not written)
+   * - T3
+     - B = 0 with the last gradient row taken as B - 1 wraps to
+       0xFFFF_FFFF, so every contribution passes the range check and reads
+       outside the gradient matrix.
+     - medium
+     - A contribution is in range only when 0 <= c < B, compared against B
+       itself, so B = 0 puts every contribution out of range.
+     - planned top tests: B = 0 and B = 1 under both SKIP settings with
+       contributions at B - 1, B and a negative int64 value (not written)
+   * - T4
+     - The update-rate shape with 200-cycle control reads. Each gradient bag
+       of one contribution needs a control read of its own, because window
+       slots read their own bags, so the job runs at about one entry every
+       50 cycles against the target of 12. Forward jobs of one-index bags
+       have the same limit.
+     - medium
+     - nh_csr reads the index and weight arrays of consecutive short bags
+       as one sequential stream into buffer space of its own, and keeps the
+       per-slot refills for long bags. The update-rate shape and a forward
+       shape of one-index bags are both measured with 200-cycle control
+       reads.
+     - top ``test_short_bags.test_perf_short_bags`` (the forward shape, 75%
+       of the output's 64 bytes per cycle) and the other tests of
+       ``test_short_bags.py``; the update-rate measurement is planned with
+       the UPDATE job
+   * - T5
+     - GRAD and the table base need only be multiples of 4. With GRAD =
+       0x1_0000_0010, D = 4 and B = 1, a start walk that matches only lines
+       inside the range misses sector 0x1_0000_0000, which the previous
+       UPDATE cached, and every row is updated with the last step's
+       gradient. The end walk has the same fault at an unaligned table base
+       or end.
+     - medium
+     - The walks use the invalidate-range rule, which invalidates every
+       cached sector that overlaps the range at any alignment.
+     - message model ``train_msgs`` (a range over part of the sector, and
+       its planted fault "walk takes only fully covered sectors"); planned
+       top tests: two UPDATEs in a row with new gradients written between
+       them at unaligned GRAD, table base and end (not written)
