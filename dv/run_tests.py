@@ -120,7 +120,31 @@ def merge_results(out, inputs):
     suite.set("failures", str(failed))
     ET.ElementTree(root).write(out, encoding="unicode", xml_declaration=True)
     print(f"{len(suite)} tests in {out}, {failed} failed")
+    cpu_table(Path(out).with_name("cpu.txt"), inputs)
     return 1 if failed else 0
+
+
+def cpu_table(out, inputs):
+    """Wall and CPU seconds of each test process, from the .time file that
+    the bench's rule leaves beside its results, the most CPU first."""
+    rows = []
+    for name in inputs:
+        path = Path(name).with_suffix(".time")
+        words = path.read_text().split() if path.is_file() else []
+        try:
+            wall, user, system = (float(word) for word in words[-3:])
+        except ValueError:
+            continue
+        rows.append((user + system, wall, user, system, Path(name).name[:-len(".xml")]))
+    if not rows:
+        return
+    rows.sort(reverse=True)
+    with open(out, "w") as handle:
+        handle.write("# cpu_s\twall_s\tuser_s\tsystem_s\ttest\n")
+        for cpu, wall, user, system, test in rows:
+            handle.write(f"{cpu:.1f}\t{wall:.1f}\t{user:.1f}\t{system:.1f}\t{test}\n")
+    print(f"test processes used {sum(row[0] for row in rows) / 60:.1f} CPU-minutes "
+          f"({len(rows)} timed), per test in {out}")
 
 
 # Bench runs
@@ -157,6 +181,24 @@ def bench_env(jobserver_flags):
     return env
 
 
+def wait_with_cpu(process, timeout):
+    """Exit code of the process (None when it ran past timeout seconds and
+    was killed with its group), and the user and system CPU seconds of it
+    and every process under it that was waited for."""
+    deadline = time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            _, _, usage = os.wait4(process.pid, 0)
+            process.returncode = -signal.SIGKILL
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
+
+
 def run_bench(bench, args, timeout, env):
     """Build and run one bench; return (test, status, detail) for each test."""
     bench_dir = args.benches / bench
@@ -182,14 +224,10 @@ def run_bench(bench, args, timeout, env):
     with open(out / "log.txt", "w") as handle:
         process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
                                    env=env)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+        code, cpu = wait_with_cpu(process, timeout)
     ended = "timed out" if code is None else f"exited {code}"
-    line = f"{bench}: make {ended} after {time.monotonic() - start:.1f} s, log in {out}/log.txt"
+    line = (f"{bench}: make {ended} after {time.monotonic() - start:.1f} s and {cpu:.0f} s of CPU time, "
+            f"log in {out}/log.txt")
 
     if code is None:
         return [("(bench)", "fail", f"timed out after {timeout:.0f} s")], line

@@ -103,11 +103,13 @@ $(RESULTS): $(TEST_RESULTS)
 
 $(TEST_OUT)/%.xml: $(SIM_BUILD)/Vtop FORCE
 	@mkdir -p $(TEST_OUT)
-	@rm -f $@ $(TEST_OUT)/$*.dat $(TEST_OUT)/$*.rc
+	@rm -f $@ $(TEST_OUT)/$*.dat $(TEST_OUT)/$*.rc $(TEST_OUT)/$*.time
 	@echo "$*: started"
-	@$(COCOTB_ENV) COCOTB_TEST_MODULES=$(basename $*) COCOTB_TEST_FILTER='^$(subst .,\.,$*)(/|$$)' COCOTB_RESULTS_FILE=$@ \
+	@TIMEFORMAT='%R %U %S'; { time $(COCOTB_ENV) COCOTB_TEST_MODULES=$(basename $*) \
+	  COCOTB_TEST_FILTER='^$(subst .,\.,$*)(/|$$)' COCOTB_RESULTS_FILE=$@ \
 	  $(if $(TEST_TIMEOUT),timeout -k 10 $(TEST_TIMEOUT)) $(SIM_BUILD)/Vtop $(SIM_ARGS) $(EXTRA_ARGS) $(RUN_PLUSARGS) \
-	  $(if $(COVERAGE_FILE),+verilator+coverage+file+$(TEST_OUT)/$*.dat) > $(TEST_OUT)/$*.log 2>&1; \
+	  $(if $(COVERAGE_FILE),+verilator+coverage+file+$(TEST_OUT)/$*.dat) > $(TEST_OUT)/$*.log 2>&1; } \
+	  2> $(TEST_OUT)/$*.time; \
 	  echo $$? > $(TEST_OUT)/$*.rc; \
 	  echo "$*: simulator exited $$(cat $(TEST_OUT)/$*.rc), log in $(TEST_OUT)/$*.log"
 
