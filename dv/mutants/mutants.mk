@@ -3,10 +3,11 @@
 MUTANT_BENCHES ?= common fp red fin cache pf top
 REQUIRED_TOOLS += ccache
 
-# Mutants run four at a time with two compile jobs each. Every copy of a
-# bench is built again, and the compiler cache that the unmutated build fills
-# gives back every C++ file that the fault leaves unchanged. Under an outer
-# make -jN each unmutated run and each mutant also takes one of its slots.
+# Mutants run four at a time with two compile jobs each. The rows of a cocotb
+# bench run on one build that holds every fault behind a switch, and a row
+# whose line cannot take a switch gets its own copy, compiled with the
+# compiler cache that the unmutated build fills. Under an outer make -jN each
+# unmutated run and each mutant also takes one of its slots.
 MUTANT_JOBS ?= 4
 MUTANT_BUILD_JOBS ?= 2
 

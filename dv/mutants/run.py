@@ -7,17 +7,19 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 import mutant_table
+import schema
 from mutant_table import ROOT
 
 sys.path.insert(0, str(ROOT / "dv"))
 from jobslots import Slots  # noqa: E402
-from run_tests import list_tests  # noqa: E402
+from run_tests import list_tests, wait_with_cpu  # noqa: E402
 
 BENCH_DIR = ROOT / "dv/tests"
 
@@ -61,6 +63,9 @@ class Result:
         self.outcome = outcome
         self.seconds = seconds
         self.detail = " ".join(detail.split())
+        # CPU seconds of its builds and test runs, taken from the thread that ran it
+        self.cpu = getattr(CPU, "seconds", 0.0)
+        CPU.seconds = 0.0
 
 
 # Benches run as from a shell: variables given to an outer make on its command
@@ -90,6 +95,11 @@ CACHE_ENV = {
 }
 
 
+# CPU seconds of the make runs of the row or unmutated run that this thread
+# is working on
+CPU = threading.local()
+
+
 def run_make(arguments, log, limit, env=None):
     """Run make in its own process group; return its exit code, or None
     when the wall-clock limit ran out."""
@@ -98,12 +108,9 @@ def run_make(arguments, log, limit, env=None):
         handle.flush()
         process = subprocess.Popen(arguments, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
                                    env=env or BENCH_ENV)
-        try:
-            return process.wait(timeout=limit)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+        code, seconds = wait_with_cpu(process, limit)
+        CPU.seconds = getattr(CPU, "seconds", 0.0) + seconds
+        return code
 
 
 def make_variable(bench, name, overrides, work):
@@ -167,14 +174,18 @@ def failed_tests(results):
 
 
 def run_bench(bench, tests, copy, mutated_file, build_limit, run_limit, build_jobs, cache_dir, first=None,
-              settings=(), test_jobs=1, cache_log=None):
+              settings=(), test_jobs=1, cache_log=None, extra_files=(), run_dir=None, plusargs=""):
     """Build and run one bench, or the named tests of it, against the copy.
     A cocotb bench given first (test functions) runs those one at a time,
     then the named tests one at a time, and the first failure ends the run.
     settings go to make for a cocotb bench, and test_jobs is the tests it may
-    run at once. Returns (outcome, detail)."""
+    run at once. extra_files (relative to the copy) go ahead of the design
+    files of a cocotb bench. With run_dir, the log and results go there
+    rather than into the copy, so that several rows can run their tests on
+    the build of one copy, each with its own plusargs. Returns (outcome, detail)."""
     env = None
-    log = copy / "bench.log"
+    run_dir = run_dir or copy
+    log = run_dir / "bench.log"
     log.write_text("")
     bench_path = BENCH_DIR / bench
     if not (bench_path / "Makefile").is_file():
@@ -201,11 +212,12 @@ def run_bench(bench, tests, copy, mutated_file, build_limit, run_limit, build_jo
         verilog = make_variable(bench, "VERILOG_SOURCES", [], copy)
         rtl = str(ROOT / "rtl") + "/"
         sources = [str(copy / "rtl" / name[len(rtl):]) if name.startswith(rtl) else name for name in verilog]
+        sources = [str(copy / name) for name in extra_files] + sources
         folder = bench_copy(bench, copy)
         # Design files by their path from the bench folder of the copy, which
         # is the same text in every copy
         relative = [os.path.relpath(name, folder) if name.startswith(str(copy) + "/") else name for name in sources]
-        results = copy / "results.xml"
+        results = run_dir / "results.xml"
         jobs = "" if SHARED["on"] else build_jobs
         overrides = ["SIM_BUILD=sim_build", f"COCOTB_RESULTS_FILE={results}", f"BUILD_JOBS={jobs}",
                      "DESIGN_FILES=" + " ".join(relative), "VERILOG_SOURCES=" + " ".join(relative), *settings]
@@ -240,10 +252,11 @@ def run_bench(bench, tests, copy, mutated_file, build_limit, run_limit, build_jo
             # The killing tests alone, then the whole bench
             runs = [[function_filter([name])] for name in first] + [[]]
         passed = 0
+        selected = [f"SIM_ARGS={plusargs}"] if plusargs else []
         for selection in runs:
             results.unlink(missing_ok=True)
             parallel = [] if SHARED["on"] else [f"-j{test_jobs}"]
-            code = run_make(command + [*parallel, *selection, test_goal], log,
+            code = run_make(command + [*parallel, *selection, *selected, test_goal], log,
                             max(1.0, deadline - time.monotonic()), env)
             if code is None:
                 return TIMEOUT, f"run passed the {run_limit:.0f} s limit"
@@ -298,8 +311,9 @@ def fresh_copy(work):
     shutil.copytree(ROOT / "rtl", work / "rtl", symlinks=True)
 
 
-def apply(row, copy):
-    """Change the row's line in the copy; None when done, else why not."""
+def apply(row, copy, text=None):
+    """Change the row's line in the copy to its new text, or to text; None
+    when done, else why not."""
     path = copy / row.file
     if not path.is_file():
         return f"{row.file} is gone"
@@ -312,7 +326,7 @@ def apply(row, copy):
         hint = f", the old text stands at line {', '.join(elsewhere)}" if elsewhere else ""
         return f"line {row.line} now reads '{current.strip()}'{hint}"
     indent = current[:len(current) - len(current.lstrip())]
-    lines[row.line - 1] = indent + row.new
+    lines[row.line - 1] = indent + (row.new if text is None else text)
     path.write_text("\n".join(lines))
     return None
 
@@ -353,20 +367,62 @@ def killers_first(row, tests):
     return sorted(tests, key=lambda name: rank.get(name.rpartition(".")[2], len(rank)))
 
 
-def baseline(bench, tests, out, args):
+def shared_rows(rows, args):
+    """Rows of each cocotb bench that can share one build, by bench: row id
+    to the line that holds the fault behind its switch. A row whose line
+    has no such form, or shares its line with another row, is left out and
+    gets a copy of its own."""
+    shared = {}
+    if args.copy_each:
+        return shared
+    taken = set()
+    for row in rows:
+        bench = bench_tests(row.bench)[0]
+        if bench in PLAIN_BENCHES or (row.file, row.line) in taken:
+            continue
+        text = schema.rewrite(row.id, row.old, row.new)
+        if text is None:
+            continue
+        taken.add((row.file, row.line))
+        shared.setdefault(bench, {})[row.id] = text
+    return shared
+
+
+def shared_copy(copy, rows, lines):
+    """Put the faults of the rows into the copy behind their switches;
+    returns the rows whose line could not be changed, with the reason."""
+    (copy / "rtl" / schema.PACKAGE_FILE).write_text(schema.PACKAGE_TEXT)
+    gone = {}
+    for row in rows:
+        problem = apply(row, copy, lines[row.id])
+        if problem:
+            gone[row.id] = problem
+    return gone
+
+
+def baseline(bench, tests, out, args, rows=(), lines=None):
+    """Build the bench on an unmutated copy and run the named tests. With
+    rows (and their lines from shared_rows), the copy holds their faults
+    behind switches and selects none, and the build is kept for the rows."""
     copy = out / f"baseline-{bench}"
     fresh_copy(copy)
     start = time.monotonic()
+    gone = shared_copy(copy, rows, lines) if rows else {}
+    extra = [f"rtl/{schema.PACKAGE_FILE}"] if rows else []
     try:
         outcome, detail = run_bench(bench, tests, copy, None, args.build_timeout, args.timeout or 3600,
                                     args.baseline_build_jobs, args.cache, settings=cocotb_settings(args, bench),
-                                    test_jobs=args.baseline_build_jobs)
+                                    test_jobs=args.baseline_build_jobs, extra_files=extra)
     except RuntimeError as error:
         outcome, detail = NOT_RUN, str(error)
-    tidy(copy, args.keep)
+    if not rows or outcome not in (SURVIVED, KILLED):
+        tidy(copy, args.keep)
     # A baseline passes or fails, it does not survive or get killed
     outcome = {SURVIVED: PASSED, KILLED: "failed"}.get(outcome, outcome)
-    return Result(f"baseline-{bench}", bench, outcome, time.monotonic() - start, detail)
+    result = Result(f"baseline-{bench}", bench, outcome, time.monotonic() - start, detail)
+    result.copy = copy
+    result.gone = gone
+    return result
 
 
 def mutant(row, out, run_limit, args):
@@ -384,6 +440,28 @@ def mutant(row, out, run_limit, args):
     except RuntimeError as error:
         outcome, detail = NOT_RUN, str(error)
     tidy(copy, args.keep)
+    return Result(row.id, row.bench, outcome, time.monotonic() - start, detail)
+
+
+def shared_mutant(row, base, out, run_limit, args):
+    """Run the row's tests on the build of its bench's unmutated copy, with
+    the row's switch on."""
+    run_dir = out / row.id
+    if run_dir.exists():
+        shutil.rmtree(run_dir)
+    run_dir.mkdir(parents=True)
+    start = time.monotonic()
+    if row.id in base.gone:
+        return Result(row.id, row.bench, LINE_GONE, 0.0, base.gone[row.id])
+    bench, tests = bench_tests(row.bench)
+    try:
+        outcome, detail = run_bench(bench, killers_first(row, tests), base.copy, row.file, args.build_timeout,
+                                    run_limit, args.build_jobs, args.cache, first=killing_tests(row),
+                                    settings=cocotb_settings(args, bench), cache_log=args.cache_log,
+                                    extra_files=[f"rtl/{schema.PACKAGE_FILE}"], run_dir=run_dir,
+                                    plusargs=f"+{schema.PLUSARG}={schema.number(row.id)}")
+    except RuntimeError as error:
+        outcome, detail = NOT_RUN, str(error)
     return Result(row.id, row.bench, outcome, time.monotonic() - start, detail)
 
 
@@ -420,6 +498,8 @@ def main():
                         "(default: each bench's own)")
     parser.add_argument("--opt-benches", default="top", help="comma-separated benches that --opt is for "
                         "(default: top)")
+    parser.add_argument("--copy-each", action="store_true", help="give every row a copy and build of its own, "
+                        "rather than one build per cocotb bench with each fault behind a switch")
     args = parser.parse_args()
 
     rows = mutant_table.read(args.table)
@@ -470,17 +550,33 @@ def main():
     if slots.shared:
         share_jobserver(slots.fifo)
 
+    shared = shared_rows(rows, args)
+    bases = {}
+
     def unmutated(bench):
+        own = [row for row in rows if row.id in shared.get(bench, {})]
         with slots.slot():
-            return baseline(bench, wanted_tests[bench], out, args)
+            base = baseline(bench, wanted_tests[bench], out, args, own, shared.get(bench))
+            if own and base.outcome == NO_BUILD:
+                # The switches must not cost a row its run, so the bench's
+                # rows fall back to a copy each
+                print(f"baseline-{bench}: the copy with {len(own)} switched faults did not build "
+                      f"({base.detail}), so each row gets a copy of its own", flush=True)
+                shared.pop(bench, None)
+                base = baseline(bench, wanted_tests[bench], out, args)
+            return base
 
     limits = {}
 
     def one(row):
+        bench = bench_tests(row.bench)[0]
         with slots.slot():
-            result = mutant(row, out, limits[bench_tests(row.bench)[0]], args)
+            if row.id in shared.get(bench, {}):
+                result = shared_mutant(row, bases[bench], out, limits[bench], args)
+            else:
+                result = mutant(row, out, limits[bench], args)
         print(f"{row.id} {row.bench} {row.file}:{row.line} {row.operator}: {result.outcome} "
-              f"({result.seconds:.0f} s, {result.detail})", flush=True)
+              f"({result.seconds:.0f} s, {result.cpu:.0f} s of CPU time, {result.detail})", flush=True)
         return result
 
     # The rows of a bench start as soon as its own unmutated run has passed,
@@ -494,8 +590,11 @@ def main():
         unmutated_runs = {pool.submit(unmutated, bench): bench for bench in benches}
         for future in as_completed(unmutated_runs):
             base = future.result()
+            bases[base.bench] = base
             verdict = "passes" if base.outcome == PASSED else f"FAILS ({base.outcome})"
-            print(f"{base.name}: {verdict} in {base.seconds:.0f} s, {base.detail}", flush=True)
+            switched = len(shared.get(base.bench, {}))
+            print(f"{base.name}: {verdict} in {base.seconds:.0f} s and {base.cpu:.0f} s of CPU time, {base.detail}"
+                  + (f", with {switched} rows behind switches in one build" if switched else ""), flush=True)
             own = [row for row in rows if bench_tests(row.bench)[0] == base.bench]
             if base.outcome != PASSED:
                 blocked += [Result(row.id, row.bench, NOT_RUN, 0.0, f"bench {base.bench} did not pass unmutated")
@@ -506,6 +605,8 @@ def main():
             futures += [pool.submit(one, row) for row in own]
         done = [future.result() for future in futures]
     slots.close()
+    for base in bases.values():
+        tidy(base.copy, args.keep)
     results = [future.result() for future in unmutated_runs]
     by_id = {result.name: result for result in done + blocked}
     for result in blocked:
@@ -535,9 +636,10 @@ def main():
 
     with open(out / "results.tsv", "w") as handle:
         handle.write("# Mutation test results written by dv/mutants/run.py\n")
-        handle.write("id\tbench\toutcome\tseconds\tdetail\n")
+        handle.write("id\tbench\toutcome\tseconds\tcpu_seconds\tdetail\n")
         for result in results:
-            handle.write(f"{result.name}\t{result.bench}\t{result.outcome}\t{result.seconds:.0f}\t{result.detail}\n")
+            handle.write(f"{result.name}\t{result.bench}\t{result.outcome}\t{result.seconds:.0f}\t{result.cpu:.0f}\t"
+                         f"{result.detail}\n")
 
     for line in notes:
         print(line)
