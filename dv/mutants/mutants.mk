@@ -11,12 +11,11 @@ REQUIRED_TOOLS += ccache
 MUTANT_JOBS ?= 4
 MUTANT_BUILD_JOBS ?= 2
 
-# The top bench's model is compiled without C++ optimization for the mutation
-# test only. Its compile then takes a third of the time, and the short tests
-# that kill the mutants run at most twice as long. The unit benches keep their
-# own setting, because a fault that hangs one of them runs until the bench's
-# cycle watchdog, which took six times as long at -O0.
-MUTANT_OPT ?= -O0
+# The top bench's model is compiled at -O1 for the mutation test only. Its
+# rows share one build, so the tests cost more than the compile: at -O0 a
+# row that hangs until its cycle watchdog took four to eight times as long.
+# The unit benches keep their own setting.
+MUTANT_OPT ?= -O1
 MUTANT_OPT_BENCHES ?= top
 
 # A mutant that hangs a bench runs until each test's cycle watchdog ends it,

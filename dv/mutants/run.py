@@ -311,9 +311,9 @@ def fresh_copy(work):
     shutil.copytree(ROOT / "rtl", work / "rtl", symlinks=True)
 
 
-def apply(row, copy, text=None):
-    """Change the row's line in the copy to its new text, or to text; None
-    when done, else why not."""
+def apply(row, copy, changes=None):
+    """Change the row's line in the copy to its new text, or make the
+    changes {line number: text}; None when done, else why not."""
     path = copy / row.file
     if not path.is_file():
         return f"{row.file} is gone"
@@ -325,8 +325,9 @@ def apply(row, copy, text=None):
         elsewhere = [str(number) for number, text in enumerate(lines, 1) if text.strip() == row.old]
         hint = f", the old text stands at line {', '.join(elsewhere)}" if elsewhere else ""
         return f"line {row.line} now reads '{current.strip()}'{hint}"
-    indent = current[:len(current) - len(current.lstrip())]
-    lines[row.line - 1] = indent + (row.new if text is None else text)
+    for number, text in (changes or {row.line: row.new}).items():
+        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + text if text else ""
     path.write_text("\n".join(lines))
     return None
 
@@ -369,22 +370,29 @@ def killers_first(row, tests):
 
 def shared_rows(rows, args):
     """Rows of each cocotb bench that can share one build, by bench: row id
-    to the line that holds the fault behind its switch. A row whose line
-    has no such form, or shares its line with another row, is left out and
-    gets a copy of its own."""
+    to the changes {line number: text} that put its fault behind its
+    switch. A row whose line has no such form, or whose changes meet those
+    of another row, is left out and gets a copy of its own."""
     shared = {}
     if args.copy_each:
         return shared
     taken = set()
     for row in rows:
         bench = bench_tests(row.bench)[0]
-        if bench in PLAIN_BENCHES or (row.file, row.line) in taken:
+        path = ROOT / row.file
+        if bench in PLAIN_BENCHES or not path.is_file():
             continue
         text = schema.rewrite(row.id, row.old, row.new)
-        if text is None:
+        if text is not None:
+            changes = {row.line: text}
+        else:
+            lines = path.read_text().split("\n")
+            inside = 0 < row.line <= len(lines)
+            changes = schema.rewrite_statement(lines, row.line - 1, row.id, row.old, row.new) if inside else None
+        if changes is None or any((row.file, number) in taken for number in changes):
             continue
-        taken.add((row.file, row.line))
-        shared.setdefault(bench, {})[row.id] = text
+        taken.update((row.file, number) for number in changes)
+        shared.setdefault(bench, {})[row.id] = changes
     return shared
 
 

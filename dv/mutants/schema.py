@@ -4,8 +4,11 @@ A row's line is rewritten so that the copy keeps the old text unless the
 simulator runs with +nh_mutant=N, N being the row's number, and then behaves
 as the row's new text. Only the forms below are rewritten. The old and new
 text must share everything but the expression that the fault changes, and
-that expression becomes (N selected ? new : old). A line of any other form
-keeps a copy of its own.
+that expression becomes (N selected ? new : old). A line inside a continuous
+assignment that spans several lines, such as one that starts with an
+operator, makes the choice over the whole right-hand side, written on the
+assignment's first line with its other lines left empty, so that no line
+moves. A line of any other form keeps a copy of its own.
 
   assign LHS = EXPR;
   [LABEL:] LHS <= EXPR;   or   [LABEL:] LHS = EXPR;
@@ -124,3 +127,32 @@ def rewrite(row_id, old, new):
     if form == "operand":
         return f"{frame[0]}{frame[1]} ({choice}){frame[2]}"
     return f"{frame[0]}{frame[1]} {frame[2]} {choice};"
+
+
+def rewrite_statement(lines, index, row_id, old, new):
+    """Changes {line number: text} that make the continuous assignment
+    holding line index (from zero) run old unless the row is selected, then
+    new; None when the line is not inside such an assignment."""
+    if number(row_id) is None or lines[index].strip() != old.strip():
+        return None
+    start = index
+    while not lines[start].strip().startswith("assign "):
+        start -= 1
+        if start < 0 or lines[start].rstrip().endswith(";") or not lines[start].strip():
+            return None
+    end = index
+    while not lines[end].rstrip().endswith(";"):
+        end += 1
+        if end >= len(lines) or not lines[end].strip():
+            return None
+    body = lines[start:end + 1]
+    if any("//" in line or "/*" in line for line in body):
+        return None
+    changed = list(body)
+    changed[index - start] = new
+    before = ASSIGN.match(" ".join(line.strip() for line in body))
+    after = ASSIGN.match(" ".join(line.strip() for line in changed))
+    if before is None or after is None or before.group(1) != after.group(1):
+        return None
+    text = f"assign {before.group(1)} = ({select(row_id)}) ? ({after.group(2)}) : ({before.group(2)});"
+    return {start + 1 + offset: (text if offset == 0 else "") for offset in range(end - start + 1)}
