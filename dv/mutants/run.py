@@ -565,10 +565,12 @@ def main():
         own = [row for row in rows if row.id in shared.get(bench, {})]
         with slots.slot():
             base = baseline(bench, wanted_tests[bench], out, args, own, shared.get(bench))
-            if own and base.outcome == NO_BUILD:
+            if own and base.outcome in (NO_BUILD, "failed"):
                 # The switches must not cost a row its run, so the bench's
-                # rows fall back to a copy each
-                print(f"baseline-{bench}: the copy with {len(own)} switched faults did not build "
+                # rows fall back to a copy each, and the plain copy decides
+                # whether the bench passes unmutated
+                what = "did not build" if base.outcome == NO_BUILD else "failed its tests"
+                print(f"baseline-{bench}: the switched copy ({len(own)} rows) {what} "
                       f"({base.detail}), so each row gets a copy of its own", flush=True)
                 shared.pop(bench, None)
                 base = baseline(bench, wanted_tests[bench], out, args)
