@@ -124,6 +124,9 @@ Top bench
 ---------
 
 The top bench's tests took 34.1 CPU-minutes, and five of them 19.6 of those.
+A second run of the whole bench on the same build, four tests at a time at a
+lower load (16 to 22), took 30.1 CPU-minutes, ``test_ring_counts_wrap`` 393 s
+of them. The table gives the first run.
 
 .. list-table::
    :header-rows: 1
