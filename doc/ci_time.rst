@@ -45,8 +45,8 @@ The figures come from these runs, on the tree of this note:
   others two at a time (``formal/run.py --jobs 1`` and ``--jobs 2``)
 * ``make lint`` and ``make elab``
 
-The coverage merge, ``make formal-sim`` and the mutants of the common and pf
-benches were not measured. Their figures below are estimates.
+The coverage merge and ``make formal-sim`` were not measured, and their
+figures below are estimates.
 The top-level mutants with a copy per row were not run as a whole either, and
 their figure is worked out from the three rows that were.
 
@@ -83,9 +83,10 @@ Where the time goes
      - 10.1
      - measured
    * - common and pf mutants (4 rows)
-     - 3
-     - 3
-     - estimated, unchanged
+     - 2.4
+     - 2.4
+     - measured after, unchanged (``make -j3 mutants MUTANT_BENCHES="common
+       pf"``, 145 s)
    * - proofs (``make formal-prove``, 74 tasks)
      - 29.4
      - 29.4
