@@ -3,19 +3,19 @@
 MUTANT_BENCHES ?= common fp red fin cache pf top
 REQUIRED_TOOLS += ccache
 
-# Mutants run four at a time with two compile jobs each. Every copy of a
-# bench is built again, and the compiler cache that the unmutated build fills
-# gives back every C++ file that the fault leaves unchanged. Under an outer
-# make -jN each unmutated run and each mutant also takes one of its slots.
+# Mutants run four at a time with two compile jobs each. The rows of a cocotb
+# bench run on one build that holds every fault behind a switch, and a row
+# whose line cannot take a switch gets its own copy, compiled with the
+# compiler cache that the unmutated build fills. Under an outer make -jN each
+# unmutated run and each mutant also takes one of its slots.
 MUTANT_JOBS ?= 4
 MUTANT_BUILD_JOBS ?= 2
 
-# The top bench's model is compiled without C++ optimization for the mutation
-# test only. Its compile then takes a third of the time, and the short tests
-# that kill the mutants run at most twice as long. The unit benches keep their
-# own setting, because a fault that hangs one of them runs until the bench's
-# cycle watchdog, which took six times as long at -O0.
-MUTANT_OPT ?= -O0
+# The top bench's model is compiled at -O1 for the mutation test only. Its
+# rows share one build, so the tests cost more than the compile: at -O0 a
+# row that hangs until its cycle watchdog took four to eight times as long.
+# The unit benches keep their own setting.
+MUTANT_OPT ?= -O1
 MUTANT_OPT_BENCHES ?= top
 
 # A mutant that hangs a bench runs until each test's cycle watchdog ends it,
