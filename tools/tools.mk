@@ -90,3 +90,4 @@ synth:
 include tools/pnr.mk
 include tools/split_proof.mk
 include tools/gates.mk
+include tools/rtl_eq.mk
