@@ -767,14 +767,15 @@ module nh_fv_pf
     // positions, and the next row to stage lies in the head read
     logic        ring_shape_ok;
     logic        ring_pos_ok;
+    logic        ring_room_ok;
     logic        stage_ok;
     logic        req_ok;
     logic [ 1:0] ring_slot;
     logic [ 1:0] next_slot;
     logic [ 3:0] lanes;
-    logic [ 3:0] beats_total;
+    logic [ 4:0] beats_total;
     logic [ 2:0] head_beats_used;
-    logic [15:0] pos_after;
+    logic [19:0] pos_after;
     logic [ 2:0] first_lane;
     logic [POS_W-1:0] req_pos_expected;
     logic [     19:0] list_end_pos;
@@ -790,6 +791,7 @@ module nh_fv_pf
           && (!u_dut.u_list.req_first_r || u_dut.u_list.slot_count_r == '0 && !u_dut.u_list.req_valid_r
           && !u_dut.u_list.failed_r);
       ring_pos_ok = 1'b1;
+      ring_room_ok = int'(u_dut.u_list.used_r) <= nh_pf_pkg::PF_RING_BEATS;
       beats_total = '0;
       pos_after = '0;
       for (int k = 0; k < READS; k++) begin
@@ -797,11 +799,14 @@ module nh_fv_pf
         next_slot = 2'(ring_slot + 2'd1);
         ring_shape_ok &= u_dut.u_list.slot_busy_r[ring_slot] == (3'(k) < 3'(u_dut.u_list.slot_count_r));
         if (3'(k) < 3'(u_dut.u_list.slot_count_r)) begin
-          beats_total += 4'(u_dut.u_list.slot_beats_r[ring_slot]);
-          pos_after = u_dut.u_list.slot_pos_r[ring_slot]
-              + 16'(u_dut.u_list.slot_beats_r[ring_slot]) * 16'(lanes)
-              - (u_dut.u_list.slot_pos_r[ring_slot] == '0 ? 16'(first_lane) : 16'd0);
-          ring_shape_ok &= POS_W'(pos_after) < POS_W'(run_cmd_r.count) + POS_W'(lanes)
+          beats_total += 5'(u_dut.u_list.slot_beats_r[ring_slot]);
+          ring_room_ok &= u_dut.u_list.slot_pos_r[ring_slot] < run_cmd_r.count;
+          // Sum in 20 bits, because the last read of a list of 65,535 rows
+          // can end past position 65,535
+          pos_after = 20'(u_dut.u_list.slot_pos_r[ring_slot])
+              + 20'(u_dut.u_list.slot_beats_r[ring_slot]) * 20'(lanes)
+              - (u_dut.u_list.slot_pos_r[ring_slot] == '0 ? 20'(first_lane) : 20'd0);
+          ring_shape_ok &= pos_after < 20'(run_cmd_r.count) + 20'(lanes)
               && u_dut.u_list.slot_beats_r[ring_slot] != '0
               && int'(u_dut.u_list.slot_beats_r[ring_slot]) <= nh_pf_pkg::PF_BURST_BEATS
               && u_dut.u_list.slot_landed_r[ring_slot] <= u_dut.u_list.slot_beats_r[ring_slot]
@@ -814,10 +819,10 @@ module nh_fv_pf
           if (3'(k + 1) < 3'(u_dut.u_list.slot_count_r)) begin
             ring_shape_ok &= u_dut.u_list.slot_start_r[next_slot]
                 == 3'(u_dut.u_list.slot_end_r[ring_slot] + 3'd1);
-            ring_pos_ok &= u_dut.u_list.slot_pos_r[next_slot] == pos_after;
+            ring_pos_ok &= 20'(u_dut.u_list.slot_pos_r[next_slot]) == pos_after;
           end else begin
             ring_shape_ok &= u_dut.u_list.write_ptr_r == 3'(u_dut.u_list.slot_end_r[ring_slot] + 3'd1);
-            ring_pos_ok &= u_dut.u_list.req_pos_r == POS_W'(pos_after);
+            ring_pos_ok &= 20'(u_dut.u_list.req_pos_r) == pos_after;
           end
         end
       end
@@ -825,10 +830,10 @@ module nh_fv_pf
       head_beats_used = 3'(u_dut.u_list.head_ptr_r - u_dut.u_list.slot_start_r[u_dut.u_list.slot_head_r]);
       if (u_dut.u_list.slot_count_r != '0) begin
         ring_shape_ok &= head_beats_used < u_dut.u_list.slot_beats_r[u_dut.u_list.slot_head_r]
-            && 4'(u_dut.u_list.used_r) == beats_total - 4'(head_beats_used);
-        stage_ok = 16'(u_dut.u_list.stage_pos_r) == u_dut.u_list.slot_pos_r[u_dut.u_list.slot_head_r]
-            + 16'(head_beats_used) * 16'(lanes) + 16'(u_dut.u_list.lane_r)
-            - (u_dut.u_list.slot_pos_r[u_dut.u_list.slot_head_r] == '0 ? 16'(first_lane) : 16'd0);
+            && 5'(u_dut.u_list.used_r) == beats_total - 5'(head_beats_used);
+        stage_ok = 20'(u_dut.u_list.stage_pos_r) == 20'(u_dut.u_list.slot_pos_r[u_dut.u_list.slot_head_r])
+            + 20'(head_beats_used) * 20'(lanes) + 20'(u_dut.u_list.lane_r)
+            - (u_dut.u_list.slot_pos_r[u_dut.u_list.slot_head_r] == '0 ? 20'(first_lane) : 20'd0);
       end else begin
         ring_shape_ok &= u_dut.u_list.used_r == '0 && u_dut.u_list.head_ptr_r == u_dut.u_list.write_ptr_r;
         stage_ok = u_dut.u_list.req_first_r
@@ -979,6 +984,7 @@ module nh_fv_pf
         if (run_valid_r) begin
           h_ring_shape : assert (ring_shape_ok);
           h_ring_pos : assert (ring_pos_ok);
+          h_ring_room : assert (ring_room_ok);
           h_ring_stage : assert (stage_ok);
           h_ring_req : assert (req_ok);
         end
