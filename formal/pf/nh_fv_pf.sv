@@ -985,6 +985,8 @@ module nh_fv_pf
           h_ring_shape : assert (ring_shape_ok);
           h_ring_pos : assert (ring_pos_ok);
           h_ring_room : assert (ring_room_ok);
+          h_stage_end : assert (u_dut.u_list.stage_left_r != '0 || u_dut.u_list.req_left_r == '0
+              && u_dut.u_list.slot_count_r == '0 && !u_dut.u_list.req_valid_r);
           h_ring_stage : assert (stage_ok);
           h_ring_req : assert (req_ok);
         end
@@ -1005,6 +1007,18 @@ module nh_fv_pf
         h_inputs : assert (u_dut.acct_r == acct_d1_r && u_dut.outcome_valid_r == outcome_valid_d1_r
             && u_dut.hint_end_r == hint_end_d1_r && u_dut.agen_busy_r == agen_busy_d1_r);
         h_outcome : assert (outcomes_ok);
+        h_report_one : assert (!(acct_d1_r.looked_up && acct_d1_r.skipped));
+        h_count_next : assert (count_d1_r.rows == u_dut.acct_r.looked_up
+            && count_d1_r.skipped == u_dut.acct_r.skipped
+            && count_d1_r.present == 2'(u_dut.present_count) && count_d1_r.fetched == 2'(u_dut.fetched_count)
+            && count_d1_r.dropped == (ROW_SECTORS_W + 1)'(u_dut.acct_r.sectors_flushed)
+            + (ROW_SECTORS_W + 1)'(u_dut.bank_dropped_count));
+
+        // Registers of the cycle after a drop, a start or a failed read
+        h_flush_drop : assert (!flush_due_r || run_valid_r && run_dropped_r);
+        h_start_drop : assert (!start_drop_d1_r || run_valid_r && run_dropped_r && run_taken_r == '0
+            && !run_failed_r && !fail_end_d1_r);
+        h_fail_end : assert (!fail_end_d1_r || run_valid_r && run_failed_r);
 
         // Record
         h_record : assert ((!record_owed_r || run_valid_r && run_failed_r)
@@ -1012,8 +1026,16 @@ module nh_fv_pf
             && (!record_owed_r || record_due_r || u_dut.err_r == record_r)
             && (!record_due_r || (u_dut.fail_reason_r == record_r.reason
             && INDEX_W'(u_dut.fail_pos_r) == record_r.index)));
+        h_record_due : assert (!record_due_r || record_owed_r && fail_end_d1_r);
+        h_record_ctx : assert (!record_owed_r || record_r.queue == run_cmd_r.queue
+            && record_r.job_tag == run_cmd_r.tag && record_r.table_id == run_cmd_r.table_id
+            && record_r.bag == '0);
 
         if (u_dut.u_list.req_valid_r) begin
+          h_req_next : assert (u_dut.u_list.slot_count_r != '0
+              && u_dut.u_list.req_r.tag[READ_W-1:0] == 2'(u_dut.u_list.slot_tail_r - 2'd1)
+              && u_dut.u_list.req_addr_r == u_dut.u_list.req_r.addr[ADDR_W-1:5] + 43'(u_dut.u_list.req_r.len)
+              + 43'd1);
           h_req_slot : assert (run_valid_r && u_dut.u_list.req_r.tag[CTRL_TAG_W-1:READ_W]
               == {(CTRL_TAG_W - READ_W - 1)'(0), u_dut.u_list.gen_r}
               && u_dut.u_list.slot_busy_r[u_dut.u_list.req_r.tag[READ_W-1:0]]
