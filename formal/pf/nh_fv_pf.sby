@@ -1,7 +1,9 @@
-# nh_pf at its shipped size, bounded: no helpers, the list contents checked.
-# The k-induction task of the same harness is in formal/pfk.
+# nh_pf at its shipped size, bounded: bmcdata checks the list contents without
+# helpers, and bmchelp checks the helpers from reset. The k-induction task of
+# the same harness is in formal/pfk.
 [tasks]
 bmcdata
+bmchelp
 
 [options]
 mode bmc
@@ -12,7 +14,8 @@ timeout 3600
 smtbmc bitwuzla
 
 [script]
-read_slang -G HELPERS=0 -D FORMAL -D SYNTHESIS --top nh_fv_pf nh_pkg.sv nh_pf_pkg.sv nh_fifo.sv nh_pf_list.sv nh_pf.sv nh_fv_pf.sv
+bmcdata: read_slang -G HELPERS=0 -D FORMAL -D SYNTHESIS --top nh_fv_pf nh_pkg.sv nh_pf_pkg.sv nh_fifo.sv nh_pf_list.sv nh_pf.sv nh_fv_pf.sv
+bmchelp: read_slang -G DATA=0 -D FORMAL -D SYNTHESIS --top nh_fv_pf nh_pkg.sv nh_pf_pkg.sv nh_fifo.sv nh_pf_list.sv nh_pf.sv nh_fv_pf.sv
 prep -top nh_fv_pf
 
 [files]
