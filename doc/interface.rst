@@ -954,7 +954,7 @@ beats of the index array once each, and every beat serves eight bags.
 
 Each stream has its own buffer space of 8 beats. A short bag reserves the
 stream beats that hold its positions when it is taken for opening, which is
-at most 17 bags ahead of the window, and a stream read is issued only for
+at most 16 bags ahead of the window, and a stream read is issued only for
 beats that are already reserved, so that its whole response has room. A beat
 that also holds positions of the previous short bag of the job is shared and
 not reserved again. A beat is released when the last bag that takes

@@ -36,13 +36,12 @@ package nh_csr_pkg;
   // Short bags share one stream of index beats and one of weight beats, each
   // with a ring of its own, read ahead for the bags waiting to open. The
   // queue of waiting bags stays in flops, so it is kept below the synthesis
-  // limit for a flop memory (17 bags of 244 bits). Note that a queue of 16
-  // held jobs of one-index bags well below the rate that 17 or more give.
+  // limit for a flop memory (16 bags of 244 bits).
   localparam int SHORT_LEN_MAX = 8;
   localparam int SHORT_BEATS = 8;
   localparam int SHORT_ENTRY_W = 3;
   localparam int SHORT_COUNT_W = SHORT_ENTRY_W + 1;
-  localparam int LOOKAHEAD = 17;
+  localparam int LOOKAHEAD = 16;
 
   // Offset buffer, one ring per pass
   localparam int OFF_BEATS = 32;
