@@ -87,7 +87,7 @@ drives ``*cache`` as ``4'b0011`` and ``*prot`` as ``3'b000``.
      - AXI4 read port 1
    * - ``o_m_out_*``, ``i_m_out_*``
      - master
-     - 512 data, 12 ID
+     - 512 data, 13 ID
      - AXI4 output write master, AW, W and B channels
    * - ``o_m_axis_*``, ``i_m_axis_tready``
      - master
@@ -122,9 +122,10 @@ Transfers on each master
        aligned to 64 bytes. ID is {8-bit generation, 8-bit MSHR index}. A read
        may go to either port. Responses may return in any order across IDs.
    * - output writes
-     - Output rows. INCR bursts of 64-byte beats (``awsize`` 6) of 1 to 16
-       beats that never cross a 4 KiB boundary, with ``wstrb`` set on exactly
-       the bytes of the row. ID is {8-bit generation, 4-bit transaction slot}.
+     - Output rows and the rows of UPDATE jobs. INCR bursts of 64-byte beats
+       (``awsize`` 6) of 1 to 16 beats that never cross a 4 KiB boundary,
+       with ``wstrb`` set on exactly the bytes of the row. ID is {8-bit
+       generation, 5-bit transaction slot}, and up to 32 are outstanding.
    * - output stream
      - One packet per bag (see `Output`_).
 
@@ -160,11 +161,12 @@ Global registers
    * - 0x0004
      - VERSION
      - RO
-     - 0x00010200
+     - 0x00010300
      - [31:16] major, [15:8] minor, [7:0] zero. Release 1.0 read
-       0x00010000 and release 1.1, with the FP8 row formats and
-       delta-encoded indices, 0x00010100. This value adds cache partitions
-       by queue and prefetch hints.
+       0x00010000, release 1.1, with the FP8 row formats and delta-encoded
+       indices, 0x00010100, and release 1.2, with cache partitions by queue
+       and prefetch hints, 0x00010200. This value adds the UPDATE job (see
+       `Training`_).
    * - 0x0008
      - STATUS
      - RO
@@ -238,6 +240,17 @@ Global registers
      - RO
      - 0
      - valid bits of tables 63 to 32
+   * - 0x0060
+     - TD_BAD_LO
+     - RO
+     - 0
+     - tables 31 to 0 marked bad by a failed row write (see `Trained table
+       marked bad`_)
+   * - 0x0064
+     - TD_BAD_HI
+     - RO
+     - 0
+     - tables 63 to 32 marked bad
    * - 0x0080
      - ELOG_COUNT
      - RO
@@ -262,7 +275,8 @@ Global registers
      - ELOG_HEAD1
      - RO
      - 0
-     - [15:0] BAG, [21:16] TABLE, [30] ECC (the record itself was
+     - [15:0] BAG, [21:16] TABLE, [22] ROW_BAG (the record is of an
+       UPDATE's row bag or row write), [30] ECC (the record itself was
        uncorrectable), [31] VALID (log not empty)
    * - 0x0098
      - ELOG_HEAD2
@@ -283,7 +297,7 @@ Global registers
      - ECC_SINGLE[m]
      - RW
      - 0
-     - corrected words of RAM m (m = 0 to 8); a write clears it
+     - corrected words of RAM m (m = 0 to 9); a write clears it
    * - 0x0184 + 8m
      - ECC_DOUBLE[m]
      - RW
@@ -488,7 +502,7 @@ A ring entry is 64 bytes.
    * - 0
      - [3:0]
      - OPCODE: 1 job, 2 invalidate range, 3 invalidate all, 4 prefetch
-       (see `Prefetch command`_)
+       (see `Prefetch command`_), 5 update (see `Update job`_)
    * - 0
      - [13:8]
      - TABLE
@@ -566,9 +580,9 @@ The engine ignores them, so a later release can give them a meaning. Because
 release 1.0 ignored DELTA, a driver must read VERSION before it sets DELTA.
 
 A job is checked at dispatch in this order, and the first check that fails
-gives the reason:
+gives the reason (an UPDATE is checked as `Update job`_ gives):
 
-1. BAD_FIELD when OPCODE is not 1 to 4, OUT_FMT is 3, OFFSETS is not a
+1. BAD_FIELD when OPCODE is not 1 to 5, OUT_FMT is 3, OFFSETS is not a
    multiple of the element size (4 or 8), INDICES is not a multiple of the
    element size (without DELTA) or of the code size (1, 2 or 4 bytes, with
    DELTA), DELTA is set with CODE_W 3, DELTA is set and BASES is not a
@@ -576,7 +590,8 @@ gives the reason:
    or DEST is memory and OUT_BASE or OUT_STRIDE is not a multiple of 4.
    Without DELTA, CODE_W and BASES are not checked.
 2. NO_WEIGHTS when POOL is weighted sum without HAS_WEIGHTS.
-3. TABLE_INVALID or TABLE_ECC when the table cannot be used.
+3. TABLE_INVALID or TABLE_ECC when the table cannot be used, then TABLE_BAD
+   when it is marked bad (see `Trained table marked bad`_).
 4. BAD_FIELD when DEST is memory and OUT_STRIDE is less than the output row
    size, or the last output row ends past 2^48. These need the table's DIM,
    so they come after the table check.
@@ -617,7 +632,8 @@ PREFETCH is checked at dispatch in this order, and the first check that fails
 gives the reason:
 
 1. BAD_FIELD when LIST is not a multiple of the element size (4 or 8).
-2. TABLE_INVALID or TABLE_ECC when the table cannot be used, as for a job.
+2. TABLE_INVALID, TABLE_ECC or TABLE_BAD when the table cannot be used, as
+   for a job.
 
 A PREFETCH that fails a check is rejected as a job is: one record of the
 reason with QUEUE, JOB_TAG and TABLE, and a REJECTED completion with OPCODE
@@ -770,6 +786,10 @@ A completion record is 32 bytes, written at CPL_BASE + 32 x (CPL_TAIL mod
    * - 6
      - [15:0]
      - BAG of the first error (zero for REJECTED and ABORTED)
+   * - 6
+     - [16]
+     - ROW_BAG of the first error (an UPDATE only, see `Counts and
+       records`_)
    * - 7
      - 
      - reserved, written as zero
@@ -810,6 +830,8 @@ An error record holds REASON, QUEUE, JOB_TAG, BAG, TABLE and INDEX.
      - QUEUE, JOB_TAG, BAG and TABLE; INDEX zero
    * - OFFSET_RANGE, OFFSET_ORDER, BAG_TOO_LONG
      - QUEUE, JOB_TAG, TABLE; INDEX the offset position; BAG zero
+   * - ROWS_BAD
+     - QUEUE, JOB_TAG, TABLE; INDEX the position in ROWS; BAG zero
    * - CSR_READ, CSR_TIMEOUT, CSR_ECC
      - QUEUE, JOB_TAG, TABLE; INDEX the array position p given in `Early end
        of a job`_; BAG zero
@@ -821,8 +843,8 @@ An error record holds REASON, QUEUE, JOB_TAG, BAG, TABLE and INDEX.
    * - CSR_READ, CSR_TIMEOUT of a PREFETCH list read
      - QUEUE, JOB_TAG, TABLE; INDEX the list position of the read's first
        element; BAG zero
-   * - BAD_FIELD, NO_WEIGHTS, TABLE_INVALID, TABLE_ECC, ABORTED, OUT_WRITE,
-       OUT_TIMEOUT
+   * - BAD_FIELD, NO_WEIGHTS, TABLE_INVALID, TABLE_ECC, TABLE_BAD, ABORTED,
+       OUT_WRITE, OUT_TIMEOUT
      - QUEUE, JOB_TAG, TABLE (BAG for the output errors); INDEX zero
    * - RING_READ, RING_TIMEOUT
      - QUEUE; the rest zero
@@ -902,8 +924,14 @@ The reason codes are:
      - INDEX_SKIPPED
      - 28
      - META_ECC
+   * - 30
+     - ROWS_BAD
+     - 31
+     - TABLE_BAD
 
-Codes 0 and 29 to 31 are never logged. An OK completion record has REASON,
+ROW_BAG is set only in records of an UPDATE's row bag W(u) and of its row
+writes (see `Entries, gradient bags and row bags`_). Codes 0 and 29 are never
+logged. An OK completion record has REASON,
 INDEX and BAG zero, also when indices were skipped.
 
 Job processing
@@ -1503,6 +1531,349 @@ Where hints meet
   updated rows.
 * Hints of different commands never meet, since one command runs at a time.
 
+Training
+--------
+
+An UPDATE job (OPCODE 5) applies one row-wise Adagrad step to a set of rows of
+one table, the trained table, from the gradients of the pooled outputs that
+the dense engine has written to memory. The gradient of a trained row is
+itself a pooled sum, of gradient rows instead of table rows, so the job runs
+through the same gather and pooling path as a forward job. Training is chosen
+per job. Forward jobs and PREFETCH commands of other queues run beside it.
+
+Update job
+~~~~~~~~~~
+
+The UPDATE entry uses the job descriptor's words where the meaning carries
+over:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [3:0]
+     - OPCODE: 5
+   * - 0
+     - [13:8]
+     - TABLE: the trained table
+   * - 0
+     - [17:16]
+     - POOL: 0 sum, 1 weighted sum of the gradient rows
+   * - 0
+     - [21]
+     - IDX64: ROWS, the offsets and CONTRIB are int64 (else int32)
+   * - 0
+     - [22]
+     - SKIP: out-of-range contributions are skipped (else they poison the
+       entry's gradient)
+   * - 0
+     - [23]
+     - HAS_WEIGHTS
+   * - 0
+     - [24]
+     - DELTA: must be zero
+   * - 1
+     - [15:0]
+     - JOB_TAG
+   * - 1
+     - [31:16]
+     - ENTRIES: number of list entries U, 0 to 65,535
+   * - 2, 3
+     - [47:0]
+     - OFFSETS: address of U + 1 offsets into CONTRIB
+   * - 4, 5
+     - [47:0]
+     - CONTRIB: address of the contribution list (gradient row numbers)
+   * - 6, 7
+     - [47:0]
+     - WEIGHTS: address of the FP32 weights, one per contribution
+   * - 8, 9
+     - [47:0]
+     - GRAD: address of gradient row 0
+   * - 10
+     - [15:0]
+     - GRAD_STRIDE: bytes between gradient rows
+   * - 11
+     - [31:0]
+     - GRAD_ROWS: number of gradient rows B, unsigned
+   * - 12, 13
+     - [47:0]
+     - ROWS: address of the U row numbers of the trained table
+   * - 14
+     - [31:0]
+     - LR: learning rate, FP32
+   * - 15
+     - [31:0]
+     - EPS, FP32
+
+OUT_FMT, DEST and CODE_W are ignored and bits that the table does not list
+must be written as zero. The list has U entries. Entry u names the trained
+row r = ROWS[u] and its contributions, positions OFFSETS[u] to
+OFFSETS[u+1] - 1 of CONTRIB. The offsets follow `Offsets and indices`_ with
+U in place of B, and the weight of position k is at WEIGHTS + 4k. Gradient
+row c holds D FP32 elements at GRAD + c x GRAD_STRIDE, where D is the trained
+table's DIM.
+
+The trained table must have FORMAT FP32 and a STRIDE of at least 4D + 4. Row r
+keeps its momentum m as the FP32 word at byte 4D of the row, after the D
+elements. Forward jobs on the table read only the elements.
+
+An UPDATE is checked at dispatch in this order, and the first check that
+fails gives the reason:
+
+1. BAD_FIELD when POOL is mean or max, DELTA is set, OFFSETS, CONTRIB or ROWS
+   is not a multiple of the element size (4 or 8), POOL is weighted sum and
+   WEIGHTS is not a multiple of 4, or GRAD or GRAD_STRIDE is not a multiple
+   of 4.
+2. NO_WEIGHTS when POOL is weighted sum without HAS_WEIGHTS.
+3. TABLE_INVALID or TABLE_ECC when the table cannot be used, then TABLE_BAD
+   when the table is marked bad (see `Trained table marked bad`_).
+4. BAD_FIELD when FORMAT is not FP32, STRIDE is less than 4D + 4,
+   GRAD_STRIDE is less than 4D, GRAD + B x GRAD_STRIDE is past 2^48, or
+   base + LAST_ROW x STRIDE + 4D + 4 is past 2^48.
+
+A rejected UPDATE reads nothing past its descriptor and writes no row. An
+UPDATE with U = 0 reads no offsets, writes no row and completes OK once both
+of its walks have run.
+
+Row list and contributions
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first pass reads ROWS whole beside the offsets, and checks both before
+any row is read. The offsets are checked as in `Offsets and indices`_. Each
+row number, a signed integer of the list's width, is checked in list order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 36
+
+   * - Check
+     - Reason
+     - Recorded position
+   * - ROWS[u] < 0 or ROWS[u] > LAST_ROW
+     - ROWS_BAD
+     - u
+   * - u > 0 and ROWS[u] <= ROWS[u-1]
+     - ROWS_BAD
+     - u
+
+A failure rejects the job as malformed offsets do, with INDEX the first
+failing position. When an offsets check and a row check both fail, the
+lower position is recorded, and at the same position the offsets check.
+
+A contribution c is out of range when c < 0 or c >= B, so with B = 0 every
+contribution is out of range. An out-of-range contribution is skipped (SKIP
+set), counted in SKIPPED with an INDEX_SKIPPED record, or it poisons the
+entry's gradient with an INDEX_OOR record (SKIP clear). Either record has
+INDEX c, BAG u and ROW_BAG clear.
+
+Update step
+~~~~~~~~~~~
+
+For entry u, with r = ROWS[u], w the D elements of row r and m its momentum,
+the new row is computed as follows. Every operation rounds to nearest even
+and follows `Numerics`_ for NaNs, infinities, zeros and subnormals.
+
+1. G is the pooled sum (POOL sum) or weighted sum (POOL weighted sum) of the
+   gradient rows GRAD[c] of the entry's contributions in position order,
+   computed exactly as a forward bag is pooled. An entry with no contribution,
+   or whose contributions were all skipped, has G = +0 in every element.
+2. S is the sum of the D squares G[k] x G[k], each square rounded to FP32,
+   added in a balanced binary tree over 512 leaves with G[k] x G[k] at leaf k
+   and +0 at leaves D to 511. At every level, node i is the sum of nodes 2i
+   and 2i + 1 of the level below. A square is never -0, so the padding
+   changes no result.
+3. g is the mean of S with n = D, as defined for mean pooling in
+   `Numerics`_, so g = S / D correctly rounded when D is a power of two.
+4. m' = m + g, d = sqrt(m') correctly rounded, e = d + EPS, and mult = LR / e
+   correctly rounded.
+5. w'[k] = fma(-mult, G[k], w[k]) with one rounding, for every k.
+
+The row is written back as D + 1 words, w'[0] to w'[D-1] and then m', over
+its bytes 0 to 4D + 3. Bytes of the row past 4D + 3 are not written. A NaN
+result is written as 0x7FC00000.
+
+Examples, FP32 values given as bits where they are not exact decimals:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Inputs
+     - Steps
+   * - D = 4, G = (1, 2, 2, 4), w = (1, 1, 1, 1), m = 0, LR = 0.5,
+       EPS = 0
+     - S = 25, g = 6.25, m' = 6.25, d = 2.5, mult = 0.2 (0x3E4CCCCD),
+       w' = (0x3F4CCCCD, 0x3F19999A, 0x3F19999A, 0x3E4CCCCC)
+   * - D = 12, every G[k] = 1, every w[k] = 0.25, m = 2, LR = 0.1
+       (0x3DCCCCCD), EPS = 1e-8 (0x322BCC77)
+     - S = 12, g = 1 (the mean with n = 12 is exact here), m' = 3,
+       d = 0x3FDDB3D7, e = d (EPS is below half an ulp of d),
+       mult = 0x3D6C7B91, every w'[k] = 0x3E44E11C
+   * - D = 4, no contribution (G = +0), every w[k] = 1, m = 0, LR = 0.01,
+       EPS = 0
+     - S = g = m' = d = e = +0, mult = +infinity, every
+       w'[k] = fma(-infinity, +0, 1) = 0x7FC00000, m' = +0. The same entry
+       with m = 1 gives mult = 0.01 and w' = w.
+   * - D = 4, G = (NaN, 1, 1, 1), every w[k] = 1, m = 0, LR = 0.5, EPS = 0
+     - S, g, m', d, e and mult are 0x7FC00000, and so is every w'[k]
+   * - D = 4, every G[k] = 1, w = (+infinity, 1, -0, 3), m = 1, LR = 1,
+       EPS = 0
+     - S = 4, g = 1, m' = 2, d = mult = 0x3FB504F3, w' = (+infinity,
+       0x3E95F61A, 0xBF3504F3, 0x4012BEC3)
+   * - D = 4, every G[k] = 2^-70, every w[k] = 2^-126, m = 0, LR = 2^-20,
+       EPS = 0
+     - each square is 2^-140 (subnormal), S = 2^-138 (0x00000800),
+       g = 2^-140 (0x00000200), d = 2^-70, mult = 2^50, every
+       w'[k] = 0xB5800000 (-2^-20, the tie-free sum rounded once)
+   * - D = 4, every G[k] = 1, every w[k] = 2^-130, m = 0, LR = 2^-140,
+       EPS = 0
+     - m' = d = 1, mult = 2^-140 (0x00000200), every w'[k] = 0x0007FE00, a
+       subnormal result
+
+Entries, gradient bags and row bags
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second pass reads the offsets and ROWS again, one entry at a time in
+list order, as it reads a delta job's bases. For entry u it opens two bags in
+the window of `Early end of a job`_: the gradient bag G(u), whose rows are the
+gradient rows of the contributions, and then the row bag W(u), whose one row
+is the trained row r. Both follow the window's rules. Records, counts and
+the completion record name a bag of an UPDATE by its entry number u in BAG,
+and an error record of W(u) sets ROW_BAG (ELOG_HEAD1 bit 22). Row reads of
+G(u) use the queue's CACHE_WAYS. The sectors of W(u), the row's D elements
+and its momentum word, are looked up with no way allowed: a hit is read, a
+filling line is merged into, and a miss is read as a bypass and allocates
+nothing. Both count in CACHE_HIT and CACHE_MISS like any demand lookup.
+
+A read error, timeout or uncorrectable gather buffer word on a row of G(u)
+or W(u) is recorded as for a forward row, with INDEX c for a gradient row and
+r for the trained row. An uncorrectable accumulator word of either bag gives
+ACC_ECC, and so does an uncorrectable word of the update buffer (RAM 9), with
+BAG u and ROW_BAG set for a word of W(u). An entry whose G(u) or W(u) is
+poisoned, or whose update buffer word was uncorrectable, writes no row. The
+entry is still counted in ENTRIES_OUT and also in ROWS_NOT_WRITTEN.
+
+Row writes go to the output write master at base + r x STRIDE, 4D + 4 bytes,
+in INCR bursts of 64-byte beats split at 4 KiB, with ``wstrb`` set on exactly
+those bytes, in entry order. Write responses may return in any order. An
+UPDATE never uses the output stream.
+
+Walks and barriers
+~~~~~~~~~~~~~~~~~~
+
+An UPDATE is dispatched only when none of its queue's jobs is in flight and
+no other UPDATE is in flight in any queue, and its queue's next entry is
+dispatched only after its completion record has been written. Jobs and
+commands of other queues are dispatched beside it as usual, within the four
+jobs in flight.
+
+Two invalidate walks keep the cache coherent with the job's reads and writes.
+Each follows the rules of the invalidate-range command, so every cached
+sector that overlaps its range is invalidated at any alignment, and each
+holds every queue's lookups while it runs.
+
+* The start walk, over [GRAD, GRAD + B x GRAD_STRIDE), runs after dispatch
+  and before the job's first row is looked up, so the job reads the
+  gradients that memory holds at its dispatch. With B = 0 the range is empty
+  and invalidates nothing.
+* The end walk, over [base, base + LAST_ROW x STRIDE + 4D + 4), runs once
+  every row write of the job has been answered or retired, and the
+  completion record is written after it. A job rejected at dispatch runs
+  neither walk. Every other UPDATE, rejected in its first pass, ended early
+  or complete, runs both.
+
+A forward job or hint of another queue that reads a trained row while the
+UPDATE runs sees the old or the new row, and a row read then can mix old and
+new sectors. Once the completion record has been written, every lookup sees
+the new rows.
+
+Trained table marked bad
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A row write answered with SLVERR or DECERR, or retired by the output
+watchdog, makes the job ERROR as any output write error does, and marks the
+trained table bad before the completion record is written. A retired write
+can still land later and undo a later step, so from then on every job,
+UPDATE and PREFETCH dispatched to that table, in any queue, is rejected with
+TABLE_BAD until software has repaired the rows and committed the table's
+descriptor again. Any TD_COMMIT of the table, valid, invalid or with DISABLE,
+clears the mark. TD_BAD_LO and TD_BAD_HI show the marks. A job already
+dispatched to the table runs on.
+
+Counts and records
+~~~~~~~~~~~~~~~~~~
+
+The completion record of an UPDATE uses the job's fields with these
+meanings:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Value
+   * - word 2 [15:0]
+     - ENTRIES_OUT: entries that reached the output, whether their row was
+       written or not (k of `Early end of a job`_)
+   * - word 2 [31:16]
+     - ROWS_NOT_WRITTEN: entries among them whose row was not written
+   * - SKIPPED
+     - contributions skipped as out of range
+   * - BAG, word 6 [16]
+     - the entry u of the first error and ROW_BAG, set when that error was
+       recorded for W(u) or a row write
+
+Rows written are ENTRIES_OUT - ROWS_NOT_WRITTEN, a row whose write failed
+included. STATUS follows the rules of a job, an entry that writes no row
+counting as a poisoned bag. The first error of an ERROR job is the first
+cause of the lowest entry that wrote no row, taken from G(u) before W(u) and
+from either before its update buffer word, or else the first failed row
+write.
+
+Early end of an update
+~~~~~~~~~~~~~~~~~~~~~~
+
+An UPDATE ends early for the causes of `Early end of a job`_, a failed or
+retired ROWS read or an uncorrectable ROWS word in the second pass counting
+as a base read. It ends only on an entry boundary: when G(u) is open and
+W(u) is not, W(u) is still output, poisoned with no row, so every entry that
+reached the output has both bags. An entry has opened when G(u) opens and
+closed when W(u) closes. With j the first entry that had not closed and k the
+first that had not opened, entries 0 to j-1 are as in a full run and j to
+k-1 write no row, with 0 <= j <= k <= U and k - j <= 9. The bounds of
+`Early end of a job`_ hold with entries in place of bags and ROWS positions
+in place of base positions. An abort counts only while an entry of the job
+has not yet closed.
+
+Rows already issued for the entries that write no row are still read, with
+their records. The end walk runs once every row write issued before the
+early end has been answered or retired, and the completion record follows
+it. A queue reset in mid-UPDATE ends the job in the same way, and the reset
+completes only after the job's end walk.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+* A row bag and another queue's lookup of the same sector can merge into one
+  read in either direction. The other queue's lookup may then allocate the
+  line with the old data, which the end walk clears.
+* Two entries whose rows share a sector (STRIDE = 4D + 4) each read and
+  write only their own row's bytes, so the order of their reads and writes
+  is free.
+* A forward job's miss to the gradient region that is filling when the
+  start walk runs has its line cleared by the walk: the fill still answers
+  its own waiters and leaves the line invalid, and the UPDATE's gradient
+  lookups read memory again.
+* A hint fill of the trained table that is outstanding when the end walk runs
+  ends in an invalid line.
+* Which of an UPDATE in one queue and a forward job in another reads a
+  gradient or trained row first is free while both run.
+
 Ordering
 --------
 
@@ -1525,6 +1896,11 @@ Ordering
   from memory, never data the engine wrote, so the host must invalidate the
   cache after changing a table that has been read.
 * A table descriptor commit affects jobs dispatched after it.
+* An UPDATE waits until every earlier job of its queue has completed and no
+  other UPDATE is in flight, and its queue's next job waits for its
+  completion record. Its rows are written in entry order, its completion
+  record follows its end walk, and every lookup made after that record sees
+  the new rows (see `Walks and barriers`_).
 * A PREFETCH's completion record is written in ring order with its queue's
   other records, at hand-off. Its lookups are ordered with no job's: a job
   dispatched after it may read rows before the command has looked them up.
@@ -1560,6 +1936,13 @@ their RAM and write no record.
    * - table valid bit clear
      - TABLE_INVALID
      - job REJECTED at dispatch
+   * - table marked bad by a failed row write of an UPDATE
+     - TABLE_BAD
+     - job, UPDATE or PREFETCH REJECTED at dispatch until the descriptor is
+       committed again
+   * - UPDATE row list not strictly increasing or out of range
+     - ROWS_BAD
+     - UPDATE REJECTED before any row is read
    * - uncorrectable descriptor RAM word
      - TABLE_ECC
      - job REJECTED, table valid bit cleared until the next commit
@@ -1610,10 +1993,10 @@ their RAM and write no record.
      - that set's ages reset; no output changes; one record per word
    * - output write SLVERR, DECERR
      - OUT_WRITE
-     - job completes ERROR
+     - job completes ERROR; an UPDATE also marks its table bad
    * - output write timeout
      - OUT_TIMEOUT
-     - job completes ERROR
+     - job completes ERROR; an UPDATE also marks its table bad
    * - completion write error or timeout
      - CPL_WRITE
      - the record counts as written
@@ -1638,7 +2021,7 @@ between the records of one job, except for these groups, each of which
 arrives in its own order:
 
 * Rejections at dispatch (RING_READ, RING_TIMEOUT, BAD_FIELD, NO_WEIGHTS,
-  TABLE_INVALID, TABLE_ECC) arrive in dispatch order, so those of one queue
+  TABLE_INVALID, TABLE_ECC, TABLE_BAD) arrive in dispatch order, so those of one queue
   are in ring order.
 * The INDEX_OOR and INDEX_SKIPPED records of one bag arrive in index order.
 * The ROW_SLVERR, ROW_DECERR, ROW_TIMEOUT and ROB_ECC records of one bag
@@ -1721,6 +2104,9 @@ counts it and what rewrites the word.
    * - 8 row metadata
      - once. Each row's word is read once.
      - the next row in that entry
+   * - 9 update buffer
+     - once. Each beat is read once.
+     - the next beat in that entry
 
 A bank of the cache drops at most two lines at a time for corrected and
 uncorrectable data words together, each for about ten cycles. A data word with
@@ -1785,6 +2171,9 @@ errors in several granules counts once.
        poisoned at its close.
    * - 8 row metadata
      - once. Each row's word and each job's end word is read once.
+   * - 9 update buffer
+     - once. Each beat of an UPDATE entry's G(u) and W(u) is written once
+       and read once, and an uncorrectable beat gives one ACC_ECC record.
 
 The row metadata RAM holds the index, weight and poison state of each row the
 engine issues, and of each marker it issues in place of a row (for an empty bag
@@ -2079,7 +2468,7 @@ Error injection
 
 Writing ECC_INJECT with ARM set arms RAM number RAM (0 descriptor, 1 error
 log, 2 offset, base, index and weight buffer, 3 cache tag, 4 cache LRU, 5 cache
-data, 6 gather buffer, 7 accumulator, 8 row metadata). The next write into
+data, 6 gather buffer, 7 accumulator, 8 row metadata, 9 update buffer). The next write into
 that RAM stores its encoded word with bit BIT flipped, and with DOUBLE also
 bit BIT + 1 (BIT must then be even). ARM then clears. BIT counts from bit 0 of
 the stored word, data bits first and check bits last. A BIT below 28 is a data
@@ -2109,6 +2498,9 @@ values, and so do the queue's CACHE_HIT and CACHE_MISS. Records of
 jobs ended by the reset are written before the counts clear. Reads already
 issued are never cancelled: they end with data, an error or a timeout, and
 every resource they hold returns to free.
+
+An UPDATE ended by ABORT or RESET ends on an entry boundary and runs its end
+walk before its record (see `Early end of an update`_).
 
 ABORT and RESET also drop the queue's PREFETCH commands at the prefetch unit,
 pending and running (see `Drops`_); PAUSE does not. A PREFETCH completes at
@@ -2166,6 +2558,14 @@ testbench and are reported by ``make test``.
        completed
      - reported: B's time from its doorbell to its completion record, with
        and without the command
+   * - UPDATE of an FP32 table, D = 128, U = 4,096 entries of one
+       contribution each, spread evenly over B = 256 gradient rows, trained
+       rows not cached, read ports and control master answered after 200
+       cycles, row write responses after 200 cycles
+     - at least one row every 12 cycles from the doorbell to the completion
+       record; the same shape at D = 4 and D = 512 is reported
+   * - the INT8 case above on queue 0 while queue 1 runs the UPDATE above
+     - reported
 
 The output port carries 64 bytes per cycle, so with FP32 output and bags of L
 rows the read side cannot exceed 64 x L bytes per cycle. Bags of one row cap

@@ -70,13 +70,17 @@ package nh_pkg;
   localparam int OUT_DATA_W = 512;
   localparam int OUT_STRB_W = OUT_DATA_W / 8;
   localparam int OUT_GEN_W = 8;
-  localparam int OUT_TXN_W = 4;
+  localparam int OUT_TXN_W = 5;
   localparam int OUT_ID_W = OUT_GEN_W + OUT_TXN_W;
   localparam int OUT_BEAT_W = 5;
   localparam int TUSER_W = 3 + JOB_TAG_W + BAG_W + 1;
 
   // Watchdogs
   localparam int WDOG_W = 20;
+
+  // Training path
+  localparam int GRAD_STRIDE_W = 16;
+  localparam int UPD_BUF_BEATS = 64;
 
   // Prefetch hints
   localparam int PF_COUNT_W = 16;
@@ -185,7 +189,9 @@ package nh_pkg;
     ERR_ABORTED        = 5'd26,
     ERR_LATE_RESPONSE  = 5'd27,
     ERR_META_ECC       = 5'd28,
-    ERR_ERRLOG_ECC     = 5'd29
+    ERR_ERRLOG_ECC     = 5'd29,
+    ERR_ROWS_BAD       = 5'd30,
+    ERR_TABLE_BAD      = 5'd31
   } err_reason_e;
 
   localparam int NUM_REASONS = 32;
@@ -200,10 +206,11 @@ package nh_pkg;
     RAM_DATA   = 4'd5,
     RAM_ROB    = 4'd6,
     RAM_ACC    = 4'd7,
-    RAM_META   = 4'd8
+    RAM_META   = 4'd8,
+    RAM_UPD    = 4'd9
   } ram_id_e;
 
-  localparam int NUM_RAMS = 9;
+  localparam int NUM_RAMS = 10;
 
   // Error event sources into nh_regs
   typedef enum logic [3:0] {
@@ -215,10 +222,11 @@ package nh_pkg;
     SRC_DEQ   = 4'd5,
     SRC_RED   = 4'd6,
     SRC_OUT   = 4'd7,
-    SRC_PF    = 4'd8
+    SRC_PF    = 4'd8,
+    SRC_UPD   = 4'd9
   } err_src_e;
 
-  localparam int NUM_ERR_SRCS = 9;
+  localparam int NUM_ERR_SRCS = 10;
 
   // Table descriptor as held in the descriptor RAM
   typedef struct packed {
@@ -250,6 +258,12 @@ package nh_pkg;
     logic [ADDR_W-1:0] out_base;
     logic [OUT_STRIDE_W-1:0] out_stride;
     logic [CACHE_WAYS-1:0] cache_ways;
+    logic update;
+    logic [ADDR_W-1:0] grad_addr;
+    logic [GRAD_STRIDE_W-1:0] grad_stride;
+    logic [ROW_NUM_W-1:0] grad_rows;
+    logic [FP_W-1:0] lr;
+    logic [FP_W-1:0] eps;
   } job_ctx_t;
 
   // Dispatch to nh_csr; a job rejected at dispatch still flows as one end-of-job token
@@ -274,6 +288,7 @@ package nh_pkg;
     err_reason_e first_reason;
     logic [BAG_W-1:0] first_bag;
     logic [INDEX_W-1:0] first_index;
+    logic first_row_bag;
   } fin_job_t;
 
   // Job done from nh_out
@@ -283,7 +298,9 @@ package nh_pkg;
     logic [BAG_W-1:0] write_bag;
   } job_done_t;
 
-  // Row token from nh_csr to nh_agen
+  // Row token from nh_csr to nh_agen. In an UPDATE, bag is the entry number
+  // and row_bag marks the row bag W(u), whose one token reads the trained
+  // table; the gradient bag G(u) reads the gradient matrix.
   typedef struct packed {
     logic [JOB_SLOT_W-1:0] job_slot;
     logic [WINDOW_W-1:0] win_slot;
@@ -296,6 +313,7 @@ package nh_pkg;
     logic poison;
     err_reason_e reason;
     logic eoj;
+    logic row_bag;
   } token_t;
 
   // Sector request from nh_agen to one cache bank, with the job's queue and
@@ -330,6 +348,7 @@ package nh_pkg;
     logic poison;
     err_reason_e reason;
     logic eoj;
+    logic row_bag;
   } row_meta_t;
 
   // One sector into one ROB slot (cache hit or fill)
@@ -339,7 +358,8 @@ package nh_pkg;
     rd_err_e err;
   } rob_write_t;
 
-  // One reducer beat of up to 32 FP32 lanes
+  // One reducer beat of up to 32 FP32 lanes. A row bag's beats carry the
+  // row's momentum word in weight.
   typedef struct packed {
     logic [LANES-1:0][FP_W-1:0] data;
     logic [LANES-1:0] lane_valid;
@@ -356,9 +376,13 @@ package nh_pkg;
     logic poison;
     err_reason_e reason;
     logic eoj;
+    logic row_bag;
   } lane_beat_t;
 
-  // One pooled chunk of a finished bag, in bag order
+  // One pooled chunk of a finished bag, in bag order. Into nh_upd a row bag
+  // carries its momentum and, unless poisoned, its row number in index. Out of
+  // nh_upd a training row carries m' in momentum, its row number in index
+  // unless poisoned, and row_bag set when its first error was of W(u).
   typedef struct packed {
     logic [LANES-1:0][FP_W-1:0] data;
     logic [LANES-1:0] lane_valid;
@@ -372,9 +396,12 @@ package nh_pkg;
     err_reason_e reason;
     logic [INDEX_W-1:0] index;
     logic eoj;
+    logic row_bag;
+    logic [FP_W-1:0] momentum;
   } final_beat_t;
 
-  // One output beat in the output format
+  // One output beat in the output format. A training row has its row number
+  // in row, and poison means the row is not written.
   typedef struct packed {
     logic [OUT_DATA_W-1:0] data;
     logic [OUT_STRB_W-1:0] keep;
@@ -384,6 +411,7 @@ package nh_pkg;
     logic [BAG_W-1:0] bag;
     logic poison;
     logic eoj;
+    logic [ROW_NUM_W-1:0] row;
   } out_beat_t;
 
   // Error event into nh_regs
@@ -394,6 +422,7 @@ package nh_pkg;
     logic [BAG_W-1:0] bag;
     logic [TABLE_W-1:0] table_id;
     logic [INDEX_W-1:0] index;
+    logic row_bag;
   } err_event_t;
 
   // Per-RAM SECDED outcome counts in one cycle

@@ -383,7 +383,8 @@ module nh_red
           job_tag: i_job_ctx[r1_op.job_slot].tag,
           bag: r1_op.bag,
           table_id: i_job_ctx[r1_op.job_slot].table_id,
-          index: '0
+          index: '0,
+          row_bag: 1'b0
       };
 
   nh_fifo #(

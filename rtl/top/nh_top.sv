@@ -318,6 +318,12 @@ module nh_top
   assign ecc_inject_done[RAM_DESC] = 1'b0;
   assign ecc_inject_done[RAM_ERRLOG] = 1'b0;
 
+  // Training path, not yet connected
+  assign ecc_count[RAM_UPD] = '0;
+  assign ecc_inject_done[RAM_UPD] = 1'b0;
+  assign err_valid[SRC_UPD] = 1'b0;
+  assign err_event[SRC_UPD] = '0;
+
   // Read port names
   assign o_m_rd0_arvalid = rd_arvalid[0];
   assign o_m_rd0_arid = rd_arid[0];
