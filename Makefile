@@ -9,9 +9,8 @@ SEED ?= 1
 #
 # Each build is a file list with its top after a colon. A list without a top
 # is checked once for every module in it that nothing instantiates. Anything
-# registered here that is missing fails the target. The update unit's
-# arithmetic is not in nh_top yet, so it is checked as a list of its own.
-CHECK_BUILDS ?= rtl/nh.f:nh_top rtl/upd_alone.f
+# registered here that is missing fails the target.
+CHECK_BUILDS ?= rtl/nh.f:nh_top
 MACRO_LIST ?= rtl/macros.f
 BENCHES ?= common fp red fin regs cache pf upd model top
 SIM_BENCHES ?= fp top

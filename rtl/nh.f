@@ -12,4 +12,5 @@
 -f rtl/red.f
 -f rtl/fin.f
 -f rtl/out.f
+-f rtl/upd.f
 rtl/top/nh_top.sv

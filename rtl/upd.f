@@ -1,3 +1,4 @@
-// Arithmetic of the training path's update unit, after rtl/fp.f
+// The training path's update unit and its arithmetic, after rtl/fp.f
 rtl/upd/nh_upd_sqrt.sv
 rtl/upd/nh_upd_div.sv
+rtl/upd/nh_upd.sv

@@ -1,5 +1,6 @@
-// The update unit's arithmetic with the FP parts it uses, checked on its own
-// while nh_upd is not part of rtl/nh.f
+// The update unit's square root and division with the FP parts they use, for
+// the arithmetic bench
 rtl/fp/nh_fp_pkg.sv
 rtl/fp/nh_fp_lzc.sv
--f rtl/upd.f
+rtl/upd/nh_upd_sqrt.sv
+rtl/upd/nh_upd_div.sv

@@ -248,6 +248,9 @@ module nh_top
   logic final_valid;
   logic final_ready;
   final_beat_t final_beat;
+  logic upd_valid;
+  logic upd_ready;
+  final_beat_t upd_beat;
   logic out_valid;
   logic out_ready;
   out_beat_t out_beat;
@@ -317,12 +320,6 @@ module nh_top
   assign ecc_count[RAM_ERRLOG] = '0;
   assign ecc_inject_done[RAM_DESC] = 1'b0;
   assign ecc_inject_done[RAM_ERRLOG] = 1'b0;
-
-  // Training path, not yet connected
-  assign ecc_count[RAM_UPD] = '0;
-  assign ecc_inject_done[RAM_UPD] = 1'b0;
-  assign err_valid[SRC_UPD] = 1'b0;
-  assign err_event[SRC_UPD] = '0;
 
   // Read port names
   assign o_m_rd0_arvalid = rd_arvalid[0];
@@ -729,15 +726,33 @@ module nh_top
       .o_ecc_inject_done(ecc_inject_done[RAM_ACC])
   );
 
+  nh_upd u_upd (
+      .i_clk,
+      .i_rst_n,
+      .i_job_ctx(job_ctx),
+      .i_final_valid(final_valid),
+      .o_final_ready(final_ready),
+      .i_final(final_beat),
+      .o_final_valid(upd_valid),
+      .i_final_ready(upd_ready),
+      .o_final(upd_beat),
+      .o_err_valid(err_valid[SRC_UPD]),
+      .i_err_ready(err_ready[SRC_UPD]),
+      .o_err_event(err_event[SRC_UPD]),
+      .o_ecc_count(ecc_count[RAM_UPD]),
+      .i_ecc_inject(ecc_inject),
+      .o_ecc_inject_done(ecc_inject_done[RAM_UPD])
+  );
+
   nh_fin u_fin (
       .i_clk,
       .i_rst_n,
       .i_job_ctx(job_ctx),
       .i_job_start_valid(job_start_valid),
       .i_job_start_slot(job_start_slot),
-      .i_final_valid(final_valid),
-      .o_final_ready(final_ready),
-      .i_final(final_beat),
+      .i_final_valid(upd_valid),
+      .o_final_ready(upd_ready),
+      .i_final(upd_beat),
       .o_out_valid(out_valid),
       .i_out_ready(out_ready),
       .o_out(out_beat),
