@@ -785,7 +785,7 @@ module nh_upd
   // Entries leave in order and each exactly once
   a_rows_in_tag_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    row_push |-> done_info.tag == free_ptr_r[ENTRY_W-1:0] && free_ptr_r != out_ptr_r);
+    row_push |-> done_info.tag == free_ptr_r[ENTRY_W-1:0] && free_ptr_r != alloc_ptr_r);
 
   // Rows of one job leave with consecutive entry numbers
   logic [BAG_W-1:0] left_bag_r;

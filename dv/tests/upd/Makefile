@@ -1,4 +1,4 @@
-# Update arithmetic bench: make -C dv/tests/upd
+# Update unit bench: make -C dv/tests/upd
 ROOT := $(abspath ../../..)
 
 SIM ?= verilator
@@ -13,8 +13,8 @@ endif
 VERILOG_SOURCES = $(DESIGN_FILES) $(CURDIR)/tb_upd.sv
 
 COCOTB_TOPLEVEL = tb_upd
-COCOTB_TEST_MODULES = test_upd
-export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
+COCOTB_TEST_MODULES = test_upd,test_upd_unit
+export PYTHONPATH := $(CURDIR):$(ROOT)/dv/tests/red:$(ROOT)/dv/model:$(PYTHONPATH)
 
 SIM_BUILD ?= $(ROOT)/build/upd/sim_upd
 

@@ -1,6 +1,14 @@
-// Testbench top: a driver that streams operands into both units and writes every result to a file
+// Testbench top: a driver that streams operands into the square root and
+// division and writes every result to a file, and the whole update unit
+// driven from Python
 module tb_upd
   import nh_fp_pkg::*;
+  import nh_pkg::job_ctx_t;
+  import nh_pkg::final_beat_t;
+  import nh_pkg::err_event_t;
+  import nh_pkg::ecc_count_t;
+  import nh_pkg::ecc_inject_t;
+  import nh_pkg::NUM_JOB_SLOTS;
 #(
     parameter int      LANES       = 8,
     parameter int      DEPTH       = 1 << 19,
@@ -29,7 +37,23 @@ module tb_upd
     output logic [31:0] o_div_latency,
     output logic [31:0] o_lanes,
     output logic        o_sqrt_valid,
-    output logic        o_div_valid
+    output logic        o_div_valid,
+
+    // Update unit
+    input  job_ctx_t    [NUM_JOB_SLOTS-1:0] i_upd_job_ctx,
+    input  logic                            i_upd_in_valid,
+    output logic                            o_upd_in_ready,
+    input  final_beat_t                     i_upd_in,
+    output logic                            o_upd_out_valid,
+    input  logic                            i_upd_out_ready,
+    output final_beat_t                     o_upd_out,
+    output logic                            o_upd_err_valid,
+    input  logic                            i_upd_err_ready,
+    output err_event_t                      o_upd_err,
+    output ecc_count_t                      o_upd_ecc_count,
+    input  ecc_inject_t                     i_upd_ecc_inject,
+    output logic                            o_upd_inject_done,
+    output logic                            o_upd_chain_issue
 );
 
   localparam int SQRT_LATENCY = 14;
@@ -93,6 +117,27 @@ module tb_upd
       .o_valid (div_out_valid),
       .o_result(div_result)
   );
+
+  nh_upd u_upd (
+      .i_clk            (clk),
+      .i_rst_n          (i_rst_n),
+      .i_job_ctx        (i_upd_job_ctx),
+      .i_final_valid    (i_upd_in_valid),
+      .o_final_ready    (o_upd_in_ready),
+      .i_final          (i_upd_in),
+      .o_final_valid    (o_upd_out_valid),
+      .i_final_ready    (i_upd_out_ready),
+      .o_final          (o_upd_out),
+      .o_err_valid      (o_upd_err_valid),
+      .i_err_ready      (i_upd_err_ready),
+      .o_err_event      (o_upd_err),
+      .o_ecc_count      (o_upd_ecc_count),
+      .i_ecc_inject     (i_upd_ecc_inject),
+      .o_ecc_inject_done(o_upd_inject_done)
+  );
+
+  // The scalar chain's issue, for its rate
+  assign o_upd_chain_issue = u_upd.chain_issue;
 
   assign o_sqrt_latency = SQRT_LATENCY;
   assign o_div_latency  = DIV_LATENCY;

@@ -65,3 +65,35 @@ def sqrt_bracket_errors(operands, results):
     high_side = 4 * r_sig + 2
     ok = shape_ok & (low_side * low_side < scaled) & (scaled < high_side * high_side)
     return np.nonzero(~ok)[0]
+
+
+# The update step of one entry, as the specification's Update step gives it
+
+def add(a, b):
+    return canonical32(_bits(sf.f32_add(_f32(a), _f32(b))))
+
+
+def mul_add(a, b, c):
+    return canonical32(_bits(sf.f32_mul_add(_f32(a), _f32(b), _f32(c))))
+
+
+def sum_of_squares(grad):
+    """S over a balanced tree of 512 leaves, square k at leaf k and +0 past D."""
+    level = [mul(g, g) for g in grad] + [0] * (512 - len(grad))
+    while len(level) > 1:
+        level = [add(level[2 * i], level[2 * i + 1]) for i in range(len(level) // 2)]
+    return level[0]
+
+
+def update_step(grad, row, momentum, lr, eps):
+    """Return the new row, m' and the scalars of the step."""
+    from nh_model.fp import mean_scale
+
+    s = sum_of_squares(grad)
+    g = mean_scale(s, len(grad))
+    new_momentum = add(momentum, g)
+    d = sqrt(new_momentum)
+    e = add(d, eps)
+    mult = div(lr, e)
+    new_row = [mul_add(mult ^ 0x80000000, grad[k], row[k]) for k in range(len(grad))]
+    return new_row, new_momentum, {"s": s, "g": g, "d": d, "e": e, "mult": mult}
