@@ -7,7 +7,6 @@
 // beat a cycle through 16 FMA lanes to send one training row to nh_fin.
 module nh_upd
   import nh_pkg::*;
-  import nh_secded_pkg::nh_secded_wide_check_w;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -41,19 +40,14 @@ module nh_upd
   localparam int BUF_COUNT_W = BUF_ADDR_W + 1;
   localparam int DATA_W = LANES * FP_W;
   localparam int GRANULE_W = 64;
-  localparam int CODE_W = DATA_W + nh_secded_wide_check_w(DATA_W, GRANULE_W);
   localparam int SINGLE_COUNT_W = $clog2(DATA_W / GRANULE_W + 1);
-  localparam int INJECT_BIT_W = $clog2(CODE_W);
-  localparam int HALF_LANES = LANES / 2;
   localparam int LANE_COUNT_W = $clog2(LANES);
-  localparam int FMA_LATENCY = 5;
   localparam int ROW_QUEUE_DEPTH = 6;
   localparam int ROW_COUNT_W = $clog2(ROW_QUEUE_DEPTH + 1);
   localparam int ERR_QUEUE_DEPTH = 4;
   localparam int ERR_COUNT_W = $clog2(ERR_QUEUE_DEPTH + 1);
 
   typedef logic [LANES-1:0][FP_W-1:0] lanes_t;
-  typedef logic [HALF_LANES-1:0][FP_W-1:0] half_lanes_t;
 
   // An entry as it stands once W(u) has closed; the cause is G's before W's
   typedef struct packed {
@@ -73,13 +67,6 @@ module nh_upd
     logic               last;
   } read_info_t;
 
-  typedef struct packed {
-    logic               valid;
-    logic               high;
-    logic [ENTRY_W-1:0]   tag;
-    logic [CHUNK_W-1:0] chunk;
-    logic               last;
-  } lane_info_t;
 
   // Input routing
   logic   in_update;
@@ -179,6 +166,48 @@ module nh_upd
     end
   end
 
+  // Intake register: the buffer writes and the squares start from flops
+  logic                  write_grad_r;
+  logic                  write_row_r;
+  logic [BUF_ADDR_W-1:0] write_addr_r;
+  lanes_t                write_data_r;
+  logic [   CHUNK_W-1:0] write_chunk_r;
+  logic                  write_last_r;
+  logic [   ENTRY_W-1:0] write_tag_r;
+  logic [BUF_ADDR_W-1:0] row_waddr;
+  logic [     PTR_W-1:0] closed_ptr_r;
+
+  assign row_waddr = open_r.base + BUF_ADDR_W'(i_final.chunk);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_grad_r <= 1'b0;
+      write_row_r <= 1'b0;
+    end else begin
+      write_grad_r <= take_grad;
+      write_row_r <= take_row;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_grad || take_row) begin
+      write_addr_r <= take_grad ? buf_wr_ptr_r : row_waddr;
+      write_data_r <= in_data;
+      write_chunk_r <= i_final.chunk;
+      write_last_r <= i_final.last_chunk;
+      write_tag_r <= open_tag;
+    end
+  end
+
+  // The engines see an entry closed once its last W beat is in the RAM
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      closed_ptr_r <= '0;
+    end else begin
+      closed_ptr_r <= alloc_ptr_r;
+    end
+  end
+
   // Entry table and its flags
   entry_t                   entry_r         [ENTRY_SLOTS];
   logic   [       FP_W-1:0] momentum_r      [ENTRY_SLOTS];
@@ -262,11 +291,11 @@ module nh_upd
   ) u_sum (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(take_grad),
-      .i_data (in_data),
-      .i_chunk(i_final.chunk),
-      .i_last (i_final.last_chunk),
-      .i_tag  (open_tag),
+      .i_valid(write_grad_r),
+      .i_data (write_data_r),
+      .i_chunk(write_chunk_r),
+      .i_last (write_last_r),
+      .i_tag  (write_tag_r),
       .o_valid(sum_valid),
       .o_tag  (sum_tag),
       .o_sum  (sum_value)
@@ -276,19 +305,33 @@ module nh_upd
   logic [PTR_W-1:0] chain_ptr_r;
   logic [ENTRY_W-1:0] chain_tag;
   logic             chain_issue;
+  logic             chain_valid_r;
+  logic [ENTRY_W-1:0] chain_tag_r;
+  logic [JOB_SLOT_W-1:0] chain_slot_r;
+  logic [FP_W-1:0] chain_sum_r;
+  logic [DIM_W-1:0] chain_dim_r;
   logic [ENTRY_W-1:0] momentum_tag;
   logic [JOB_SLOT_W-1:0] eps_slot;
   logic [JOB_SLOT_W-1:0] lr_slot;
 
   assign chain_tag = chain_ptr_r[ENTRY_W-1:0];
-  assign chain_issue = (chain_ptr_r != alloc_ptr_r) && sum_ready_r[chain_tag];
+  assign chain_issue = (chain_ptr_r != closed_ptr_r) && sum_ready_r[chain_tag];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chain_ptr_r <= '0;
-    end else if (chain_issue) begin
-      chain_ptr_r <= chain_ptr_r + 1'b1;
+      chain_valid_r <= 1'b0;
+    end else begin
+      chain_ptr_r <= chain_ptr_r + PTR_W'(chain_issue);
+      chain_valid_r <= chain_issue;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    chain_tag_r <= chain_tag;
+    chain_slot_r <= entry_r[chain_tag].job_slot;
+    chain_sum_r <= scalar_r[chain_tag];
+    chain_dim_r <= i_job_ctx[entry_r[chain_tag].job_slot].tdesc.dim;
   end
 
   nh_upd_scalar #(
@@ -298,11 +341,11 @@ module nh_upd
   ) u_scalar (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_valid             (chain_issue),
-      .i_tag               (chain_tag),
-      .i_slot              (entry_r[chain_tag].job_slot),
-      .i_sum               (scalar_r[chain_tag]),
-      .i_dim               (i_job_ctx[entry_r[chain_tag].job_slot].tdesc.dim),
+      .i_valid             (chain_valid_r),
+      .i_tag               (chain_tag_r),
+      .i_slot              (chain_slot_r),
+      .i_sum               (chain_sum_r),
+      .i_dim               (chain_dim_r),
       .o_momentum_tag      (momentum_tag),
       .i_momentum          (momentum_r[momentum_tag]),
       .o_new_momentum_valid(new_momentum_valid),
@@ -317,102 +360,33 @@ module nh_upd
       .o_mult              (mult_value)
   );
 
-  // Update buffer: G and W of an entry at the same address of two RAMs
-  logic [    CODE_W-1:0] write_code;
-  logic [    CODE_W-1:0] inject_flip;
-  logic [INJECT_BIT_W-1:0] inject_bit;
-  logic [BUF_ADDR_W-1:0] row_waddr;
-  logic                  buf_re;
-  logic [BUF_ADDR_W-1:0] buf_raddr;
-  logic [    CODE_W-1:0] grad_rcode;
-  logic [    CODE_W-1:0] row_rcode;
+  // Update buffer
+  logic                      buf_re;
+  logic [    BUF_ADDR_W-1:0] buf_raddr;
+  lanes_t                    grad_word;
+  lanes_t                    row_word;
+  logic                      grad_double;
+  logic                      row_double;
+  logic [SINGLE_COUNT_W:0]   single_total;
 
-  nh_secded_enc_wide #(
-      .DATA_W   (DATA_W),
-      .GRANULE_W(GRANULE_W)
-  ) u_enc (
-      .i_data(in_data),
-      .o_code(write_code)
-  );
-
-  // The injected bit position is taken modulo the word width
-  always_comb begin
-    inject_bit = INJECT_BIT_W'(i_ecc_inject.bit_pos);
-    if (i_ecc_inject.bit_pos >= 11'(CODE_W)) begin
-      inject_bit = INJECT_BIT_W'(i_ecc_inject.bit_pos - 11'(CODE_W));
-    end
-  end
-
-  nh_ecc_inject #(
-      .WIDTH(CODE_W)
-  ) u_inject (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_arm   (i_ecc_inject.arm[RAM_UPD]),
-      .i_double(i_ecc_inject.double),
-      .i_bit   (inject_bit),
-      .i_we    (take_grad || take_row),
-      .o_flip  (inject_flip),
-      .o_done  (o_ecc_inject_done)
-  );
-
-  assign row_waddr = open_r.base + BUF_ADDR_W'(i_final.chunk);
-
-  nh_ram_1r1w #(
-      .DEPTH(BUF_DEPTH),
-      .WIDTH(CODE_W)
-  ) u_grad_ram (
-      .i_clk  (i_clk),
-      .i_re   (buf_re),
-      .i_raddr(buf_raddr),
-      .o_rdata(grad_rcode),
-      .i_we   (take_grad),
-      .i_waddr(buf_wr_ptr_r),
-      .i_wdata(write_code ^ inject_flip)
-  );
-
-  nh_ram_1r1w #(
-      .DEPTH(BUF_DEPTH),
-      .WIDTH(CODE_W)
-  ) u_row_ram (
-      .i_clk  (i_clk),
-      .i_re   (buf_re),
-      .i_raddr(buf_raddr),
-      .o_rdata(row_rcode),
-      .i_we   (take_row),
-      .i_waddr(row_waddr),
-      .i_wdata(write_code ^ inject_flip)
-  );
-
-  lanes_t                      grad_word;
-  lanes_t                      row_word;
-  logic                        grad_single;
-  logic                        row_single;
-  logic                        grad_double;
-  logic                        row_double;
-  logic   [SINGLE_COUNT_W-1:0] grad_single_count;
-  logic   [SINGLE_COUNT_W-1:0] row_single_count;
-
-  nh_secded_dec_wide #(
-      .DATA_W   (DATA_W),
-      .GRANULE_W(GRANULE_W)
-  ) u_grad_dec (
-      .i_code        (grad_rcode),
-      .o_data        (grad_word),
-      .o_single      (grad_single),
-      .o_double      (grad_double),
-      .o_single_count(grad_single_count)
-  );
-
-  nh_secded_dec_wide #(
-      .DATA_W   (DATA_W),
-      .GRANULE_W(GRANULE_W)
-  ) u_row_dec (
-      .i_code        (row_rcode),
-      .o_data        (row_word),
-      .o_single      (row_single),
-      .o_double      (row_double),
-      .o_single_count(row_single_count)
+  nh_upd_buf #(
+      .DEPTH(BUF_DEPTH)
+  ) u_buf (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_grad_we        (write_grad_r),
+      .i_row_we         (write_row_r),
+      .i_waddr          (write_addr_r),
+      .i_wdata          (write_data_r),
+      .i_ecc_inject     (i_ecc_inject),
+      .o_ecc_inject_done(o_ecc_inject_done),
+      .i_re             (buf_re),
+      .i_raddr          (buf_raddr),
+      .o_grad           (grad_word),
+      .o_row            (row_word),
+      .o_grad_double    (grad_double),
+      .o_row_double     (row_double),
+      .o_single_count   (single_total)
   );
 
   // Buffer space, claimed by G beats and returned once an entry is read out
@@ -450,7 +424,7 @@ module nh_upd
 
   assign out_tag = out_ptr_r[ENTRY_W-1:0];
   assign out_last = out_chunk_r == entry_r[out_tag].last_chunk;
-  assign out_issue = (out_ptr_r != alloc_ptr_r) && checked_r[out_tag] && scalar_done_r[out_tag]
+  assign out_issue = (out_ptr_r != closed_ptr_r) && checked_r[out_tag] && scalar_done_r[out_tag]
       && !out_issue_r && (row_reserved_r != ROW_COUNT_W'(ROW_QUEUE_DEPTH));
   assign out_frees = out_issue && out_last;
   assign out_free_beats = BUF_COUNT_W'(entry_r[out_tag].last_chunk) + 1'b1;
@@ -458,7 +432,7 @@ module nh_upd
   assign check_tag = check_ptr_r[ENTRY_W-1:0];
   assign check_last = check_chunk_r == entry_r[check_tag].last_chunk;
   assign err_space = err_count < ERR_COUNT_W'(ERR_QUEUE_DEPTH - 1);
-  assign check_issue = (check_ptr_r != alloc_ptr_r) && !out_issue && err_space;
+  assign check_issue = (check_ptr_r != closed_ptr_r) && !out_issue && err_space;
 
   assign buf_re = out_issue || check_issue;
   assign buf_raddr = out_issue ? entry_r[out_tag].base + BUF_ADDR_W'(out_chunk_r)
@@ -489,7 +463,6 @@ module nh_upd
   logic [ENTRY_W-1:0] check_rd_tag_r;
   logic               check_rd_last_r;
   ecc_count_t ecc_count_r;
-  logic [SINGLE_COUNT_W:0] single_total;
   logic       err_push;
   err_event_t err_push_event;
   logic [JOB_SLOT_W-1:0] check_slot;
@@ -522,9 +495,6 @@ module nh_upd
           index: '0,
           row_bag: check_bad_row
       };
-
-  assign single_total = (SINGLE_COUNT_W + 1)'(grad_single_count) +
-      (SINGLE_COUNT_W + 1)'(row_single_count);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -561,111 +531,52 @@ module nh_upd
       .o_full      (unused_err_full)
   );
 
-  // Output pass: G and w of one chunk, then two halves through the FMA lanes
-  logic          out_rd_valid_r;
-  read_info_t    out_rd_r;
-  logic          apply_valid_r;
-  logic          apply_high_r;
-  read_info_t    apply_r;
-  lanes_t        apply_grad_r;
-  lanes_t        apply_row_r;
-  logic [FP_W-1:0] apply_mult_r;
+  // Output pass: G and w of one chunk through the FMA lanes
+  logic       out_rd_valid_r;
+  read_info_t out_rd_r;
+  logic       row_push;
+  lanes_t     row_result;
+  read_info_t done_info;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_rd_valid_r <= 1'b0;
-      apply_valid_r <= 1'b0;
-      apply_high_r <= 1'b0;
     end else begin
       out_rd_valid_r <= out_issue;
-      apply_valid_r <= out_rd_valid_r;
-      apply_high_r <= apply_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     out_rd_r <= '{tag: out_tag, chunk: out_chunk_r, last: out_last};
-    if (out_rd_valid_r) begin
-      apply_r <= out_rd_r;
-      apply_grad_r <= grad_word;
-      apply_row_r <= row_word;
-      apply_mult_r <= {~scalar_r[out_rd_r.tag][FP_W-1], scalar_r[out_rd_r.tag][FP_W-2:0]};
-    end
   end
 
-  half_lanes_t lane_grad;
-  half_lanes_t lane_row;
-  half_lanes_t lane_result;
-  logic        lane_valid_in;
-  lane_info_t  lane_info_r[FMA_LATENCY];
-
-  assign lane_valid_in = apply_valid_r || apply_high_r;
-  assign lane_grad = apply_high_r ? apply_grad_r[LANES-1:HALF_LANES] : apply_grad_r[HALF_LANES-1:0];
-  assign lane_row = apply_high_r ? apply_row_r[LANES-1:HALF_LANES] : apply_row_r[HALF_LANES-1:0];
-
-  for (genvar lane = 0; lane < HALF_LANES; lane++) begin : g_lane
-    nh_fp32_fma u_fma (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_hold  (1'b0),
-        .i_valid (lane_valid_in),
-        .i_max   (1'b0),
-        .i_a     (apply_mult_r),
-        .i_b     (lane_grad[lane]),
-        .i_c     (lane_row[lane]),
-        .o_valid (),
-        .o_result(lane_result[lane])
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int stage = 0; stage < FMA_LATENCY; stage++) begin
-        lane_info_r[stage].valid <= 1'b0;
-      end
-    end else begin
-      lane_info_r[0].valid <= lane_valid_in;
-      for (int stage = 1; stage < FMA_LATENCY; stage++) begin
-        lane_info_r[stage].valid <= lane_info_r[stage-1].valid;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    lane_info_r[0].high  <= apply_high_r;
-    lane_info_r[0].tag   <= apply_r.tag;
-    lane_info_r[0].chunk <= apply_r.chunk;
-    lane_info_r[0].last  <= apply_r.last;
-    for (int stage = 1; stage < FMA_LATENCY; stage++) begin
-      lane_info_r[stage].high  <= lane_info_r[stage-1].high;
-      lane_info_r[stage].tag   <= lane_info_r[stage-1].tag;
-      lane_info_r[stage].chunk <= lane_info_r[stage-1].chunk;
-      lane_info_r[stage].last  <= lane_info_r[stage-1].last;
-    end
-  end
+  nh_upd_lanes #(
+      .LANES (LANES),
+      .INFO_W($bits(read_info_t))
+  ) u_lanes (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (out_rd_valid_r),
+      .i_grad    (grad_word),
+      .i_row     (row_word),
+      .i_neg_mult({~scalar_r[out_rd_r.tag][FP_W-1], scalar_r[out_rd_r.tag][FP_W-2:0]}),
+      .i_info    (out_rd_r),
+      .o_valid   (row_push),
+      .o_result  (row_result),
+      .o_info    (done_info)
+  );
 
   // Training row beats
-  lane_info_t              done_info;
-  half_lanes_t             low_result_r;
-  logic                    row_push;
   final_beat_t             row_beat;
   entry_t                  done_entry;
   logic [LANE_COUNT_W-1:0] last_lanes;
   logic                    unused_done_fields;
   logic                    done_poison;
 
-  assign done_info = lane_info_r[FMA_LATENCY-1];
-  assign row_push = done_info.valid && done_info.high;
   assign done_entry = entry_r[done_info.tag];
   assign last_lanes = i_job_ctx[done_entry.job_slot].tdesc.dim[LANE_COUNT_W-1:0];
   assign unused_done_fields = ^{done_entry.base, done_entry.last_chunk};
   assign done_poison = done_entry.poison || buf_bad_r[done_info.tag];
-
-  always_ff @(posedge i_clk) begin
-    if (done_info.valid && !done_info.high) begin
-      low_result_r <= lane_result;
-    end
-  end
 
   always_comb begin
     row_beat = '0;
@@ -674,7 +585,7 @@ module nh_upd
       row_beat.lane_valid = ({{(LANES - 1) {1'b0}}, 1'b1} << last_lanes) - 1'b1;
     end
     if (!done_poison) begin
-      row_beat.data = {lane_result, low_result_r};
+      row_beat.data = row_result;
       for (int lane = 0; lane < LANES; lane++) begin
         if (!row_beat.lane_valid[lane]) begin
           row_beat.data[lane] = '0;
@@ -768,7 +679,7 @@ module nh_upd
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_final.count, i_final.has_data, grad_single, row_single};
+  assign unused_inputs = ^{i_final.count, i_final.has_data};
 
 `ifndef SYNTHESIS
   // Each W(u) follows its G(u), same job slot and entry, chunk for chunk
@@ -785,7 +696,7 @@ module nh_upd
   // Entries leave in order and each exactly once
   a_rows_in_tag_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    row_push |-> done_info.tag == free_ptr_r[ENTRY_W-1:0] && free_ptr_r != alloc_ptr_r);
+    row_push |-> done_info.tag == free_ptr_r[ENTRY_W-1:0] && free_ptr_r != closed_ptr_r);
 
   // Rows of one job leave with consecutive entry numbers
   logic [BAG_W-1:0] left_bag_r;
@@ -837,11 +748,11 @@ module nh_upd
           end
         end
       end
-      if (take_grad) begin
-        grad_written_r[buf_wr_ptr_r] <= 1'b1;
+      if (write_grad_r) begin
+        grad_written_r[write_addr_r] <= 1'b1;
       end
-      if (take_row) begin
-        row_written_r[row_waddr] <= 1'b1;
+      if (write_row_r) begin
+        row_written_r[write_addr_r] <= 1'b1;
       end
     end
   end
@@ -851,11 +762,11 @@ module nh_upd
 
   a_grad_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_grad |-> !grad_written_r[buf_wr_ptr_r]);
+    write_grad_r |-> !grad_written_r[write_addr_r]);
 
   a_row_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_row |-> !row_written_r[row_waddr]);
+    write_row_r |-> !row_written_r[write_addr_r]);
 
   a_read_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -129,7 +129,20 @@ module nh_upd_scalar
   logic              momentum_valid;
   logic [FP32_W-1:0] new_momentum;
 
-  assign o_momentum_tag = info_r[MOMENTUM_STAGE].tag;
+  // Table lookups are registered before they meet the adders and the divider
+  logic [FP32_W-1:0] momentum_r;
+  logic [FP32_W-1:0] eps_r;
+  logic [FP32_W-1:0] lr_r;
+
+  assign o_momentum_tag = info_r[MOMENTUM_STAGE-1].tag;
+  assign o_eps_slot = info_r[EPS_STAGE-1].slot;
+  assign o_lr_slot = info_r[DIV_STAGE-1].slot;
+
+  always_ff @(posedge i_clk) begin
+    momentum_r <= i_momentum;
+    eps_r <= i_eps;
+    lr_r <= i_lr;
+  end
 
   nh_fp32_fma u_momentum_add (
       .i_clk   (i_clk),
@@ -139,7 +152,7 @@ module nh_upd_scalar
       .i_max   (1'b0),
       .i_a     (mean),
       .i_b     (FP32_ONE),
-      .i_c     (i_momentum),
+      .i_c     (momentum_r),
       .o_valid (momentum_valid),
       .o_result(new_momentum)
   );
@@ -165,8 +178,6 @@ module nh_upd_scalar
   logic              eps_valid;
   logic [FP32_W-1:0] denominator;
 
-  assign o_eps_slot = info_r[EPS_STAGE].slot;
-
   nh_fp32_fma u_eps_add (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -175,7 +186,7 @@ module nh_upd_scalar
       .i_max   (1'b0),
       .i_a     (root),
       .i_b     (FP32_ONE),
-      .i_c     (i_eps),
+      .i_c     (eps_r),
       .o_valid (eps_valid),
       .o_result(denominator)
   );
@@ -183,15 +194,13 @@ module nh_upd_scalar
   // mult = LR / e
   logic div_valid;
 
-  assign o_lr_slot = info_r[DIV_STAGE].slot;
-
   nh_upd_div #(
       .LATENCY(DIV_LATENCY)
   ) u_div (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_valid (info_r[DIV_STAGE].valid),
-      .i_a     (i_lr),
+      .i_a     (lr_r),
       .i_b     (denominator),
       .o_valid (div_valid),
       .o_result(o_mult)

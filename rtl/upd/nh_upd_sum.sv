@@ -1,4 +1,4 @@
-// Sum of squares S of one entry's gradient row, 50 stages
+// Sum of squares S of one entry's gradient row, 51 stages
 //
 // Every gradient beat is squared lane by lane and summed by a 32-leaf tree.
 // The beat sums of an entry are collected in chunk order, and when the last
@@ -114,35 +114,43 @@ module nh_upd_sum
     end
   end
 
-  // Beat sums of the open entry
+  // Beat sums of the open entry. Chunk 0 clears the later registers, so the
+  // tree can start from flops in the cycle after the last beat.
   beat_info_t              beat_out;
   logic       [FP32_W-1:0] beat_sum;
   logic       [FP32_W-1:0] beat_sum_r    [CHUNKS];
   logic       [FP32_W-1:0] beat_level    [BEAT_LEVELS+1][CHUNKS];
-  logic                    beat_tree_go;
+  logic                    beat_tree_go_r;
+  logic       [ TAG_W-1:0] beat_tree_tag_r;
 
   assign beat_out = beat_info_r[LANE_LATENCY-1];
   assign beat_sum = lane_level[LANE_LEVELS][0];
-  assign beat_tree_go = beat_out.valid && beat_out.last;
 
   always_ff @(posedge i_clk) begin
     if (beat_out.valid) begin
-      beat_sum_r[beat_out.chunk] <= beat_sum;
-    end
-  end
-
-  // Earlier chunks come from the registers, later ones are padding
-  always_comb begin
-    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-      if (CHUNK_W'(chunk) == beat_out.chunk) begin
-        beat_level[0][chunk] = beat_sum;
-      end else if (CHUNK_W'(chunk) < beat_out.chunk) begin
-        beat_level[0][chunk] = beat_sum_r[chunk];
-      end else begin
-        beat_level[0][chunk] = FP32_ZERO;
+      for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+        if (CHUNK_W'(chunk) == beat_out.chunk) begin
+          beat_sum_r[chunk] <= beat_sum;
+        end else if (beat_out.chunk == '0) begin
+          beat_sum_r[chunk] <= FP32_ZERO;
+        end
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_tree_go_r <= 1'b0;
+    end else begin
+      beat_tree_go_r <= beat_out.valid && beat_out.last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    beat_tree_tag_r <= beat_out.tag;
+  end
+
+  assign beat_level[0] = beat_sum_r;
 
   // Tree over the beats
   for (genvar level = 1; level <= BEAT_LEVELS; level++) begin : g_beat_level
@@ -173,7 +181,7 @@ module nh_upd_sum
         entry_info_r[stage].valid <= 1'b0;
       end
     end else begin
-      entry_info_r[0].valid <= beat_tree_go;
+      entry_info_r[0].valid <= beat_tree_go_r;
       for (int stage = 1; stage < BEAT_LATENCY; stage++) begin
         entry_info_r[stage].valid <= entry_info_r[stage-1].valid;
       end
@@ -181,7 +189,7 @@ module nh_upd_sum
   end
 
   always_ff @(posedge i_clk) begin
-    entry_info_r[0].tag <= beat_out.tag;
+    entry_info_r[0].tag <= beat_tree_tag_r;
     for (int stage = 1; stage < BEAT_LATENCY; stage++) begin
       entry_info_r[stage].tag <= entry_info_r[stage-1].tag;
     end

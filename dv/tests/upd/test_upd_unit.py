@@ -451,6 +451,9 @@ async def buffer_error(bench, double, row_word, bit, bag):
         dut.i_upd_ecc_inject.value = ECC_INJECT.pack(arm=1 << RAM_UPD, double=int(double), bit_pos=bit)
     await bench.send(inputs[:grad_beats])
     if row_word:
+        # A beat reaches the RAM in the cycle after it is taken
+        for _ in range(2):
+            await RisingEdge(dut.o_clk)
         dut.i_upd_ecc_inject.value = ECC_INJECT.pack(arm=1 << RAM_UPD, double=int(double), bit_pos=bit)
     await bench.send(inputs[grad_beats:])
     while bench.inject_done == done_before:
