@@ -62,30 +62,29 @@ module nh_upd
   } entry_t;
 
   typedef struct packed {
-    logic [ENTRY_W-1:0]   tag;
+    logic [ENTRY_W-1:0] tag;
     logic [CHUNK_W-1:0] chunk;
     logic               last;
   } read_info_t;
 
-
   // Input routing
-  logic   in_update;
-  logic   in_pass;
-  logic   in_grad;
-  logic   in_row;
-  logic   pass_ok;
-  logic   grad_ok;
-  logic   take_pass;
-  logic   take_grad;
-  logic   take_row;
-  lanes_t in_data;
+  logic                     in_update;
+  logic                     in_pass;
+  logic                     in_grad;
+  logic                     in_row;
+  logic                     pass_ok;
+  logic                     grad_ok;
+  logic                     take_pass;
+  logic                     take_grad;
+  logic                     take_row;
+  lanes_t                   in_data;
 
-  logic   [  PTR_W-1:0] alloc_ptr_r;
-  logic   [  PTR_W-1:0] free_ptr_r;
-  logic                 entries_full;
-  logic   [ PTR_W-1:0] pending_rows_r;
-  logic                 skid_ready;
-  logic                 row_queue_valid;
+  logic   [      PTR_W-1:0] alloc_ptr_r;
+  logic   [      PTR_W-1:0] free_ptr_r;
+  logic                     entries_full;
+  logic   [      PTR_W-1:0] pending_rows_r;
+  logic                     skid_ready;
+  logic                     row_queue_valid;
   logic   [BUF_COUNT_W-1:0] buf_used_r;
 
   assign in_update = i_job_ctx[i_final.job_slot].update;
@@ -112,7 +111,7 @@ module nh_upd
 
   assign take_pass = i_final_valid && in_pass && pass_ok;
   assign take_grad = i_final_valid && in_grad && grad_ok;
-  assign take_row = i_final_valid && in_row;
+  assign take_row  = i_final_valid && in_row;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -123,9 +122,9 @@ module nh_upd
   // Open entry
   entry_t                  open_r;
   logic                    open_grad_done_r;
-  logic [     ENTRY_W-1:0]   open_tag;
+  logic   [   ENTRY_W-1:0] open_tag;
   logic                    row_closes;
-  logic [BUF_ADDR_W-1:0]   buf_wr_ptr_r;
+  logic   [BUF_ADDR_W-1:0] buf_wr_ptr_r;
   entry_t                  closed_entry;
 
   assign open_tag   = alloc_ptr_r[ENTRY_W-1:0];
@@ -159,43 +158,43 @@ module nh_upd
   always_comb begin
     closed_entry = open_r;
     if (!open_r.poison) begin
-      closed_entry.poison = i_final.poison;
-      closed_entry.reason = i_final.reason;
-      closed_entry.index = i_final.index;
+      closed_entry.poison  = i_final.poison;
+      closed_entry.reason  = i_final.reason;
+      closed_entry.index   = i_final.index;
       closed_entry.row_bag = 1'b1;
     end
   end
 
   // Intake register: the buffer writes and the squares start from flops
-  logic                  write_grad_r;
-  logic                  write_row_r;
-  logic [BUF_ADDR_W-1:0] write_addr_r;
-  lanes_t                write_data_r;
-  logic [   CHUNK_W-1:0] write_chunk_r;
-  logic                  write_last_r;
-  logic [   ENTRY_W-1:0] write_tag_r;
-  logic [BUF_ADDR_W-1:0] row_waddr;
-  logic [     PTR_W-1:0] closed_ptr_r;
+  logic                    write_grad_r;
+  logic                    write_row_r;
+  logic   [BUF_ADDR_W-1:0] write_addr_r;
+  lanes_t                  write_data_r;
+  logic   [   CHUNK_W-1:0] write_chunk_r;
+  logic                    write_last_r;
+  logic   [   ENTRY_W-1:0] write_tag_r;
+  logic   [BUF_ADDR_W-1:0] row_waddr;
+  logic   [     PTR_W-1:0] closed_ptr_r;
 
   assign row_waddr = open_r.base + BUF_ADDR_W'(i_final.chunk);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_grad_r <= 1'b0;
-      write_row_r <= 1'b0;
+      write_row_r  <= 1'b0;
     end else begin
       write_grad_r <= take_grad;
-      write_row_r <= take_row;
+      write_row_r  <= take_row;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (take_grad || take_row) begin
-      write_addr_r <= take_grad ? buf_wr_ptr_r : row_waddr;
-      write_data_r <= in_data;
+      write_addr_r  <= take_grad ? buf_wr_ptr_r : row_waddr;
+      write_data_r  <= in_data;
       write_chunk_r <= i_final.chunk;
-      write_last_r <= i_final.last_chunk;
-      write_tag_r <= open_tag;
+      write_last_r  <= i_final.last_chunk;
+      write_tag_r   <= open_tag;
     end
   end
 
@@ -209,9 +208,9 @@ module nh_upd
   end
 
   // Entry table and its flags
-  entry_t                   entry_r         [ENTRY_SLOTS];
-  logic   [       FP_W-1:0] momentum_r      [ENTRY_SLOTS];
-  logic   [       FP_W-1:0] scalar_r        [ENTRY_SLOTS];
+  entry_t                   entry_r            [ENTRY_SLOTS];
+  logic   [       FP_W-1:0] momentum_r         [ENTRY_SLOTS];
+  logic   [       FP_W-1:0] scalar_r           [ENTRY_SLOTS];
   logic   [ENTRY_SLOTS-1:0] sum_ready_r;
   logic   [ENTRY_SLOTS-1:0] scalar_done_r;
   logic   [ENTRY_SLOTS-1:0] checked_r;
@@ -219,18 +218,18 @@ module nh_upd
   logic   [ENTRY_SLOTS-1:0] buf_bad_row_r;
 
   logic                     sum_valid;
-  logic   [      ENTRY_W-1:0] sum_tag;
+  logic   [    ENTRY_W-1:0] sum_tag;
   logic   [       FP_W-1:0] sum_value;
   logic                     mult_valid;
-  logic   [      ENTRY_W-1:0] mult_tag;
+  logic   [    ENTRY_W-1:0] mult_tag;
   logic   [       FP_W-1:0] mult_value;
   logic                     new_momentum_valid;
-  logic   [      ENTRY_W-1:0] new_momentum_tag;
+  logic   [    ENTRY_W-1:0] new_momentum_tag;
   logic   [       FP_W-1:0] new_momentum;
   logic                     check_done;
   logic                     check_bad;
   logic                     check_bad_row;
-  logic   [      ENTRY_W-1:0] check_done_tag;
+  logic   [    ENTRY_W-1:0] check_done_tag;
   logic                     entry_opens;
 
   assign entry_opens = take_grad && i_final.chunk == '0;
@@ -302,36 +301,36 @@ module nh_upd
   );
 
   // Scalar chain, entries in order once S and W(u) are both in
-  logic [PTR_W-1:0] chain_ptr_r;
-  logic [ENTRY_W-1:0] chain_tag;
-  logic             chain_issue;
-  logic             chain_valid_r;
-  logic [ENTRY_W-1:0] chain_tag_r;
+  logic [     PTR_W-1:0] chain_ptr_r;
+  logic [   ENTRY_W-1:0] chain_tag;
+  logic                  chain_issue;
+  logic                  chain_valid_r;
+  logic [   ENTRY_W-1:0] chain_tag_r;
   logic [JOB_SLOT_W-1:0] chain_slot_r;
-  logic [FP_W-1:0] chain_sum_r;
-  logic [DIM_W-1:0] chain_dim_r;
-  logic [ENTRY_W-1:0] momentum_tag;
+  logic [      FP_W-1:0] chain_sum_r;
+  logic [     DIM_W-1:0] chain_dim_r;
+  logic [   ENTRY_W-1:0] momentum_tag;
   logic [JOB_SLOT_W-1:0] eps_slot;
   logic [JOB_SLOT_W-1:0] lr_slot;
 
-  assign chain_tag = chain_ptr_r[ENTRY_W-1:0];
+  assign chain_tag   = chain_ptr_r[ENTRY_W-1:0];
   assign chain_issue = (chain_ptr_r != closed_ptr_r) && sum_ready_r[chain_tag];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      chain_ptr_r <= '0;
+      chain_ptr_r   <= '0;
       chain_valid_r <= 1'b0;
     end else begin
-      chain_ptr_r <= chain_ptr_r + PTR_W'(chain_issue);
+      chain_ptr_r   <= chain_ptr_r + PTR_W'(chain_issue);
       chain_valid_r <= chain_issue;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    chain_tag_r <= chain_tag;
+    chain_tag_r  <= chain_tag;
     chain_slot_r <= entry_r[chain_tag].job_slot;
-    chain_sum_r <= scalar_r[chain_tag];
-    chain_dim_r <= i_job_ctx[entry_r[chain_tag].job_slot].tdesc.dim;
+    chain_sum_r  <= scalar_r[chain_tag];
+    chain_dim_r  <= i_job_ctx[entry_r[chain_tag].job_slot].tdesc.dim;
   end
 
   nh_upd_scalar #(
@@ -362,12 +361,12 @@ module nh_upd
 
   // Update buffer
   logic                      buf_re;
-  logic [    BUF_ADDR_W-1:0] buf_raddr;
+  logic   [  BUF_ADDR_W-1:0] buf_raddr;
   lanes_t                    grad_word;
   lanes_t                    row_word;
   logic                      grad_double;
   logic                      row_double;
-  logic [SINGLE_COUNT_W:0]   single_total;
+  logic   [SINGLE_COUNT_W:0] single_total;
 
   nh_upd_buf #(
       .DEPTH(BUF_DEPTH)
@@ -396,7 +395,7 @@ module nh_upd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       buf_wr_ptr_r <= '0;
-      buf_used_r <= '0;
+      buf_used_r   <= '0;
     end else begin
       if (take_grad) begin
         buf_wr_ptr_r <= buf_wr_ptr_r + 1'b1;
@@ -449,23 +448,25 @@ module nh_upd
       out_issue_r <= out_issue;
       if (out_issue) begin
         out_chunk_r <= out_last ? '0 : out_chunk_r + 1'b1;
-        out_ptr_r <= out_ptr_r + PTR_W'(out_last);
+        out_ptr_r   <= out_ptr_r + PTR_W'(out_last);
       end
       if (check_issue) begin
         check_chunk_r <= check_last ? '0 : check_chunk_r + 1'b1;
-        check_ptr_r <= check_ptr_r + PTR_W'(check_last);
+        check_ptr_r   <= check_ptr_r + PTR_W'(check_last);
       end
     end
   end
 
-  // Check pass: count and flag every word once
-  logic               check_rd_valid_r;
-  logic [ENTRY_W-1:0] check_rd_tag_r;
-  logic               check_rd_last_r;
-  ecc_count_t ecc_count_r;
-  logic       err_push;
-  err_event_t err_push_event;
-  logic [JOB_SLOT_W-1:0] check_slot;
+  // Check pass: count and flag every word once. When the G and W words of
+  // one chunk are both uncorrectable, only G's record is written, so that
+  // the record queue takes at most one push a cycle. Both are counted.
+  logic                        check_rd_valid_r;
+  logic       [   ENTRY_W-1:0] check_rd_tag_r;
+  logic                        check_rd_last_r;
+  ecc_count_t                  ecc_count_r;
+  logic                        err_push;
+  err_event_t                  err_push_event;
+  logic       [JOB_SLOT_W-1:0] check_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -484,7 +485,7 @@ module nh_upd
   assign check_done = check_rd_valid_r && check_rd_last_r;
   assign check_bad = check_rd_valid_r && (grad_double || row_double);
   assign check_bad_row = !grad_double;
-  assign err_push = check_bad && !buf_bad_r[check_done_tag];
+  assign err_push = check_bad;
   assign check_slot = entry_r[check_done_tag].job_slot;
   assign err_push_event = '{
           reason: ERR_ACC_ECC,
@@ -567,11 +568,11 @@ module nh_upd
   );
 
   // Training row beats
-  final_beat_t             row_beat;
-  entry_t                  done_entry;
-  logic [LANE_COUNT_W-1:0] last_lanes;
-  logic                    unused_done_fields;
-  logic                    done_poison;
+  final_beat_t                    row_beat;
+  entry_t                         done_entry;
+  logic        [LANE_COUNT_W-1:0] last_lanes;
+  logic                           unused_done_fields;
+  logic                           done_poison;
 
   assign done_entry = entry_r[done_info.tag];
   assign last_lanes = i_job_ctx[done_entry.job_slot].tdesc.dim[LANE_COUNT_W-1:0];
@@ -601,24 +602,24 @@ module nh_upd
     row_beat.poison = done_poison;
     row_beat.momentum = momentum_r[done_info.tag];
     if (done_entry.poison) begin
-      row_beat.reason = done_entry.reason;
-      row_beat.index = done_entry.index;
+      row_beat.reason  = done_entry.reason;
+      row_beat.index   = done_entry.index;
       row_beat.row_bag = done_entry.row_bag;
     end else if (buf_bad_r[done_info.tag]) begin
-      row_beat.reason = ERR_ACC_ECC;
+      row_beat.reason  = ERR_ACC_ECC;
       row_beat.row_bag = buf_bad_row_r[done_info.tag];
     end else begin
       row_beat.reason = ERR_NONE;
-      row_beat.index = done_entry.index;
+      row_beat.index  = done_entry.index;
     end
   end
 
   // Rows wait here in entry order; the output pass reserves room first
-  final_beat_t          row_queue_data;
-  logic                 unused_row_push_ready;
-  logic [ROW_COUNT_W-1:0] unused_row_count;
-  logic                 unused_row_empty;
-  logic                 unused_row_full;
+  final_beat_t                   row_queue_data;
+  logic                          unused_row_push_ready;
+  logic        [ROW_COUNT_W-1:0] unused_row_count;
+  logic                          unused_row_empty;
+  logic                          unused_row_full;
 
   nh_fifo #(
       .WIDTH($bits(final_beat_t)),
@@ -690,8 +691,7 @@ module nh_upd
                  && (i_final.last_chunk == (i_final.chunk == open_r.last_chunk)));
 
   a_grad_not_open_twice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    entry_opens |-> !open_grad_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_opens |-> !open_grad_done_r);
 
   // Entries leave in order and each exactly once
   a_rows_in_tag_order :
@@ -707,8 +707,8 @@ module nh_upd
     if (!i_rst_n) begin
       left_any_r <= 1'b0;
     end else if (row_leaves) begin
-      left_any_r <= 1'b1;
-      left_bag_r <= row_queue_data.bag;
+      left_any_r  <= 1'b1;
+      left_bag_r  <= row_queue_data.bag;
       left_slot_r <= row_queue_data.job_slot;
     end
   end
@@ -738,13 +738,13 @@ module nh_upd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       grad_written_r <= '0;
-      row_written_r <= '0;
+      row_written_r  <= '0;
     end else begin
       if (out_frees) begin
         for (int beat = 0; beat < BUF_DEPTH; beat++) begin
           if (BUF_ADDR_W'(beat - int'(entry_r[out_tag].base)) <= BUF_ADDR_W'(entry_r[out_tag].last_chunk)) begin
             grad_written_r[beat] <= 1'b0;
-            row_written_r[beat] <= 1'b0;
+            row_written_r[beat]  <= 1'b0;
           end
         end
       end
@@ -781,7 +781,9 @@ module nh_upd
 
   a_output_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_final_valid && !i_final_ready) |=> o_final_valid && $stable(o_final));
+    (o_final_valid && !i_final_ready) |=> o_final_valid && $stable(
+      o_final
+  ));
 `endif
 
 endmodule

@@ -3,7 +3,7 @@ module nh_upd_buf
   import nh_pkg::*;
   import nh_secded_pkg::nh_secded_wide_check_w;
 #(
-    parameter  int DEPTH = UPD_BUF_BEATS / 2,
+    parameter int DEPTH = UPD_BUF_BEATS / 2,
     localparam int WORD_ADDR_W = $clog2(DEPTH),
     localparam int DATA_W = LANES * FP_W,
     localparam int GRANULE_W = 64,
@@ -13,17 +13,17 @@ module nh_upd_buf
     input logic i_rst_n,
 
     // One beat a cycle into either RAM
-    input logic              i_grad_we,
-    input logic              i_row_we,
+    input logic                   i_grad_we,
+    input logic                   i_row_we,
     input logic [WORD_ADDR_W-1:0] i_waddr,
-    input logic [DATA_W-1:0] i_wdata,
+    input logic [     DATA_W-1:0] i_wdata,
 
     input  ecc_inject_t i_ecc_inject,
     output logic        o_ecc_inject_done,
 
     // Both RAMs read at one address, decoded in the next cycle
     input  logic                    i_re,
-    input  logic [      WORD_ADDR_W-1:0] i_raddr,
+    input  logic [ WORD_ADDR_W-1:0] i_raddr,
     output logic [      DATA_W-1:0] o_grad,
     output logic [      DATA_W-1:0] o_row,
     output logic                    o_grad_double,

@@ -7,21 +7,21 @@
 module nh_upd_lanes
   import nh_fp_pkg::*;
 #(
-    parameter int LANES = 32,
+    parameter int LANES  = 32,
     parameter int INFO_W = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                         i_load,
-    input logic [LANES-1:0][FP32_W-1:0] i_grad,
-    input logic [LANES-1:0][FP32_W-1:0] i_row,
-    input logic [       FP32_W-1:0]     i_neg_mult,
-    input logic [       INFO_W-1:0]     i_info,
+    input logic                          i_load,
+    input logic [ LANES-1:0][FP32_W-1:0] i_grad,
+    input logic [ LANES-1:0][FP32_W-1:0] i_row,
+    input logic [FP32_W-1:0]             i_neg_mult,
+    input logic [INFO_W-1:0]             i_info,
 
-    output logic                         o_valid,
-    output logic [LANES-1:0][FP32_W-1:0] o_result,
-    output logic [       INFO_W-1:0]     o_info
+    output logic                          o_valid,
+    output logic [ LANES-1:0][FP32_W-1:0] o_result,
+    output logic [INFO_W-1:0]             o_info
 );
 
   localparam int HALF_LANES = LANES / 2;
@@ -29,12 +29,12 @@ module nh_upd_lanes
 
   typedef logic [HALF_LANES-1:0][FP32_W-1:0] half_lanes_t;
 
-  logic                                     low_valid_r;
-  logic                                     high_valid_r;
-  logic        [ LANES-1:0][FP32_W-1:0]     grad_r;
-  logic        [ LANES-1:0][FP32_W-1:0]     row_r;
-  logic        [FP32_W-1:0]                 neg_mult_r;
-  logic        [INFO_W-1:0]                 info_r;
+  logic                          low_valid_r;
+  logic                          high_valid_r;
+  logic [ LANES-1:0][FP32_W-1:0] grad_r;
+  logic [ LANES-1:0][FP32_W-1:0] row_r;
+  logic [FP32_W-1:0]             neg_mult_r;
+  logic [INFO_W-1:0]             info_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -76,10 +76,10 @@ module nh_upd_lanes
   end
 
   // Which half and whose chunk beside the lanes
-  logic [FMA_LATENCY-1:0] low_out_r;
-  logic [FMA_LATENCY-1:0] high_out_r;
-  logic [     INFO_W-1:0] info_out_r [FMA_LATENCY];
-  half_lanes_t            low_result_r;
+  logic        [FMA_LATENCY-1:0] low_out_r;
+  logic        [FMA_LATENCY-1:0] high_out_r;
+  logic        [     INFO_W-1:0] info_out_r   [FMA_LATENCY];
+  half_lanes_t                   low_result_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -111,8 +111,9 @@ module nh_upd_lanes
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> !low_valid_r);
 
   a_halves_paired :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    high_out_r[FMA_LATENCY-1] |-> $past(low_out_r[FMA_LATENCY-1]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) high_out_r[FMA_LATENCY-1] |-> $past(
+      low_out_r[FMA_LATENCY-1]
+  ));
 `endif
 
 endmodule

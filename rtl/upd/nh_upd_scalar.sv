@@ -8,9 +8,9 @@
 module nh_upd_scalar
   import nh_fp_pkg::*;
 #(
-    parameter  int TAG_W = 4,
-    parameter  int SLOT_W = 2,
-    parameter  int DIM_W = 10,
+    parameter  int TAG_W   = 4,
+    parameter  int SLOT_W  = 2,
+    parameter  int DIM_W   = 10,
     localparam int LATENCY = 51
 ) (
     input logic i_clk,
@@ -86,10 +86,10 @@ module nh_upd_scalar
   end
 
   // Reciprocal of n = D, with S waiting beside it
-  logic [        33:0] recip;
-  logic [         3:0] recip_shift;
-  logic                recip_valid;
-  logic [FP32_W-1:0] sum_r[RECIP_LATENCY];
+  logic [      33:0] recip;
+  logic [       3:0] recip_shift;
+  logic              recip_valid;
+  logic [FP32_W-1:0] sum_r       [RECIP_LATENCY];
 
   nh_recip u_recip (
       .i_clk  (i_clk),
@@ -215,8 +215,7 @@ module nh_upd_scalar
 `ifndef SYNTHESIS
   // Every unit's own valid lines up with the stage that reads its result
   a_recip_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    recip_valid == info_r[MEAN_STAGE].valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_valid == info_r[MEAN_STAGE].valid);
 
   a_mean_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -227,12 +226,10 @@ module nh_upd_scalar
     momentum_valid == info_r[SQRT_STAGE].valid);
 
   a_sqrt_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sqrt_valid == info_r[EPS_STAGE].valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sqrt_valid == info_r[EPS_STAGE].valid);
 
   a_eps_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    eps_valid == info_r[DIV_STAGE].valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) eps_valid == info_r[DIV_STAGE].valid);
 
   a_div_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) div_valid == o_valid);

@@ -8,20 +8,20 @@
 module nh_upd_sum
   import nh_fp_pkg::*;
 #(
-    parameter  int LANES = 32,
-    parameter  int CHUNKS = 16,
-    parameter  int TAG_W = 4,
+    parameter  int LANES   = 32,
+    parameter  int CHUNKS  = 16,
+    parameter  int TAG_W   = 4,
     localparam int CHUNK_W = $clog2(CHUNKS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // One gradient beat, lanes past D already +0
-    input logic                         i_valid,
-    input logic [LANES-1:0][FP32_W-1:0] i_data,
-    input logic [        CHUNK_W-1:0]   i_chunk,
-    input logic                         i_last,
-    input logic [          TAG_W-1:0]   i_tag,
+    input logic                           i_valid,
+    input logic [  LANES-1:0][FP32_W-1:0] i_data,
+    input logic [CHUNK_W-1:0]             i_chunk,
+    input logic                           i_last,
+    input logic [  TAG_W-1:0]             i_tag,
 
     output logic              o_valid,
     output logic [ TAG_W-1:0] o_tag,
@@ -118,8 +118,8 @@ module nh_upd_sum
   // tree can start from flops in the cycle after the last beat.
   beat_info_t              beat_out;
   logic       [FP32_W-1:0] beat_sum;
-  logic       [FP32_W-1:0] beat_sum_r    [CHUNKS];
-  logic       [FP32_W-1:0] beat_level    [BEAT_LEVELS+1][CHUNKS];
+  logic       [FP32_W-1:0] beat_sum_r      [       CHUNKS];
+  logic       [FP32_W-1:0] beat_level      [BEAT_LEVELS+1] [CHUNKS];
   logic                    beat_tree_go_r;
   logic       [ TAG_W-1:0] beat_tree_tag_r;
 
@@ -196,8 +196,8 @@ module nh_upd_sum
   end
 
   assign o_valid = entry_info_r[BEAT_LATENCY-1].valid;
-  assign o_tag = entry_info_r[BEAT_LATENCY-1].tag;
-  assign o_sum = beat_level[BEAT_LEVELS][0];
+  assign o_tag   = entry_info_r[BEAT_LATENCY-1].tag;
+  assign o_sum   = beat_level[BEAT_LEVELS][0];
 
   // Unused tree slots
   logic unused_nodes;

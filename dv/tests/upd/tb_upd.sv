@@ -139,11 +139,11 @@ module tb_upd
   // The scalar chain's issue, for its rate
   assign o_upd_chain_issue = u_upd.chain_issue;
 
-  assign o_sqrt_latency = SQRT_LATENCY;
-  assign o_div_latency  = DIV_LATENCY;
-  assign o_lanes        = LANES;
-  assign o_sqrt_valid   = |sqrt_out_valid;
-  assign o_div_valid    = div_out_valid;
+  assign o_sqrt_latency    = SQRT_LATENCY;
+  assign o_div_latency     = DIV_LATENCY;
+  assign o_lanes           = LANES;
+  assign o_sqrt_valid      = |sqrt_out_valid;
+  assign o_div_valid       = div_out_valid;
 
   // Files named by +upd_dir
   string        folder;
