@@ -137,12 +137,13 @@ Benches
        prefetch cover points (see `Prefetch unit proofs`_)
    * - upd
      - ``tb_upd``: eight copies of ``nh_upd_sqrt`` and one ``nh_upd_div``,
-       fed by a driver in SystemVerilog
-     - softfloatpy, and an exact integer test of square roots
-       (``upd_model.py``)
-     - the square root and division of the planned training path, every
-       significand of the root at two exponents, rate and latency (see
-       `Update arithmetic bench`_)
+       fed by a driver in SystemVerilog, and one ``nh_upd`` driven from
+       Python
+     - softfloatpy, an exact integer test of square roots, and the update
+       step in softfloatpy with the model's mean (``upd_model.py``)
+     - the square root and division, every significand of the root at two
+       exponents, rate and latency, and whole UPDATE entries through
+       ``nh_upd`` (see `Update arithmetic bench`_)
    * - cache
      - ``nh_cache_tb``: ``nh_cache`` and ``nh_mshr`` wired together
      - a memory that keeps a version of every sector (``cache_env.py``), a
@@ -2056,6 +2057,52 @@ random and edge operands try them. Subnormal operands are normalized first
 and are swept with a stride, not every code. The division has no walk over
 every significand. Its hard cases are those listed above.
 
+The same bench top also holds a whole ``nh_upd``, whose ports Python drives
+directly (``test_upd_unit.py``). The bench plays nh_red: it sends G(u) and
+W(u) of each entry as final beats, with junk in the lanes past D, and
+compares every beat that comes out with the update step computed in
+softfloatpy (square, add, sqrt, div and mul_add on Float32, the mean from
+the model's ``mean_scale``, and S over the full 512-leaf tree). Inputs are
+driven after a rising edge and every handshake is sampled at the falling
+edge, because the clock runs inside ``tb_upd`` and a rising edge is seen
+only after the registers have moved. A test fails when an input beat is not
+taken for 20,000 cycles or an expected beat has not come out after 50,000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and check
+   * - unit_every_dim
+     - three entries at every D from 4 to 512 in steps of 4, in a random
+       job slot with random LR and EPS: mild values, then 2% and 30% of
+       zeros, infinities, NaNs, subnormals, huge and tiny values
+   * - unit_worked_examples
+     - the eight rows of the specification's examples (Update step), each
+       checked against the bits given there as well as against the model
+   * - unit_forward_between_entries
+     - twelve entries of D = 72 with forward beats of two other slots and
+       their end-of-job beats before, between and inside entries, input
+       gaps and output stalls. The output must keep input order, with an
+       entry's row in the place of its W(u)
+   * - unit_poisoned_bags
+     - poisoned G, poisoned W, a no-row W (ABORTED) and both poisoned. No
+       row is written, and the first cause is G's before W's
+   * - unit_buffer_errors
+     - four single errors in G and W words (one past the word width, so
+       taken modulo it) corrected and counted, then a double error in a G
+       word and one in a W word: counted, one ACC_ECC record with BAG,
+       ROW_BAG and the job's queue, tag and table, and the row not written
+   * - unit_chain_rate
+     - 64 back-to-back entries of D = 4. The first 16 must enter the scalar
+       chain exactly two cycles apart. They did, and the 64 entries took 375
+       cycles in all (``make test BENCHES=upd``), because at most 16
+       entries are held at once
+   * - unit_random_stalls
+     - D = 4, 36, 256 and 512 with forward beats, 30% input gaps, output
+       ready half the time and the record output ready 30% of the time
+
 Requirements and test cases
 ---------------------------
 
@@ -2702,12 +2749,19 @@ Not verified yet
   the regs bench only (see the 32-bit counters above). The lookup counts are checked only by the
   partition tests and test_random, whose jobs never end early, because the
   rows issued by a job ended early are not known.
-* ``nh_upd_sqrt`` and ``nh_upd_div`` are tested only in their own bench, on
-  Verilator. They have no proof, no mutant rows and no run on the
-  event-driven simulator, and nothing in ``nh_top`` uses them yet. The
+* ``nh_upd_sqrt``, ``nh_upd_div`` and ``nh_upd`` are tested only in their
+  own bench, on Verilator. They have no proof, no mutant rows and no run on
+  the event-driven simulator, and no top test runs an UPDATE yet. The
   divider is tested on about 260,000 chosen and random pairs and the square
   root on every significand at two exponents only (see `Update arithmetic
   bench`_).
+* ``nh_upd`` holds a forward or end-of-job beat at its input while any
+  closed entry's training row has not left, so forward jobs that share
+  nh_red's output with an UPDATE lose about the update latency at each
+  entry boundary. No test measures forward throughput beside an UPDATE.
+* When the G and W words of one chunk of the update buffer are both
+  uncorrectable, ``nh_upd`` counts both but writes only the G word's
+  record. No test makes both words of a chunk bad.
 * A double error in a bag's last write to an accumulator chunk is not read,
   and so neither counted nor logged, when the bag is already poisoned at its
   close. This is the specified rule, and no test injects such an error into
