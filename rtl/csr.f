@@ -1,6 +1,8 @@
 rtl/csr/nh_csr_pkg.sv
 rtl/csr/nh_csr_stream.sv
 rtl/csr/nh_csr_check.sv
+rtl/csr/nh_csr_rows.sv
+rtl/csr/nh_csr_offbuf.sv
 rtl/csr/nh_csr_open.sv
 rtl/csr/nh_csr_decode.sv
 rtl/csr/nh_csr_token.sv

@@ -7,7 +7,11 @@
 // base on the way to the window. Short bags then reserve their beats in a
 // stream of their own (nh_csr_short), which reads ahead of the window. Here we
 // keep each job's outcome and land every returned beat in its SECDED buffer,
-// and nh_csr_reads shares the control reads among the five readers by tag.
+// and nh_csr_reads shares the control reads among the six readers by tag. An
+// UPDATE reads its row list twice as well: whole beside the offsets in the
+// first pass (nh_csr_rows), and as the bases of its gradient bags in the
+// second, where the window opens each entry's row bag behind its gradient
+// bag. Its outcome counts entries in place of bags.
 module nh_csr
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -47,14 +51,14 @@ module nh_csr
     output logic        o_ecc_inject_done
 );
 
-  localparam int READERS = 5;
+  localparam int READERS = 6;
   localparam int READER_CHECK = 0;
   localparam int READER_OPEN = 1;
   localparam int READER_WINDOW = 2;
   localparam int READER_BASES = 3;
   localparam int READER_SHORT = 4;
+  localparam int READER_ROWS = 5;
   localparam int END_SOURCES = 6;
-  localparam int OFF_ADDR_W = $clog2(OFF_DEPTH);
 
   // Per job
   logic        [          NUM_JOB_SLOTS-1:0]                    active_r;
@@ -88,6 +92,20 @@ module nh_csr
   logic                                                         unused_checked_full;
   logic                                                         check_done_valid;
   logic        [             JOB_SLOT_W-1:0]                    check_done_job;
+  logic                                                         check_start;
+
+  // Row list, first pass
+  logic                                                         rows_start;
+  logic                                                         rows_busy;
+  logic                                                         rows_req_valid;
+  read_req_t                                                    rows_req;
+  logic                                                         rows_rd_valid;
+  logic        [            OFF_ENTRY_W-1:0]                    rows_rd_entry;
+  logic        [              OFF_POS_W-1:0]                    rows_passed;
+  logic                                                         rows_all;
+  logic                                                         rows_fail;
+  err_reason_e                                                  rows_fail_reason;
+  logic        [              OFF_POS_W-1:0]                    rows_fail_pos;
 
   // Offset streams
   logic                                                         check_stream_busy;
@@ -165,17 +183,13 @@ module nh_csr
   logic                                                         land_window;
 
   // Offset buffer reads
-  logic                                                         off_read;
   logic                                                         off_read_open;
-  logic        [             OFF_ADDR_W-1:0]                    off_read_addr;
-  logic        [                 CODE_W-1:0]                    off_rdata;
-  logic                                                         off_read_r;
+  logic                                                         off_read_check;
+  logic                                                         off_read_rows;
   logic                                                         off_decode_r;
-  logic        [                 CODE_W-1:0]                    off_code_r;
   logic        [                 WORD_W-1:0]                    off_word;
   logic                                                         off_single;
   logic                                                         off_double;
-  logic        [                        2:0]                    unused_off_single_count;
 
   // Errors
   logic        [          NUM_JOB_SLOTS-1:0]                    unused_record_pick;
@@ -194,8 +208,10 @@ module nh_csr
   // A rejected job and a job without bags skip the offsets check
   assign dispatch_ctx = i_job_ctx[i_dispatch.slot];
   assign dispatch_trivial = i_dispatch.reject || dispatch_ctx.num_bags == '0;
-  assign o_dispatch_ready = i_rst_n && check_idle && !check_stream_busy && checked_push_ready;
+  assign o_dispatch_ready = i_rst_n && check_idle && !check_stream_busy && !rows_busy
+      && checked_push_ready;
   assign dispatch_take = i_dispatch_valid && o_dispatch_ready;
+  assign check_start = dispatch_take && !dispatch_trivial;
 
   assign checked_push = (dispatch_take && dispatch_trivial) || check_done_valid;
   assign checked_push_job = check_done_valid ? check_done_job : i_dispatch.slot;
@@ -223,7 +239,7 @@ module nh_csr
   ) u_check_stream (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_start     (dispatch_take && !dispatch_trivial),
+      .i_start     (check_start),
       .i_job       (i_dispatch.slot),
       .i_addr      (dispatch_ctx.offsets_addr),
       .i_count     (OFF_COUNT_W'(dispatch_ctx.num_bags) + 1'b1),
@@ -238,7 +254,7 @@ module nh_csr
       .i_land_last (land_r.last),
       .o_rd_valid  (check_rd_valid),
       .o_rd_entry  (check_rd_entry),
-      .i_rd_grant  (off_read && !off_read_open),
+      .i_rd_grant  (off_read_check),
       .i_rd_data   (off_word),
       .i_rd_single (off_single),
       .i_rd_double (off_double),
@@ -247,22 +263,60 @@ module nh_csr
       .o_beat      (check_beat)
   );
 
-  nh_csr_check u_check (
+  assign rows_start = check_start && dispatch_ctx.update;
+
+  nh_csr_rows u_rows (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_start      (dispatch_take && !dispatch_trivial),
+      .i_start      (rows_start),
       .i_job        (i_dispatch.slot),
+      .i_addr       (dispatch_ctx.bases_addr),
+      .i_count      (dispatch_ctx.num_bags),
       .i_idx64      (dispatch_ctx.idx64),
+      .i_last_row   (dispatch_ctx.tdesc.last_row),
       .i_ending     (ending_r),
-      .o_idle       (check_idle),
-      .i_stream_busy(check_stream_busy),
-      .i_beat_valid (check_beat_valid),
-      .o_beat_ready (check_beat_ready),
-      .i_beat       (check_beat),
-      .o_end        (end_req[2]),
-      .o_done_valid (check_done_valid),
-      .i_done_ready (checked_push_ready),
-      .o_done_job   (check_done_job)
+      .o_busy       (rows_busy),
+      .o_req_valid  (rows_req_valid),
+      .i_req_take   (commit && reader_grant[READER_ROWS]),
+      .o_req        (rows_req),
+      .i_land_valid (land_off && land_r.kind == KIND_ROWS),
+      .i_land_entry (land_r.entry),
+      .i_land_last  (land_r.last),
+      .o_rd_valid   (rows_rd_valid),
+      .o_rd_entry   (rows_rd_entry),
+      .i_rd_grant   (off_read_rows),
+      .i_rd_data    (off_word),
+      .i_rd_single  (off_single),
+      .i_rd_double  (off_double),
+      .o_passed     (rows_passed),
+      .o_all        (rows_all),
+      .o_fail       (rows_fail),
+      .o_fail_reason(rows_fail_reason),
+      .o_fail_pos   (rows_fail_pos)
+  );
+
+  nh_csr_check u_check (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start           (check_start),
+      .i_job             (i_dispatch.slot),
+      .i_idx64           (dispatch_ctx.idx64),
+      .i_update          (dispatch_ctx.update),
+      .i_ending          (ending_r),
+      .o_idle            (check_idle),
+      .i_stream_busy     (check_stream_busy || rows_busy),
+      .i_beat_valid      (check_beat_valid),
+      .o_beat_ready      (check_beat_ready),
+      .i_beat            (check_beat),
+      .i_rows_all        (rows_all),
+      .i_rows_passed     (rows_passed),
+      .i_rows_fail       (rows_fail),
+      .i_rows_fail_reason(rows_fail_reason),
+      .i_rows_fail_pos   (rows_fail_pos),
+      .o_end             (end_req[2]),
+      .o_done_valid      (check_done_valid),
+      .i_done_ready      (checked_push_ready),
+      .o_done_job        (check_done_job)
   );
 
   // Second pass
@@ -288,7 +342,7 @@ module nh_csr
       .i_land_last (land_r.last),
       .o_rd_valid  (open_rd_valid),
       .o_rd_entry  (open_rd_entry),
-      .i_rd_grant  (off_read && off_read_open),
+      .i_rd_grant  (off_read_open),
       .i_rd_data   (off_word),
       .i_rd_single (off_single),
       .i_rd_double (off_double),
@@ -319,8 +373,8 @@ module nh_csr
       .o_item        (item)
   );
 
-  // Bases of a delta job, read beside its offsets
-  assign bases_start = open_stream_start && open_ctx.delta;
+  // Bases of a delta job, or an UPDATE's rows, read beside its offsets
+  assign bases_start = open_stream_start && (open_ctx.delta || open_ctx.update);
 
   nh_csr_bases u_bases (
       .i_clk       (i_clk),
@@ -329,6 +383,7 @@ module nh_csr
       .i_job       (open_stream_job),
       .i_addr      (open_ctx.bases_addr),
       .i_count     (open_ctx.num_bags),
+      .i_idx64     (open_ctx.update && open_ctx.idx64),
       .i_ending    (ending_r),
       .o_busy      (bases_busy),
       .o_req_valid (bases_req_valid),
@@ -408,11 +463,16 @@ module nh_csr
       .o_ecc_double     (window_double)
   );
 
-  // One control read a cycle from the five readers, each on a free tag
+  // One control read a cycle from the six readers, each on a free tag
   assign reader_want = {
-    short_req_valid, bases_req_valid, window_req_valid, open_req_valid, check_req_valid
+    rows_req_valid,
+    short_req_valid,
+    bases_req_valid,
+    window_req_valid,
+    open_req_valid,
+    check_req_valid
   };
-  assign reader_req = {short_req, bases_req, window_req, open_req, check_req};
+  assign reader_req = {rows_req, short_req, bases_req, window_req, open_req, check_req};
 
   nh_csr_reads #(
       .READERS(READERS)
@@ -445,62 +505,38 @@ module nh_csr
   // Buffer enables are gated with the reset, so that they are known from the
   // first clock edge, before the reset has cleared the registers they come from
   assign land_off = i_rst_n && land_valid_r
-      && (land_r.kind == KIND_CHECK || land_r.kind == KIND_OPEN);
+      && (land_r.kind == KIND_CHECK || land_r.kind == KIND_OPEN || land_r.kind == KIND_ROWS);
   assign land_window = i_rst_n && land_valid_r
       && (land_r.kind == KIND_INDEX || land_r.kind == KIND_WEIGHT
           || land_r.kind == KIND_SHORT_INDEX || land_r.kind == KIND_SHORT_WEIGHT);
   assign land_base = i_rst_n && land_valid_r && land_r.kind == KIND_BASE;
 
-  // Offset buffer, shared by both passes. The second pass reads first because
-  // it feeds the window.
-  assign off_read_open = open_rd_valid;
-  assign off_read = i_rst_n && (open_rd_valid || check_rd_valid);
-  assign off_read_addr = off_read_open ? {1'b1, open_rd_entry} : {1'b0, check_rd_entry};
-
-  nh_ram_1r1w #(
-      .DEPTH     (OFF_DEPTH),
-      .WIDTH     (CODE_W),
-      .HOLD_RDATA(1'b0)
-  ) u_off_ram (
-      .i_clk  (i_clk),
-      .i_re   (off_read),
-      .i_raddr(off_read_addr),
-      .o_rdata(off_rdata),
-      .i_we   (land_off),
-      .i_waddr({land_r.kind == KIND_OPEN, land_r.entry}),
-      .i_wdata(land_r.code)
+  // Offset buffer, shared by both passes and the first pass's rows
+  nh_csr_offbuf u_off_buf (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_check_valid(check_rd_valid),
+      .i_check_entry(check_rd_entry),
+      .i_open_valid (open_rd_valid),
+      .i_open_entry (open_rd_entry),
+      .i_rows_valid (rows_rd_valid),
+      .i_rows_entry (rows_rd_entry),
+      .o_check_grant(off_read_check),
+      .o_open_grant (off_read_open),
+      .o_rows_grant (off_read_rows),
+      .i_land_valid (land_off),
+      .i_land_kind  (land_r.kind),
+      .i_land_entry (land_r.entry),
+      .i_land_code  (land_r.code),
+      .o_decode     (off_decode_r),
+      .o_word       (off_word),
+      .o_single     (off_single),
+      .o_double     (off_double)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      off_read_r   <= 1'b0;
-      off_decode_r <= 1'b0;
-    end else begin
-      off_read_r   <= off_read;
-      off_decode_r <= off_read_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (off_read_r) begin
-      off_code_r <= off_rdata;
-    end
-  end
-
-  nh_secded_dec_wide #(
-      .DATA_W   (WORD_W),
-      .GRANULE_W(GRANULE_W)
-  ) u_off_dec (
-      .i_code        (off_code_r),
-      .o_data        (off_word),
-      .o_single      (off_single),
-      .o_double      (off_double),
-      .o_single_count(unused_off_single_count)
-  );
-
-  // An abort counts only while the job has bags left to close. A job whose
-  // last bag has closed keeps its own status, even before its end-of-job
-  // token has left.
+  // An abort counts only while the job has bags left to close (an UPDATE
+  // counts entries, closed by their row bags). A job whose last bag has closed
+  // keeps its own status, even before its end-of-job token has left.
   assign abort_closed = closed_r[i_abort_slot]
       + (BAG_W + 1)'(bag_closed && bag_closed_job == i_abort_slot);
   assign abort_live = abort_closed < (BAG_W + 1)'(i_job_ctx[i_abort_slot].num_bags);
@@ -618,6 +654,7 @@ module nh_csr
         err_event_r.bag <= '0;
         err_event_r.table_id <= i_job_ctx[record_job].table_id;
         err_event_r.index <= INDEX_W'(end_pos_r[record_job]);
+        err_event_r.row_bag <= 1'b0;
       end else if (i_err_ready) begin
         err_valid_r <= 1'b0;
       end
@@ -702,6 +739,17 @@ module nh_csr
   a_bases_one_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bases_start |-> !bases_busy)
   else $error("nh_csr: bases stream started while busy");
+
+  a_rows_one_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rows_start |-> !rows_busy)
+  else $error("nh_csr: row list stream started while busy");
+
+  a_update_entries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eoj && i_job_ctx[eoj_job].update |-> closed_r[eoj_job] <= (BAG_W + 1)'(
+      i_job_ctx[eoj_job].num_bags
+  ))
+  else $error("nh_csr: UPDATE closed more entries than it has");
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_dispatch_ready && !o_ctrl_rd_req_valid

@@ -1,8 +1,9 @@
-// Bag bases of a delta job. A fourth control stream reads the job's B bases
-// in bag order alongside the second offsets pass, into a ring of its own in
-// SECDED storage, and each bag from the opener picks up its base here on its
-// way to the window. A bag of a delta job goes on only with its base, and a
-// base read from an uncorrectable word ends the job instead.
+// Bag bases of a delta job, or the trained row numbers of an UPDATE. A fourth
+// control stream reads the job's B bases (U row numbers) in order alongside
+// the second offsets pass, into a ring of its own in SECDED storage, and
+// each bag from the opener picks up its base here on its way to the window.
+// Such a bag goes on only with its base, and a base read from an
+// uncorrectable word ends the job instead.
 module nh_csr_bases
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -15,6 +16,7 @@ module nh_csr_bases
     input  logic [   JOB_SLOT_W-1:0] i_job,
     input  logic [       ADDR_W-1:0] i_addr,
     input  logic [        BAG_W-1:0] i_count,
+    input  logic                     i_idx64,
     input  logic [NUM_JOB_SLOTS-1:0] i_ending,
     output logic                     o_busy,
 
@@ -60,6 +62,7 @@ module nh_csr_bases
   off_beat_t                   beat;
   logic      [ JOB_SLOT_W-1:0] job_r;
   logic      [      BAG_W-1:0] count_r;
+  logic                        idx64_r;
   logic      [     LANE_W-1:0] lane_r;
   logic                        lane_started_r;
   logic      [     LANE_W-1:0] lane;
@@ -81,7 +84,7 @@ module nh_csr_bases
       .i_job       (i_job),
       .i_addr      (i_addr),
       .i_count     (OFF_COUNT_W'(i_count)),
-      .i_idx64     (1'b0),
+      .i_idx64     (i_idx64),
       .i_ending    (i_ending),
       .o_busy      (o_busy),
       .o_req_valid (o_req_valid),
@@ -145,9 +148,11 @@ module nh_csr_bases
   assign lane = lane_started_r ? lane_r : beat.lane_lo;
   assign stopping = o_busy && i_ending[job_r];
 
+  // An int64 row number takes its low word, whose high word the first pass
+  // found zero
   always_comb begin
     base = '0;
-    base.value = beat.data[lane*32+:32];
+    base.value = idx64_r ? beat.data[lane[1:0]*64+:32] : beat.data[lane*32+:32];
     base.bag = BAG_W'(beat.pos + OFF_POS_W'(lane - beat.lane_lo));
   end
 
@@ -155,7 +160,8 @@ module nh_csr_bases
   // window drops it. The base is attached to every delta bag all the same,
   // because the window needs a waiting bag to hold still for the one cycle
   // in which its job's end arrives.
-  assign want = i_item_valid && !i_item.eoj && i_item.bag.delta && !i_ending[i_item.bag.job];
+  assign want = i_item_valid && !i_item.eoj && (i_item.bag.delta || i_item.bag.update)
+      && !i_ending[i_item.bag.job];
   assign base_ok = beat_valid && !beat.uncorrectable;
   assign o_item_valid = i_item_valid && (!want || base_ok);
   assign o_item_ready = i_item_ready && (!want || base_ok);
@@ -163,7 +169,7 @@ module nh_csr_bases
 
   always_comb begin
     o_item = i_item;
-    if (!i_item.eoj && i_item.bag.delta) begin
+    if (!i_item.eoj && (i_item.bag.delta || i_item.bag.update)) begin
       o_item.bag.base = base.value;
     end
   end
@@ -175,6 +181,7 @@ module nh_csr_bases
     if (!i_rst_n) begin
       job_r <= '0;
       count_r <= '0;
+      idx64_r <= 1'b0;
       lane_r <= '0;
       lane_started_r <= 1'b0;
       next_bag_r <= '0;
@@ -182,6 +189,7 @@ module nh_csr_bases
       if (i_start) begin
         job_r <= i_job;
         count_r <= i_count;
+        idx64_r <= i_idx64;
         lane_started_r <= 1'b0;
         next_bag_r <= '0;
       end else if (take) begin
@@ -237,9 +245,9 @@ module nh_csr_bases
 
   a_delta_bag_has_base :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_item_valid && !o_item.eoj && o_item.bag.delta && !i_ending[o_item.bag.job]
-      |-> o_busy && beat_valid && !beat.uncorrectable)
-  else $error("nh_csr_bases: delta bag passed on without its base");
+      o_item_valid && !o_item.eoj && (o_item.bag.delta || o_item.bag.update)
+      && !i_ending[o_item.bag.job] |-> o_busy && beat_valid && !beat.uncorrectable)
+  else $error("nh_csr_bases: bag passed on without its base");
 
   a_base_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,8 +1,10 @@
 // First pass over a job's offsets. Every beat is checked whole in one cycle,
 // lane against lane and the first lane against the last offset of the beat
 // before, and the first failing position in position order ends the job.
-// The job is handed on only after its last offset was checked or after its
-// offsets stream has drained.
+// An UPDATE's row list is checked beside the offsets (nh_csr_rows), so a
+// failure of either side waits until the other has passed every lower
+// position, and at the same position the offsets win. The job is handed on
+// only after both were checked whole or after its streams have drained.
 module nh_csr_check
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -14,6 +16,7 @@ module nh_csr_check
     input  logic                     i_start,
     input  logic [   JOB_SLOT_W-1:0] i_job,
     input  logic                     i_idx64,
+    input  logic                     i_update,
     input  logic [NUM_JOB_SLOTS-1:0] i_ending,
     output logic                     o_idle,
 
@@ -23,7 +26,14 @@ module nh_csr_check
     output logic      o_beat_ready,
     input  off_beat_t i_beat,
 
-    // Malformed offsets or an uncorrectable buffer word
+    // Row list of an UPDATE
+    input logic                        i_rows_all,
+    input logic        [OFF_POS_W-1:0] i_rows_passed,
+    input logic                        i_rows_fail,
+    input err_reason_e                 i_rows_fail_reason,
+    input logic        [OFF_POS_W-1:0] i_rows_fail_pos,
+
+    // Malformed offsets or rows, or an uncorrectable buffer word
     output end_req_t o_end,
 
     // Checked job, in dispatch order
@@ -43,6 +53,7 @@ module nh_csr_check
   check_state_e                        state_nxt;
   logic         [JOB_SLOT_W-1:0]       job_r;
   logic                                idx64_r;
+  logic                                update_r;
   logic                                ending;
 
   // Beat under check
@@ -72,7 +83,21 @@ module nh_csr_check
   logic                                result_fail_r;
   err_reason_e                         result_reason_r;
   logic         [ OFF_POS_W-1:0]       result_pos_r;
+  logic         [ OFF_POS_W-1:0]       result_end_r;
   logic                                result_last_r;
+
+  // Offsets against rows
+  logic                                held_r;
+  err_reason_e                         held_reason_r;
+  logic         [ OFF_POS_W-1:0]       held_pos_r;
+  logic         [ OFF_POS_W-1:0]       passed_r;
+  logic                                offsets_all_r;
+  logic                                offsets_fail;
+  err_reason_e                         offsets_reason;
+  logic         [ OFF_POS_W-1:0]       offsets_pos;
+  logic                                offsets_first;
+  logic                                rows_first;
+  logic                                offsets_all;
   logic                                fail_now;
 
   assign ending = i_ending[job_r];
@@ -152,6 +177,7 @@ module nh_csr_check
       result_fail_r <= 1'b0;
       result_reason_r <= ERR_NONE;
       result_pos_r <= '0;
+      result_end_r <= '0;
       result_last_r <= 1'b0;
     end else begin
       beat_valid_r <= take;
@@ -169,6 +195,7 @@ module nh_csr_check
 
       result_valid_r <= beat_valid_r && !ending;
       result_last_r  <= beat_r.last;
+      result_end_r   <= beat_r.pos + OFF_POS_W'(beat_r.lane_hi - beat_r.lane_lo) + 1'b1;
       if (beat_r.uncorrectable) begin
         result_fail_r <= 1'b1;
         result_reason_r <= ERR_CSR_ECC;
@@ -181,15 +208,53 @@ module nh_csr_check
     end
   end
 
-  // The first failure ends the job, and later results are dropped
-  assign fail_now = result_valid_r && result_fail_r && !ending;
+  // The first offsets failure is held while the rows below it are unchecked,
+  // and later results are dropped. A forward job has no rows to wait for.
+  assign offsets_fail = held_r || (result_valid_r && result_fail_r);
+  assign offsets_reason = held_r ? held_reason_r : result_reason_r;
+  assign offsets_pos = held_r ? held_pos_r : result_pos_r;
+  assign offsets_all = !held_r
+      && (offsets_all_r || (result_valid_r && result_last_r && !result_fail_r));
+
+  assign offsets_first = offsets_fail && (!update_r || i_rows_passed >= offsets_pos
+      || (i_rows_fail && i_rows_fail_pos >= offsets_pos));
+  assign rows_first = update_r && i_rows_fail && (passed_r > i_rows_fail_pos
+      || offsets_all || (offsets_fail && i_rows_fail_pos < offsets_pos));
+  assign fail_now = (offsets_first || rows_first) && !ending;
 
   always_comb begin
     o_end = '0;
     o_end.valid = fail_now;
     o_end.job = job_r;
-    o_end.reason = result_reason_r;
-    o_end.pos = POS_W'(result_pos_r);
+    o_end.reason = offsets_first ? offsets_reason : i_rows_fail_reason;
+    o_end.pos = POS_W'(offsets_first ? offsets_pos : i_rows_fail_pos);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= 1'b0;
+      held_reason_r <= ERR_NONE;
+      held_pos_r <= '0;
+      passed_r <= '0;
+      offsets_all_r <= 1'b0;
+    end else begin
+      if (!held_r && offsets_fail && !fail_now && !ending) begin
+        held_r <= 1'b1;
+        held_reason_r <= result_reason_r;
+        held_pos_r <= result_pos_r;
+      end
+      if (result_valid_r && !result_fail_r && !held_r) begin
+        passed_r <= result_end_r;
+      end
+      if (offsets_all) begin
+        offsets_all_r <= 1'b1;
+      end
+      if (i_start) begin
+        held_r <= 1'b0;
+        passed_r <= '0;
+        offsets_all_r <= 1'b0;
+      end
+    end
   end
 
   always_comb begin
@@ -203,7 +268,7 @@ module nh_csr_check
       CHECK_RUN: begin
         if (ending || fail_now) begin
           state_nxt = CHECK_DRAIN;
-        end else if (result_valid_r && result_last_r) begin
+        end else if (offsets_all && !held_r && (!update_r || i_rows_all)) begin
           state_nxt = CHECK_DONE;
         end
       end
@@ -223,14 +288,16 @@ module nh_csr_check
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= CHECK_IDLE;
-      job_r   <= '0;
-      idx64_r <= 1'b0;
+      state_r  <= CHECK_IDLE;
+      job_r    <= '0;
+      idx64_r  <= 1'b0;
+      update_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       if (i_start) begin
-        job_r   <= i_job;
-        idx64_r <= i_idx64;
+        job_r    <= i_job;
+        idx64_r  <= i_idx64;
+        update_r <= i_update;
       end
     end
   end
@@ -259,6 +326,21 @@ module nh_csr_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_beat_valid |-> state_r == CHECK_RUN || state_r == CHECK_DRAIN)
   else $error("nh_csr_check: offsets beat outside a check");
+
+  a_offsets_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_valid_r && !held_r && !offsets_all_r |-> result_pos_r >= passed_r)
+  else $error("nh_csr_check: offsets result behind the offsets already passed");
+
+  a_forward_no_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !update_r |-> !held_r)
+  else $error("nh_csr_check: forward job held an offsets failure");
+
+  a_done_both_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == CHECK_RUN && state_nxt == CHECK_DONE |-> !held_r
+      && (!update_r || i_rows_all && !i_rows_fail))
+  else $error("nh_csr_check: job handed on before its offsets and rows passed");
 
   a_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

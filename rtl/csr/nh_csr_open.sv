@@ -192,6 +192,7 @@ module nh_csr_open
     bag_item.bag.delta = ctx.delta;
     bag_item.bag.code_w = ctx.delta ? ctx.code_w : CODE_8;
     bag_item.bag.wsum = ctx.pool == POOL_WSUM;
+    bag_item.bag.update = ctx.update;
     bag_item.bag.idx_addr = idx_byte[ADDR_W-1:BEAT_BYTES_W];
     bag_item.bag.idx_lane = IDX_LANE_W'(idx_byte[BEAT_BYTES_W-1:0] >> idx_size);
     bag_item.bag.wgt_addr = wgt_byte[ADDR_W-1:BEAT_BYTES_W];
@@ -296,6 +297,11 @@ module nh_csr_open
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_item_valid && !o_item.eoj |-> o_item.bag.bag < i_job_ctx[o_item.bag.job].num_bags)
   else $error("nh_csr_open: bag number beyond the job");
+
+  a_update_no_delta :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_item_valid && !o_item.eoj && o_item.bag.update |-> !o_item.bag.delta && !o_item.bag.row_bag)
+  else $error("nh_csr_open: update entry opened as a delta or row bag");
 `endif
 
 endmodule

@@ -36,18 +36,18 @@ package nh_csr_pkg;
   // Short bags share one stream of index beats and one of weight beats, each
   // with a ring of its own, read ahead for the bags waiting to open. The
   // queue of waiting bags stays in flops, so it is kept below the synthesis
-  // limit for a flop memory (16 bags of 244 bits).
+  // limit for a flop memory (16 bags of 246 bits).
   localparam int SHORT_LEN_MAX = 8;
   localparam int SHORT_BEATS = 8;
   localparam int SHORT_ENTRY_W = 3;
   localparam int SHORT_COUNT_W = SHORT_ENTRY_W + 1;
   localparam int LOOKAHEAD = 16;
 
-  // Offset buffer, one ring per pass
+  // Offset buffer, one ring per pass and one for an UPDATE's rows in the first
   localparam int OFF_BEATS = 32;
   localparam int OFF_ENTRY_W = 5;
   localparam int OFF_USED_W = OFF_ENTRY_W + 1;
-  localparam int OFF_DEPTH = 2 * OFF_BEATS;
+  localparam int OFF_DEPTH = 3 * OFF_BEATS;
 
   // Buffer words carry one control beat with SECDED per 64 bits
   localparam int WORD_W = CTRL_DATA_W;
@@ -67,7 +67,8 @@ package nh_csr_pkg;
     KIND_WEIGHT = 3'd3,
     KIND_BASE = 3'd4,
     KIND_SHORT_INDEX = 3'd5,
-    KIND_SHORT_WEIGHT = 3'd6
+    KIND_SHORT_WEIGHT = 3'd6,
+    KIND_ROWS = 3'd7
   } read_kind_e;
 
   // One burst wanted by a reader
@@ -132,6 +133,10 @@ package nh_csr_pkg;
     logic short_bag;
     logic [SHORT_ENTRY_W-1:0] idx_entry;
     logic [SHORT_ENTRY_W-1:0] wgt_entry;
+    // An UPDATE's gradient bag G(u) carries its row number r in base, and
+    // the window adds the row bag W(u) behind it
+    logic update;
+    logic row_bag;
   } bag_t;
 
   // Short-bag ring entries that a close hands back, all those before each mark
@@ -196,6 +201,19 @@ package nh_csr_pkg;
     logic [1:0] count;
     logic [1:0] carry;
   } ecc_split_t;
+
+  // The row bag W(u) behind a gradient bag: one token of row r, read from no buffer
+  function automatic bag_t row_bag_of(input logic [JOB_SLOT_W-1:0] job,
+                                      input logic [BAG_W-1:0] entry,
+                                      input logic [ROW_NUM_W-1:0] row);
+    row_bag_of = '0;
+    row_bag_of.job = job;
+    row_bag_of.bag = entry;
+    row_bag_of.len = BAG_LEN_W'(1);
+    row_bag_of.base = row;
+    row_bag_of.update = 1'b1;
+    row_bag_of.row_bag = 1'b1;
+  endfunction
 
   function automatic ecc_split_t ecc_split(input logic [ECC_SUM_W-1:0] sum);
     ecc_split = '0;

@@ -69,7 +69,9 @@ module nh_csr_token
   logic                                            token_bad;
   logic        [  KILL_STAGES-1:0]                 kill_valid_r;
   logic        [  KILL_STAGES-1:0][JOB_SLOT_W-1:0] kill_job_r;
+  err_reason_e [  KILL_STAGES-1:0]                 kill_reason_r;
   logic                                            token_killed;
+  err_reason_e                                     kill_reason;
   token_t                                          token_out;
   logic        [             63:0]                 lane_value;
   logic                                            decode;
@@ -208,23 +210,30 @@ module nh_csr_token
   end
 
   // The job's end takes effect three cycles after the bad token was picked, and
-  // the two tokens of the job picked in between are poisoned as well. A bag
-  // that closes behind the bad token is then poisoned like every bag still
-  // open at the end.
+  // the two tokens of the job picked in between are poisoned as well, with the
+  // older bad token's cause. A bag that closes behind the bad token is then
+  // poisoned like every bag still open at the end. An UPDATE's row bag among
+  // them carries the cause to the update unit as its entry's.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      kill_valid_r <= '0;
-      kill_job_r   <= '0;
+      kill_valid_r  <= '0;
+      kill_job_r    <= '0;
+      kill_reason_r <= {KILL_STAGES{ERR_NONE}};
     end else begin
-      kill_valid_r <= {kill_valid_r[0], token_bad};
-      kill_job_r   <= {kill_job_r[0], t2_r.token.job_slot};
+      kill_valid_r  <= {kill_valid_r[0], token_bad};
+      kill_job_r    <= {kill_job_r[0], t2_r.token.job_slot};
+      kill_reason_r <= {kill_reason_r[0], bad_reason};
     end
   end
 
   always_comb begin
     token_killed = 1'b0;
+    kill_reason  = ERR_CSR_ECC;
     for (int stage = 0; stage < KILL_STAGES; stage++) begin
-      token_killed |= kill_valid_r[stage] && kill_job_r[stage] == t2_r.token.job_slot;
+      if (kill_valid_r[stage] && kill_job_r[stage] == t2_r.token.job_slot) begin
+        token_killed = 1'b1;
+        kill_reason  = kill_reason_r[stage];
+      end
     end
     token_killed = token_killed && t2_valid_r && !t2_r.token.eoj;
   end
@@ -257,7 +266,7 @@ module nh_csr_token
       token_out.weight = '0;
       token_out.no_row = 1'b1;
       token_out.poison = 1'b1;
-      token_out.reason = token_bad ? bad_reason : ERR_CSR_ECC;
+      token_out.reason = token_bad ? bad_reason : kill_reason;
     end
   end
 

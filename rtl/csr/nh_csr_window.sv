@@ -6,7 +6,9 @@
 // queue also orders the poisoned closes and the end-of-job token of a job
 // that ends early. A beat holds 4 or 8 indices, or 8 to 32 delta codes, and
 // a delta bag keeps its base with it for the token stage. A short bag reads
-// the short-bag rings of nh_csr_short instead of its slot's rings.
+// the short-bag rings of nh_csr_short instead of its slot's rings. Behind an
+// UPDATE's gradient bag G(u) we open its row bag W(u) into the next slot,
+// one token of row r with no buffer read, before any other item.
 module nh_csr_window
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -81,127 +83,158 @@ module nh_csr_window
   } prefetch_e;
 
   // Bags per slot, the issuing one in entry 0 and the next in entry 1
-  bag_t      [ WINDOW_SLOTS-1:0][              1:0]                    queue_r;
-  bag_t      [ WINDOW_SLOTS-1:0][              1:0]                    queue_nxt;
-  logic      [ WINDOW_SLOTS-1:0][              1:0]                    queue_count_r;
-  logic      [ WINDOW_SLOTS-1:0][              1:0]                    queue_count_nxt;
-  logic      [     WINDOW_W-1:0]                                       seq_r;
+  bag_t       [ WINDOW_SLOTS-1:0][              1:0]                    queue_r;
+  bag_t       [ WINDOW_SLOTS-1:0][              1:0]                    queue_nxt;
+  logic       [ WINDOW_SLOTS-1:0][              1:0]                    queue_count_r;
+  logic       [ WINDOW_SLOTS-1:0][              1:0]                    queue_count_nxt;
+  logic       [     WINDOW_W-1:0]                                       seq_r;
 
   // Issue progress of each slot's bag
-  logic      [ WINDOW_SLOTS-1:0][    BAG_LEN_W-1:0]                    left_r;
-  logic      [ WINDOW_SLOTS-1:0][    BAG_LEN_W-1:0]                    left_nxt;
-  logic      [ WINDOW_SLOTS-1:0][        POS_W-1:0]                    pos_r;
-  logic      [ WINDOW_SLOTS-1:0][        POS_W-1:0]                    pos_nxt;
-  logic      [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                    idx_lane_r;
-  logic      [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                    idx_lane_nxt;
-  logic      [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                    idx_lane_max;
-  logic      [ WINDOW_SLOTS-1:0][       LANE_W-1:0]                    wgt_lane_r;
-  logic      [ WINDOW_SLOTS-1:0][       LANE_W-1:0]                    wgt_lane_nxt;
-  logic      [ WINDOW_SLOTS-1:0]                                       started_r;
-  logic      [ WINDOW_SLOTS-1:0]                                       started_nxt;
-  logic      [ WINDOW_SLOTS-1:0]                                       drain_r;
-  logic      [ WINDOW_SLOTS-1:0]                                       drain_nxt;
-  logic      [ WINDOW_SLOTS-1:0][OUTSTANDING_W-1:0]                    outstanding_r;
-  logic      [ WINDOW_SLOTS-1:0][OUTSTANDING_W-1:0]                    outstanding_nxt;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][SHORT_ENTRY_W-1:0] short_ptr_r;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][SHORT_ENTRY_W-1:0] short_ptr_nxt;
+  logic       [ WINDOW_SLOTS-1:0][    BAG_LEN_W-1:0]                    left_r;
+  logic       [ WINDOW_SLOTS-1:0][    BAG_LEN_W-1:0]                    left_nxt;
+  logic       [ WINDOW_SLOTS-1:0][        POS_W-1:0]                    pos_r;
+  logic       [ WINDOW_SLOTS-1:0][        POS_W-1:0]                    pos_nxt;
+  logic       [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                    idx_lane_r;
+  logic       [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                    idx_lane_nxt;
+  logic       [ WINDOW_SLOTS-1:0][   IDX_LANE_W-1:0]                    idx_lane_max;
+  logic       [ WINDOW_SLOTS-1:0][       LANE_W-1:0]                    wgt_lane_r;
+  logic       [ WINDOW_SLOTS-1:0][       LANE_W-1:0]                    wgt_lane_nxt;
+  logic       [ WINDOW_SLOTS-1:0]                                       started_r;
+  logic       [ WINDOW_SLOTS-1:0]                                       started_nxt;
+  logic       [ WINDOW_SLOTS-1:0]                                       drain_r;
+  logic       [ WINDOW_SLOTS-1:0]                                       drain_nxt;
+  logic       [ WINDOW_SLOTS-1:0][OUTSTANDING_W-1:0]                    outstanding_r;
+  logic       [ WINDOW_SLOTS-1:0][OUTSTANDING_W-1:0]                    outstanding_nxt;
+  logic       [        KINDS-1:0][ WINDOW_SLOTS-1:0][SHORT_ENTRY_W-1:0] short_ptr_r;
+  logic       [        KINDS-1:0][ WINDOW_SLOTS-1:0][SHORT_ENTRY_W-1:0] short_ptr_nxt;
 
   // Rings and prefetch, per kind and slot
-  prefetch_e [        KINDS-1:0][ WINDOW_SLOTS-1:0]                    pf_state_r;
-  prefetch_e [        KINDS-1:0][ WINDOW_SLOTS-1:0]                    pf_state_nxt;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][  BEAT_ADDR_W-1:0] pf_addr_r;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][  BEAT_ADDR_W-1:0] pf_addr_nxt;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][      BEATS_W-1:0] pf_left_r;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][      BEATS_W-1:0] pf_left_nxt;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][ SLOT_ENTRY_W-1:0] write_ptr_r;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][ SLOT_ENTRY_W-1:0] write_ptr_nxt;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][ SLOT_ENTRY_W-1:0] read_ptr_r;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][ SLOT_ENTRY_W-1:0] read_ptr_nxt;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][  SLOT_USED_W-1:0] used_r;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][  SLOT_USED_W-1:0] used_nxt;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][   SLOT_BEATS-1:0] landed_r;
-  logic      [        KINDS-1:0][ WINDOW_SLOTS-1:0][   SLOT_BEATS-1:0] landed_nxt;
+  prefetch_e  [        KINDS-1:0][ WINDOW_SLOTS-1:0]                    pf_state_r;
+  prefetch_e  [        KINDS-1:0][ WINDOW_SLOTS-1:0]                    pf_state_nxt;
+  logic       [        KINDS-1:0][ WINDOW_SLOTS-1:0][  BEAT_ADDR_W-1:0] pf_addr_r;
+  logic       [        KINDS-1:0][ WINDOW_SLOTS-1:0][  BEAT_ADDR_W-1:0] pf_addr_nxt;
+  logic       [        KINDS-1:0][ WINDOW_SLOTS-1:0][      BEATS_W-1:0] pf_left_r;
+  logic       [        KINDS-1:0][ WINDOW_SLOTS-1:0][      BEATS_W-1:0] pf_left_nxt;
+  logic       [        KINDS-1:0][ WINDOW_SLOTS-1:0][ SLOT_ENTRY_W-1:0] write_ptr_r;
+  logic       [        KINDS-1:0][ WINDOW_SLOTS-1:0][ SLOT_ENTRY_W-1:0] write_ptr_nxt;
+  logic       [        KINDS-1:0][ WINDOW_SLOTS-1:0][ SLOT_ENTRY_W-1:0] read_ptr_r;
+  logic       [        KINDS-1:0][ WINDOW_SLOTS-1:0][ SLOT_ENTRY_W-1:0] read_ptr_nxt;
+  logic       [        KINDS-1:0][ WINDOW_SLOTS-1:0][  SLOT_USED_W-1:0] used_r;
+  logic       [        KINDS-1:0][ WINDOW_SLOTS-1:0][  SLOT_USED_W-1:0] used_nxt;
+  logic       [        KINDS-1:0][ WINDOW_SLOTS-1:0][   SLOT_BEATS-1:0] landed_r;
+  logic       [        KINDS-1:0][ WINDOW_SLOTS-1:0][   SLOT_BEATS-1:0] landed_nxt;
 
   // Prefetch choice
-  logic      [     PF_COUNT-1:0]                                       pf_want;
-  logic      [     PF_COUNT-1:0][      BURST_W-1:0]                    pf_beats;
-  logic      [     PF_COUNT-1:0]                                       pf_grant;
-  logic      [         PF_W-1:0]                                       pf_grant_idx;
-  logic                                                                pf_any;
-  logic                                                                pf_take;
-  logic      [      BURST_W-1:0]                                       take_beats;
-  logic      [      BEATS_W-1:0]                                       take_done;
-  logic      [              2:0]                                       take_lanes_log;
-  bag_t                                                                take_bag;
+  logic       [     PF_COUNT-1:0]                                       pf_want;
+  logic       [     PF_COUNT-1:0][      BURST_W-1:0]                    pf_beats;
+  logic       [     PF_COUNT-1:0]                                       pf_grant;
+  logic       [         PF_W-1:0]                                       pf_grant_idx;
+  logic                                                                 pf_any;
+  logic                                                                 pf_take;
+  logic       [      BURST_W-1:0]                                       take_beats;
+  logic       [      BEATS_W-1:0]                                       take_done;
+  logic       [              2:0]                                       take_lanes_log;
+  bag_t                                                                 take_bag;
 
   // Close order
-  logic                                                                close_push;
-  logic                                                                close_push_ready;
-  close_t                                                              close_in;
-  logic                                                                close_valid;
-  logic                                                                close_pop;
-  close_t                                                              close_head;
-  logic      [CLOSE_COUNT_W-1:0]                                       unused_close_count;
-  logic                                                                unused_close_empty;
-  logic                                                                unused_close_full;
+  logic                                                                 close_push;
+  logic                                                                 close_push_ready;
+  close_t                                                               close_in;
+  logic                                                                 close_valid;
+  logic                                                                 close_pop;
+  close_t                                                               close_head;
+  logic       [CLOSE_COUNT_W-1:0]                                       unused_close_count;
+  logic                                                                 unused_close_empty;
+  logic                                                                 unused_close_full;
 
   // Picking
-  logic                                                                item_take;
-  logic                                                                item_drop;
-  logic                                                                item_bag;
-  logic      [              1:0][ WINDOW_SLOTS-1:0]                    closing_r;
-  logic                                                                seq_room;
-  logic      [ WINDOW_SLOTS-1:0]                                       slot_last;
-  logic      [ WINDOW_SLOTS-1:0]                                       slot_ready;
-  logic      [ WINDOW_SLOTS-1:0]                                       unused_slot_grant;
-  logic      [     WINDOW_W-1:0]                                       pick_slot;
-  logic                                                                slot_any;
-  logic                                                                credit;
-  logic                                                                eoj_clear;
-  logic                                                                pick_eoj;
-  logic                                                                pick_poison;
-  logic                                                                pick_row;
-  logic      [     WINDOW_W-1:0]                                       close_slot;
-  bag_t                                                                pick_bag;
-  logic                                                                pick_empty;
-  logic                                                                pick_last;
-  logic      [ WINDOW_SLOTS-1:0]                                       pop;
-  logic      [ WINDOW_SLOTS-1:0]                                       flush;
-  pick_t                                                               pick;
+  logic                                                                 item_take;
+  logic                                                                 item_drop;
+  logic                                                                 item_bag;
+  logic                                                                 row_wait_r;
+  bag_t                                                                 row_r;
+  logic                                                                 row_take;
+  open_item_t                                                           in_item;
+  logic       [              1:0][ WINDOW_SLOTS-1:0]                    closing_r;
+  logic                                                                 seq_room;
+  logic       [ WINDOW_SLOTS-1:0]                                       slot_last;
+  logic       [ WINDOW_SLOTS-1:0]                                       slot_ready;
+  logic       [ WINDOW_SLOTS-1:0]                                       unused_slot_grant;
+  logic       [     WINDOW_W-1:0]                                       pick_slot;
+  logic                                                                 slot_any;
+  logic                                                                 credit;
+  logic                                                                 eoj_clear;
+  logic                                                                 pick_eoj;
+  logic                                                                 pick_poison;
+  logic                                                                 pick_row;
+  logic       [     WINDOW_W-1:0]                                       close_slot;
+  bag_t                                                                 pick_bag;
+  logic                                                                 pick_empty;
+  logic                                                                 pick_last;
+  logic       [ WINDOW_SLOTS-1:0]                                       pop;
+  logic       [ WINDOW_SLOTS-1:0]                                       flush;
+  pick_t                                                                pick;
 
   // Buffer reads
-  logic      [   BUF_ADDR_W-1:0]                                       read_idx_addr;
-  logic      [   BUF_ADDR_W-1:0]                                       read_wgt_addr;
-  logic      [NUM_JOB_SLOTS-1:0]                                       reading;
+  logic       [   BUF_ADDR_W-1:0]                                       read_idx_addr;
+  logic       [   BUF_ADDR_W-1:0]                                       read_wgt_addr;
+  logic       [NUM_JOB_SLOTS-1:0]                                       reading;
 
   // Land writes
-  logic                                                                land_slot;
-  logic                                                                land_short;
-  logic                                                                land_idx;
-  logic                                                                land_wgt;
-  logic      [   BUF_ADDR_W-1:0]                                       land_addr;
-  logic                                                                land_kind;
+  logic                                                                 land_slot;
+  logic                                                                 land_short;
+  logic                                                                 land_idx;
+  logic                                                                 land_wgt;
+  logic       [   BUF_ADDR_W-1:0]                                       land_addr;
+  logic                                                                 land_kind;
 
   // Bags in. A bag of a job that has already ended is taken and dropped, so
-  // that no bag opens after the end.
-  assign item_drop = !i_item.eoj && i_ending[i_item.bag.job];
-  assign item_bag = !i_item.eoj && !item_drop;
+  // that no bag opens after the end. A row bag waiting behind its gradient
+  // bag goes first, and opens even when its job has ended, because its entry
+  // is open and must output both bags.
+  always_comb begin
+    in_item = i_item;
+    if (row_wait_r) begin
+      in_item = '0;
+      in_item.bag = row_r;
+    end
+  end
+
+  assign item_drop = !row_wait_r && !i_item.eoj && i_ending[i_item.bag.job];
+  assign item_bag = row_wait_r || (!i_item.eoj && !item_drop);
 
   // A closed bag keeps its room while its last token is in the two read and
   // decode stages. An uncorrectable word found there poisons that bag too, so
   // it must still count among the window's open bags at the job's end.
   assign seq_room = 3'(queue_count_r[seq_r]) + 3'(closing_r[0][seq_r])
       + 3'(closing_r[1][seq_r]) < 3'd2;
-  assign o_item_ready = item_drop || (close_push_ready && (i_item.eoj || seq_room));
-  assign item_take = i_item_valid && o_item_ready;
+  assign o_item_ready = !row_wait_r
+      && (item_drop || (close_push_ready && (i_item.eoj || seq_room)));
+  assign row_take = row_wait_r && close_push_ready && seq_room;
+  assign item_take = (i_item_valid && o_item_ready) || row_take;
 
   assign close_push = item_take && !item_drop;
   always_comb begin
     close_in = '0;
-    close_in.eoj = i_item.eoj;
-    close_in.freed = i_item.freed;
-    close_in.job = i_item.bag.job;
+    close_in.eoj = in_item.eoj;
+    close_in.freed = in_item.freed;
+    close_in.job = in_item.bag.job;
     close_in.win = seq_r;
+  end
+
+  // The row bag of a gradient bag just opened
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_wait_r <= 1'b0;
+      row_r <= '0;
+    end else begin
+      if (row_take) begin
+        row_wait_r <= 1'b0;
+      end else if (item_take && item_bag && in_item.bag.update && !in_item.bag.row_bag) begin
+        row_wait_r <= 1'b1;
+        row_r <= row_bag_of(in_item.bag.job, in_item.bag.bag, in_item.bag.base);
+      end
+    end
   end
 
   nh_fifo #(
@@ -234,7 +267,7 @@ module nh_csr_window
             : landed_r[kind][slot][read_ptr_r[kind][slot]];
       end
       slot_last[slot] = left_r[slot] <= BAG_LEN_W'(1);
-      data_ready = left_r[slot] == '0
+      data_ready = left_r[slot] == '0 || queue_r[slot][0].row_bag
           || (kind_ready[KIND_IDX] && (!queue_r[slot][0].wsum || kind_ready[KIND_WGT]));
       slot_ready[slot] = queue_count_r[slot] != '0 && !drain_r[slot]
           && !i_ending[queue_r[slot][0].job] && data_ready
@@ -285,6 +318,7 @@ module nh_csr_window
       pick.token.no_row = 1'b1;
       pick.token.poison = 1'b1;
       pick.token.reason = i_end_reason[pick_bag.job];
+      pick.token.row_bag = pick_bag.row_bag;
     end else begin
       pick.token.job_slot = pick_bag.job;
       pick.token.win_slot = pick_slot;
@@ -298,8 +332,12 @@ module nh_csr_window
       pick.delta = pick_bag.delta;
       pick.code_w = pick_bag.code_w;
       pick.base = pick_bag.base;
-      pick.read_idx = !pick_empty;
-      pick.read_wgt = !pick_empty && pick_bag.wsum;
+      pick.read_idx = !pick_empty && !pick_bag.row_bag;
+      pick.read_wgt = !pick_empty && !pick_bag.row_bag && pick_bag.wsum;
+      pick.token.row_bag = pick_bag.row_bag;
+      if (pick_bag.row_bag) begin
+        pick.token.index = INDEX_W'(pick_bag.base);
+      end
       pick.idx_first_use = !started_r[pick_slot] || idx_lane_r[pick_slot] == '0;
       pick.wgt_first_use = !started_r[pick_slot] || wgt_lane_r[pick_slot] == '0;
       pick.pos = pos_r[pick_slot];
@@ -478,7 +516,7 @@ module nh_csr_window
           idx_lane_nxt[slot] = '0;
           if (queue_r[slot][0].short_bag) begin
             short_ptr_nxt[KIND_IDX][slot] = short_ptr_r[KIND_IDX][slot] + 1'b1;
-          end else begin
+          end else if (!queue_r[slot][0].row_bag) begin
             landed_nxt[KIND_IDX][slot][read_ptr_r[KIND_IDX][slot]] = 1'b0;
             read_ptr_nxt[KIND_IDX][slot] = read_ptr_r[KIND_IDX][slot] + 1'b1;
             used_nxt[KIND_IDX][slot] = used_nxt[KIND_IDX][slot] - 1'b1;
@@ -531,7 +569,7 @@ module nh_csr_window
 
       // New bag
       if (item_take && item_bag && seq_r == WINDOW_W'(slot)) begin
-        queue_nxt[slot][queue_count_nxt[slot][0]] = i_item.bag;
+        queue_nxt[slot][queue_count_nxt[slot][0]] = in_item.bag;
         queue_count_nxt[slot] = queue_count_nxt[slot] + 1'b1;
       end
 
@@ -662,7 +700,9 @@ module nh_csr_window
   logic unused_bits;
   assign unused_bits = ^{i_land.job, i_land.err, take_bag, pick_bag};
 
-  assign o_bag_closed = pick_poison || (pick_row && pick_last);
+  // An UPDATE counts its entries, each closed with its row bag
+  assign o_bag_closed = (pick_poison || (pick_row && pick_last))
+      && (!pick_bag.update || pick_bag.row_bag);
   assign o_bag_closed_job = pick_bag.job;
   assign o_eoj = pick_eoj;
   assign o_eoj_job = close_head.job;
@@ -710,8 +750,26 @@ module nh_csr_window
 
   a_no_open_after_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      item_take && item_bag |-> !i_ending[i_item.bag.job])
+      item_take && item_bag && !row_take |-> !i_ending[i_item.bag.job])
   else $error("nh_csr_window: bag opened for a job that has ended");
+
+  a_row_bag_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      item_take && item_bag && in_item.bag.update && !in_item.bag.row_bag |=> row_wait_r)
+  else $error("nh_csr_window: gradient bag opened without its row bag behind it");
+
+  a_row_bag_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_row && pick_bag.row_bag |-> pick_last && !pick_empty && !pick.read_idx
+      && !pick.read_wgt && !pick_bag.short_bag)
+  else $error("nh_csr_window: row bag issued other than as one token without a read");
+
+  a_row_wait_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_wait_r && !row_take |=> row_wait_r && $stable(
+      row_r
+  ))
+  else $error("nh_csr_window: waiting row bag changed before it opened");
 
   // A slot without bags holds no entry once it has drained, and no slot holds
   // a bag of a job past that job's end
@@ -747,7 +805,8 @@ module nh_csr_window
     else $error("nh_csr_window: base of the bag in slot %0d changed while it was open", slot);
   end
 
-  // Bags poisoned by their job's end, counted as their last tokens leave
+  // Bags poisoned by their job's end, counted as their last tokens leave. An
+  // UPDATE can add the row bag that waits behind the last gradient bag.
   logic [NUM_JOB_SLOTS-1:0][CLOSE_COUNT_W-1:0] end_poisoned_r;
 
   always_ff @(posedge i_clk) begin
@@ -765,7 +824,7 @@ module nh_csr_window
   for (genvar job = 0; job < NUM_JOB_SLOTS; job++) begin : g_end_checks
     a_end_poisoned_bags :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        end_poisoned_r[job] <= CLOSE_COUNT_W'(2 * WINDOW_SLOTS))
+        end_poisoned_r[job] <= CLOSE_COUNT_W'(2 * WINDOW_SLOTS + 1))
     else $error("nh_csr_window: job slot %0d poisoned more bags than the window holds", job);
   end
 
