@@ -140,7 +140,8 @@ package nh_pkg;
     OP_JOB = 4'd1,
     OP_INV_RANGE = 4'd2,
     OP_INV_ALL = 4'd3,
-    OP_PREFETCH = 4'd4
+    OP_PREFETCH = 4'd4,
+    OP_UPDATE = 4'd5
   } opcode_e;
 
   typedef enum logic [1:0] {
@@ -438,11 +439,13 @@ package nh_pkg;
     logic [10:0] bit_pos;
   } ecc_inject_t;
 
-  // Table descriptor lookup at dispatch
+  // Table descriptor lookup at dispatch. end_at_limit marks a table whose last
+  // row ends exactly at 2^48, so an UPDATE finds no room for its momentum word.
   typedef struct packed {
     table_desc_t desc;
     logic ok;
     err_reason_e reason;
+    logic end_at_limit;
   } tdesc_rsp_t;
 
   // Queue settings from nh_regs

@@ -53,6 +53,8 @@ module nh_regs
     input  logic       [TABLE_W-1:0] i_tdesc_req_table,
     output logic                     o_tdesc_rsp_valid,
     output tdesc_rsp_t               o_tdesc_rsp,
+    input  logic                     i_table_bad_valid,
+    input  logic       [TABLE_W-1:0] i_table_bad_table,
 
     // Watchdog limits
     output logic [        WDOG_W-1:0]             o_wdog_ctrl,
@@ -95,6 +97,8 @@ module nh_regs
   localparam logic [15:0] REG_TD_COMMIT = 16'h0050;
   localparam logic [15:0] REG_TD_VALID_LO = 16'h0058;
   localparam logic [15:0] REG_TD_VALID_HI = 16'h005C;
+  localparam logic [15:0] REG_TD_BAD_LO = 16'h0060;
+  localparam logic [15:0] REG_TD_BAD_HI = 16'h0064;
   localparam logic [15:0] REG_ELOG_COUNT = 16'h0080;
   localparam logic [15:0] REG_ELOG_OVERFLOW = 16'h0084;
   localparam logic [15:0] REG_ELOG_POP = 16'h0088;
@@ -110,7 +114,7 @@ module nh_regs
   localparam logic [15:0] REG_QUEUE = 16'h1000;
 
   localparam logic [31:0] ID_VALUE = 32'h4E48_534C;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0300;
 
   // Write channel holding
   logic aw_held_r;
@@ -149,6 +153,7 @@ module nh_regs
   logic commit_done;
   logic commit_ok;
   logic [NUM_TABLES-1:0] table_valid;
+  logic [NUM_TABLES-1:0] table_bad;
   logic elog_pop;
   logic elog_clear_overflow;
   logic [NUM_REASONS-1:0] clear_err_count;
@@ -223,9 +228,9 @@ module nh_regs
       unique case (waddr) inside
         REG_ID, REG_VERSION, REG_STATUS, REG_WDOG_CTRL, REG_WDOG_RD0, REG_WDOG_RD1, REG_WDOG_OUT,
         REG_ECC_INJECT, REG_IRQ_SUMMARY, REG_TD_BASE_LO, REG_TD_BASE_HI, REG_TD_LAST_ROW,
-        REG_TD_CFG, REG_TD_COMMIT, REG_TD_VALID_LO, REG_TD_VALID_HI, REG_ELOG_COUNT,
-        REG_ELOG_OVERFLOW, REG_ELOG_POP, REG_ELOG_HEAD0, REG_ELOG_HEAD1, REG_ELOG_HEAD2,
-        REG_ELOG_HEAD3:
+        REG_TD_CFG, REG_TD_COMMIT, REG_TD_VALID_LO, REG_TD_VALID_HI, REG_TD_BAD_LO,
+        REG_TD_BAD_HI, REG_ELOG_COUNT, REG_ELOG_OVERFLOW, REG_ELOG_POP, REG_ELOG_HEAD0,
+        REG_ELOG_HEAD1, REG_ELOG_HEAD2, REG_ELOG_HEAD3:
         write_ok = 1'b1;
         [REG_ERR_COUNT : REG_ERR_COUNT + 16'h007C]: write_ok = 1'b1;
         [REG_ECC_COUNT : REG_ECC_COUNT + 16'(8 * NUM_RAMS - 4)]: write_ok = 1'b1;
@@ -391,6 +396,9 @@ module nh_regs
       .o_rsp_valid(o_tdesc_rsp_valid),
       .o_rsp(o_tdesc_rsp),
       .o_valid_bits(table_valid),
+      .i_bad_valid(i_table_bad_valid),
+      .i_bad_table(i_table_bad_table),
+      .o_bad_bits(table_bad),
       .o_ecc_count(desc_ecc_count),
       .i_inject_arm(inject_arm[RAM_DESC]),
       .i_inject_double(inject_double_r),
@@ -543,6 +551,8 @@ module nh_regs
         REG_TD_COMMIT: read_value = {23'b0, commit_ok_r, 2'b0, commit_table_r};
         REG_TD_VALID_LO: read_value = table_valid[31:0];
         REG_TD_VALID_HI: read_value = table_valid[63:32];
+        REG_TD_BAD_LO: read_value = table_bad[31:0];
+        REG_TD_BAD_HI: read_value = table_bad[63:32];
         REG_ELOG_COUNT: read_value = 32'(elog_count);
         REG_ELOG_OVERFLOW: read_value = elog_overflow;
         REG_ELOG_POP: read_value = '0;
@@ -551,7 +561,7 @@ module nh_regs
             {elog_head.job_tag, 5'b0, elog_head.queue, 3'b0, elog_head.reason} : '0;
         REG_ELOG_HEAD1:
         read_value = elog_head_valid ?
-            {1'b1, elog_head_ecc, 8'b0, elog_head.table_id, elog_head.bag} : '0;
+            {1'b1, elog_head_ecc, 7'b0, elog_head.row_bag, elog_head.table_id, elog_head.bag} : '0;
         REG_ELOG_HEAD2: read_value = elog_head_valid ? elog_head.index[31:0] : '0;
         REG_ELOG_HEAD3: read_value = elog_head_valid ? elog_head.index[63:32] : '0;
         [REG_ERR_COUNT : REG_ERR_COUNT + 16'h007C]: read_value = err_count[raddr[6:2]];

@@ -6,7 +6,9 @@
 // without reading the RAM. Lookups read the RAM, decode in a separate stage and
 // answer three cycles after they are accepted. While a commit runs no lookup is
 // taken, so the commit pulse in its first cycle splits the lookups cleanly
-// into those of the old descriptor and those of the new one.
+// into those of the old descriptor and those of the new one. A table marked
+// bad by a failed row write answers TABLE_BAD until its next commit of any
+// kind.
 module nh_regs_tdesc
   import nh_pkg::*;
   import nh_secded_pkg::*;
@@ -32,6 +34,11 @@ module nh_regs_tdesc
     output tdesc_rsp_t               o_rsp,
 
     output logic [NUM_TABLES-1:0] o_valid_bits,
+
+    // Tables marked bad by a failed row write of an UPDATE
+    input  logic                  i_bad_valid,
+    input  logic [   TABLE_W-1:0] i_bad_table,
+    output logic [NUM_TABLES-1:0] o_bad_bits,
 
     // ECC
     output ecc_count_t        o_ecc_count,
@@ -60,7 +67,10 @@ module nh_regs_tdesc
   logic [48:0] row_end_r;
   logic shape_ok_r;
   logic commit_ok_r;
+  logic at_limit_r;
   logic [NUM_TABLES-1:0] valid_r;
+  logic [NUM_TABLES-1:0] bad_r;
+  logic [NUM_TABLES-1:0] at_limit_bits_r;
 
   logic ram_en;
   logic ram_we;
@@ -75,6 +85,8 @@ module nh_regs_tdesc
   logic [TABLE_W-1:0] lookup_table_s1_r;
   logic [TABLE_W-1:0] lookup_table_s2_r;
   logic lookup_valid_s2_r;
+  logic lookup_bad_s2_r;
+  logic lookup_at_limit_s2_r;
   logic [CODE_W-1:0] lookup_code_r;
   table_desc_t dec_desc;
   logic dec_single;
@@ -97,6 +109,7 @@ module nh_regs_tdesc
       row_end_r <= '0;
       shape_ok_r <= 1'b0;
       commit_ok_r <= 1'b0;
+      at_limit_r <= 1'b0;
     end else begin
       unique case (commit_state_r)
         COMMIT_IDLE: begin
@@ -120,6 +133,7 @@ module nh_regs_tdesc
         COMMIT_CHECK: begin
           commit_ok_r <= !commit_disable_r && shape_ok_r
               && (row_end_r + {1'b0, span_r} <= ADDR_LIMIT);
+          at_limit_r <= row_end_r + {1'b0, span_r} == ADDR_LIMIT;
           commit_state_r <= COMMIT_WRITE;
         end
         COMMIT_WRITE: begin
@@ -143,9 +157,11 @@ module nh_regs_tdesc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
+      at_limit_bits_r <= '0;
     end else begin
       if (commit_state_r == COMMIT_WRITE) begin
         valid_r[commit_table_r] <= commit_ok_r;
+        at_limit_bits_r[commit_table_r] <= at_limit_r;
       end
       if (lookup_valid_s2_r && dec_double) begin
         valid_r[lookup_table_s2_r] <= 1'b0;
@@ -154,6 +170,23 @@ module nh_regs_tdesc
   end
 
   assign o_valid_bits = valid_r;
+
+  // Bad marks. A mark that meets a commit of its table wins, because the
+  // write that set it may still land after the commit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bad_r <= '0;
+    end else begin
+      if (commit_state_r == COMMIT_WRITE) begin
+        bad_r[commit_table_r] <= 1'b0;
+      end
+      if (i_bad_valid) begin
+        bad_r[i_bad_table] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_bad_bits = bad_r;
 
   // RAM port
   // Lookups wait out the commit, which keeps its pulse ahead of its first reader
@@ -204,6 +237,8 @@ module nh_regs_tdesc
       lookup_table_s1_r <= '0;
       lookup_table_s2_r <= '0;
       lookup_valid_s2_r <= 1'b0;
+      lookup_bad_s2_r <= 1'b0;
+      lookup_at_limit_s2_r <= 1'b0;
       rsp_valid_r <= 1'b0;
     end else begin
       lookup_s1_r <= req_fire;
@@ -215,8 +250,12 @@ module nh_regs_tdesc
       if (lookup_s1_r) begin
         lookup_table_s2_r <= lookup_table_s1_r;
         lookup_valid_s2_r <= valid_r[lookup_table_s1_r];
+        lookup_bad_s2_r <= bad_r[lookup_table_s1_r];
+        lookup_at_limit_s2_r <= at_limit_bits_r[lookup_table_s1_r];
       end else begin
         lookup_valid_s2_r <= 1'b0;
+        lookup_bad_s2_r <= 1'b0;
+        lookup_at_limit_s2_r <= 1'b0;
       end
     end
   end
@@ -239,11 +278,14 @@ module nh_regs_tdesc
   always_ff @(posedge i_clk) begin
     if (lookup_s2_r) begin
       rsp_r.desc <= dec_desc;
-      rsp_r.ok   <= lookup_valid_s2_r && !dec_double;
+      rsp_r.ok <= lookup_valid_s2_r && !dec_double && !lookup_bad_s2_r;
+      rsp_r.end_at_limit <= lookup_at_limit_s2_r;
       if (!lookup_valid_s2_r) begin
         rsp_r.reason <= ERR_TABLE_INVALID;
       end else if (dec_double) begin
         rsp_r.reason <= ERR_TABLE_ECC;
+      end else if (lookup_bad_s2_r) begin
+        rsp_r.reason <= ERR_TABLE_BAD;
       end else begin
         rsp_r.reason <= ERR_NONE;
       end
@@ -284,6 +326,15 @@ module nh_regs_tdesc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    req_fire |-> commit_state_r == COMMIT_IDLE)
   else $error("lookup taken while a commit runs");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   commit_state_r == COMMIT_WRITE && !(i_bad_valid && i_bad_table == commit_table_r)
+                   |=> !bad_r[$past(
+      commit_table_r
+  )])
+  else $error("a commit left its table marked bad");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rsp_valid && o_rsp.reason == ERR_TABLE_BAD |-> !o_rsp.ok)
+  else $error("lookup of a table marked bad answered ok");
 `endif
 
 endmodule

@@ -20,6 +20,9 @@ module tb_regs
     output logic                         o_rsp_valid,
     output tdesc_rsp_t                   o_rsp,
     output logic        [NUM_TABLES-1:0] o_valid_bits,
+    input  logic                         i_bad_valid,
+    input  logic        [   TABLE_W-1:0] i_bad_table,
+    output logic        [NUM_TABLES-1:0] o_bad_bits,
     output ecc_count_t                   o_ecc_count,
     input  logic                         i_inject_arm,
     input  logic                         i_inject_double,
@@ -55,6 +58,9 @@ module tb_regs
     input  logic          [     TABLE_W-1:0] i_tdesc_req_table,
     output logic                             o_tdesc_rsp_valid,
     output tdesc_rsp_t                       o_tdesc_rsp,
+    input  logic                             i_table_bad_valid,
+    input  logic          [     TABLE_W-1:0] i_table_bad_table,
+    output ecc_inject_t                      o_ecc_inject,
     input  logic                             i_cache_ready,
     input  logic                             i_pf_busy,
     input  pf_count_t                        i_pf_count,
@@ -70,7 +76,6 @@ module tb_regs
   logic          [        WDOG_W-1:0]             wdog_ctrl;
   logic          [NUM_READ_PORTS-1:0][WDOG_W-1:0] wdog_read;
   logic          [        WDOG_W-1:0]             wdog_out;
-  ecc_inject_t                                    ecc_inject;
   logic          [    NUM_QUEUES-1:0]             irq;
 
   assign queue_status = '0;
@@ -92,6 +97,9 @@ module tb_regs
       .o_rsp_valid,
       .o_rsp,
       .o_valid_bits,
+      .i_bad_valid,
+      .i_bad_table,
+      .o_bad_bits,
       .o_ecc_count,
       .i_inject_arm,
       .i_inject_double,
@@ -134,6 +142,8 @@ module tb_regs
       .i_tdesc_req_table,
       .o_tdesc_rsp_valid,
       .o_tdesc_rsp,
+      .i_table_bad_valid,
+      .i_table_bad_table,
       .o_wdog_ctrl      (wdog_ctrl),
       .o_wdog_read      (wdog_read),
       .o_wdog_out       (wdog_out),
@@ -141,7 +151,7 @@ module tb_regs
       .o_err_ready,
       .i_err_event,
       .i_ecc_count,
-      .o_ecc_inject     (ecc_inject),
+      .o_ecc_inject,
       .i_ecc_inject_done('0),
       .i_cache_ready,
       .i_pf_busy,
@@ -161,6 +171,6 @@ module tb_regs
   end
 
   logic unused_tb;
-  assign unused_tb = ^{wdog_ctrl, wdog_read, wdog_out, ecc_inject, irq};
+  assign unused_tb = ^{wdog_ctrl, wdog_read, wdog_out, irq};
 
 endmodule

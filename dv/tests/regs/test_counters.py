@@ -9,8 +9,8 @@ from nh_structs import Record
 from test_regs import PF_COUNT, REG_PF_COUNT, RESP_OKAY, SEED, start
 
 TOP = (1 << 32) - 1
-NUM_SOURCES = 9
-NUM_RAMS = 9
+NUM_SOURCES = 10
+NUM_RAMS = 10
 RAM_CSRBUF = 2
 CACHE_BANKS = 2
 ERR_LATE_RESPONSE = 27
@@ -23,7 +23,7 @@ REG_ECC_COUNT = 0x0180
 REG_CACHE_COUNT = 0x0200
 
 ERR_EVENT = Record("err_event_t", [("reason", 5), ("queue", 3), ("job_tag", 16), ("bag", 16), ("table_id", 6),
-                                   ("index", 64)])
+                                   ("index", 64), ("row_bag", 1)])
 ECC_COUNT = Record("ecc_count_t", [("single", 2), ("double", 2)])
 LOOKUP_COUNT = Record("lookup_count_t", [("hit", 1), ("miss", 1), ("queue", 3)])
 

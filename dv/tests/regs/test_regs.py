@@ -30,15 +30,15 @@ QUEUE_CFG = Record("queue_cfg_t", [("ring_base", 48), ("ring_size_log2", 5), ("r
                                    ("cpl_size_log2", 5), ("cpl_head", 16), ("weight", 8), ("enable", 1),
                                    ("pause", 1), ("cache_ways", 8)])
 TABLE_DESC = Record("table_desc_t", [("base", 48), ("last_row", 32), ("stride", 16), ("dim", 10), ("fmt", 3)])
-TDESC_RSP = Record("tdesc_rsp_t", [("desc", TABLE_DESC.width), ("ok", 1), ("reason", 5)])
+TDESC_RSP = Record("tdesc_rsp_t", [("desc", TABLE_DESC.width), ("ok", 1), ("reason", 5), ("end_at_limit", 1)])
 
 # The tdesc unit beside nh_regs in the bench top stays idle here
 TDESC_INPUTS = ["i_commit_valid", "i_commit_disable", "i_commit_table", "i_commit_desc", "i_req_valid",
-                "i_req_table", "i_inject_arm", "i_inject_double", "i_inject_bit"]
+                "i_req_table", "i_bad_valid", "i_bad_table", "i_inject_arm", "i_inject_double", "i_inject_bit"]
 REGS_INPUTS = ["i_s_axil_awvalid", "i_s_axil_awaddr", "i_s_axil_wvalid", "i_s_axil_wdata", "i_s_axil_wstrb",
                "i_s_axil_bready", "i_s_axil_arvalid", "i_s_axil_araddr", "i_s_axil_rready", "i_tdesc_req_valid",
                "i_tdesc_req_table", "i_cache_ready", "i_pf_busy", "i_pf_count", "i_err_valid", "i_err_event",
-               "i_ecc_count", "i_lookup_count", "i_checks_off"]
+               "i_ecc_count", "i_lookup_count", "i_table_bad_valid", "i_table_bad_table", "i_checks_off"]
 
 
 def idle_inputs(dut, names):
@@ -340,3 +340,175 @@ async def commit_pulse(dut):
     assert len(bench.commit_pulses) == pulses + 1 and bench.commit_pulses[-1][1] == table
     value, _ = await bench.read(REG_TD_COMMIT)
     assert value == table, f"TD_COMMIT reads {value:#x} after DISABLE"
+
+
+# Registers and fields of the UPDATE job
+REG_VERSION = 0x0004
+REG_ECC_INJECT = 0x0020
+REG_TD_BAD_LO = 0x0060
+REG_TD_BAD_HI = 0x0064
+REG_ELOG_POP = 0x0088
+REG_ELOG_HEAD1 = 0x0094
+REG_ERR_COUNT = 0x0100
+REG_ECC_COUNT = 0x0180
+RAM_UPD = 9
+NUM_RAMS = 10
+SRC_UPD = 9
+ERR_ACC_ECC = 19
+ERR_ROWS_BAD = 30
+ERR_TABLE_BAD = 31
+ERR_EVENT = Record("err_event_t", [("reason", 5), ("queue", 3), ("job_tag", 16), ("bag", 16), ("table_id", 6),
+                                   ("index", 64), ("row_bag", 1)])
+ECC_COUNT = Record("ecc_count_t", [("single", 2), ("double", 2)])
+ECC_INJECT = Record("ecc_inject_t", [("arm", NUM_RAMS), ("double", 1), ("bit_pos", 11)])
+
+
+async def stage_table(bench, desc):
+    await bench.write(REG_TD_BASE_LO, desc["base"] & 0xFFFF_FFFF)
+    await bench.write(REG_TD_LAST_ROW, desc["last_row"])
+    await bench.write(REG_TD_CFG, desc["stride"] | desc["dim"] << 16 | desc["fmt"] << 28)
+
+
+async def mark_bad(bench, table):
+    dut = bench.dut
+    dut.i_table_bad_table.value = table
+    dut.i_table_bad_valid.value = 1
+    await FallingEdge(dut.i_clk)
+    dut.i_table_bad_valid.value = 0
+    await FallingEdge(dut.i_clk)
+
+
+async def read_marks(bench):
+    low, resp_low = await bench.read(REG_TD_BAD_LO)
+    high, resp_high = await bench.read(REG_TD_BAD_HI)
+    assert resp_low == RESP_OKAY and resp_high == RESP_OKAY
+    return high << 32 | low
+
+
+async def lookup(bench, table):
+    dut = bench.dut
+    before = len(bench.responses)
+    dut.i_tdesc_req_table.value = table
+    dut.i_tdesc_req_valid.value = 1
+    while True:
+        await RisingEdge(dut.i_clk)
+        taken = int(dut.o_tdesc_req_ready.value)
+        await FallingEdge(dut.i_clk)
+        if taken:
+            break
+    dut.i_tdesc_req_valid.value = 0
+    for _ in range(5):
+        await FallingEdge(dut.i_clk)
+    assert len(bench.responses) == before + 1, f"lookup of table {table}: {len(bench.responses) - before} answers"
+    return bench.responses[-1]
+
+
+@cocotb.test()
+async def table_bad_marks(dut):
+    """TD_BAD_LO and TD_BAD_HI show the marks, the lookup answers TABLE_BAD, and every kind of TD_COMMIT clears.
+
+    Marks of a table in each half are set through the mark port. A valid commit, an invalid one and one with
+    DISABLE each clear only their own table's mark, and the registers ignore writes.
+    """
+    bench = await start(dut)
+    rng = random.Random(SEED + 13)
+    low_table, high_table = rng.randrange(32), rng.randrange(32, 64)
+    desc = dict(base=0x10000, last_row=100, stride=80, dim=16, fmt=FMT_FP32)
+    await stage_table(bench, desc)
+    for table in (low_table, high_table):
+        assert await bench.write(REG_TD_COMMIT, table) == RESP_OKAY
+    assert await read_marks(bench) == 0
+
+    for table in (low_table, high_table):
+        await mark_bad(bench, table)
+    marks = 1 << low_table | 1 << high_table
+    assert await read_marks(bench) == marks, f"marks {await read_marks(bench):#x}"
+    for table in (low_table, high_table):
+        rsp = await lookup(bench, table)
+        assert rsp["ok"] == 0 and rsp["reason"] == ERR_TABLE_BAD, f"table {table}: {rsp}"
+    assert await bench.write(REG_TD_BAD_LO, 0) == RESP_OKAY
+    assert await bench.write(REG_TD_BAD_HI, 0) == RESP_OKAY
+    assert await read_marks(bench) == marks, "a write changed the marks"
+
+    # A valid commit of one table clears its mark alone
+    assert await bench.write(REG_TD_COMMIT, low_table) == RESP_OKAY
+    assert await read_marks(bench) == 1 << high_table
+    rsp = await lookup(bench, low_table)
+    assert rsp["ok"] == 1, f"table {low_table} after its commit: {rsp}"
+
+    # DISABLE clears, and so does an invalid commit
+    assert await bench.write(REG_TD_COMMIT, high_table | 1 << 31) == RESP_OKAY
+    assert await read_marks(bench) == 0
+    await mark_bad(bench, low_table)
+    assert await read_marks(bench) == 1 << low_table
+    await stage_table(bench, dict(desc, dim=6))
+    assert await bench.write(REG_TD_COMMIT, low_table) == RESP_OKAY
+    value, _ = await bench.read(REG_TD_COMMIT)
+    assert value == low_table, f"TD_COMMIT reads {value:#x} after an invalid commit"
+    assert await read_marks(bench) == 0
+
+
+@cocotb.test()
+async def update_fields(dut):
+    """VERSION, ELOG_HEAD1 ROW_BAG, ERR_COUNT of ROWS_BAD and TABLE_BAD, and RAM 9 in the ECC counters and ECC_INJECT."""
+    bench = await start(dut)
+    rng = random.Random(SEED + 14)
+    value, resp = await bench.read(REG_VERSION)
+    assert resp == RESP_OKAY and value == 0x0001_0300, f"VERSION {value:#x}"
+
+    # Records with and without ROW_BAG, in order, and the counts of the two new reasons
+    ERR_EVENT.check_port(dut.i_err_event, SRC_UPD + 1)
+    events = [dict(reason=ERR_ACC_ECC, queue=3, job_tag=0x1234, bag=77, table_id=12, row_bag=1),
+              dict(reason=ERR_ROWS_BAD, queue=5, job_tag=0x55, index=9, table_id=40),
+              dict(reason=ERR_TABLE_BAD, queue=1, job_tag=0xBEEF, table_id=63)]
+    for event in events:
+        dut.i_err_event.value = ERR_EVENT.pack(**event) << (ERR_EVENT.width * SRC_UPD)
+        dut.i_err_valid.value = 1 << SRC_UPD
+        while True:
+            await RisingEdge(dut.i_clk)
+            taken = dut.o_err_ready.value.to_unsigned() >> SRC_UPD & 1
+            await FallingEdge(dut.i_clk)
+            if taken:
+                break
+        dut.i_err_valid.value = 0
+    for _ in range(8):
+        await FallingEdge(dut.i_clk)
+    for event in events:
+        head1, _ = await bench.read(REG_ELOG_HEAD1)
+        want = 1 << 31 | event.get("row_bag", 0) << 22 | event["table_id"] << 16 | event.get("bag", 0)
+        assert head1 == want, f"ELOG_HEAD1 {head1:#x} for {event}, expected {want:#x}"
+        assert await bench.write(REG_ELOG_POP, 0) == RESP_OKAY
+        for _ in range(4):
+            await FallingEdge(dut.i_clk)
+    for reason in (ERR_ROWS_BAD, ERR_TABLE_BAD):
+        count, _ = await bench.read(REG_ERR_COUNT + 4 * reason)
+        assert count == 1, f"ERR_COUNT[{reason}] {count}"
+
+    # RAM 9 counts on its own port, and its counters clear on a write
+    ECC_COUNT.check_port(dut.i_ecc_count, NUM_RAMS)
+    singles, doubles = rng.randint(2, 6), rng.randint(1, 4)
+    for cycle in range(max(singles, doubles)):
+        count = ECC_COUNT.pack(single=int(cycle < singles), double=int(cycle < doubles))
+        dut.i_ecc_count.value = count << (ECC_COUNT.width * RAM_UPD)
+        await FallingEdge(dut.i_clk)
+    dut.i_ecc_count.value = 0
+    await FallingEdge(dut.i_clk)
+    single, _ = await bench.read(REG_ECC_COUNT + 8 * RAM_UPD)
+    double, _ = await bench.read(REG_ECC_COUNT + 8 * RAM_UPD + 4)
+    assert (single, double) == (singles, doubles), f"ECC counts of RAM 9 {single}, {double}"
+    for ram in range(NUM_RAMS - 1):
+        assert (await bench.read(REG_ECC_COUNT + 8 * ram))[0] == 0, f"RAM {ram} counted RAM 9's words"
+    assert await bench.write(REG_ECC_COUNT + 8 * RAM_UPD + 4, 0) == RESP_OKAY
+    assert (await bench.read(REG_ECC_COUNT + 8 * RAM_UPD + 4))[0] == 0
+    assert (await bench.read(REG_ECC_COUNT + 8 * RAM_UPD))[0] == singles
+
+    # ECC_INJECT arms RAM 9 alone, reads back, and a RAM number past 9 arms nothing
+    ECC_INJECT.check_port(dut.o_ecc_inject)
+    bit = 2 * rng.randrange(14)
+    assert await bench.write(REG_ECC_INJECT, 1 << 31 | bit << 16 | 1 << 8 | RAM_UPD) == RESP_OKAY
+    inject = ECC_INJECT.unpack(dut.o_ecc_inject.value.to_unsigned())
+    assert inject == dict(arm=1 << RAM_UPD, double=1, bit_pos=bit), f"ECC_INJECT of RAM 9: {inject}"
+    value, _ = await bench.read(REG_ECC_INJECT)
+    assert value == 1 << 31 | bit << 16 | 1 << 8 | RAM_UPD, f"ECC_INJECT reads {value:#x}"
+    assert await bench.write(REG_ECC_INJECT, 1 << 31 | NUM_RAMS) == RESP_OKAY
+    assert ECC_INJECT.unpack(dut.o_ecc_inject.value.to_unsigned())["arm"] == 0

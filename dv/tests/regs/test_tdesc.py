@@ -1,4 +1,4 @@
-"""nh_regs_tdesc tests: commits, lookups, SECDED errors and lookups that meet a commit of their table."""
+"""nh_regs_tdesc tests: commits, lookups, SECDED errors, lookups that meet a commit of their table and bad marks."""
 
 import os
 import random
@@ -16,10 +16,11 @@ NUM_TABLES = 64
 ERR_NONE = 0
 ERR_TABLE_INVALID = 4
 ERR_TABLE_ECC = 5
+ERR_TABLE_BAD = 31
 FMT_FP32, FMT_FP16, FMT_BF16, FMT_INT8, FMT_INT4, FMT_FP8_E4M3, FMT_FP8_E5M2 = range(7)
 
 TABLE_DESC = Record("table_desc_t", [("base", 48), ("last_row", 32), ("stride", 16), ("dim", 10), ("fmt", 3)])
-TDESC_RSP = Record("tdesc_rsp_t", [("desc", TABLE_DESC.width), ("ok", 1), ("reason", 5)])
+TDESC_RSP = Record("tdesc_rsp_t", [("desc", TABLE_DESC.width), ("ok", 1), ("reason", 5), ("end_at_limit", 1)])
 ECC_COUNT = Record("ecc_count_t", [("single", 2), ("double", 2)])
 
 
@@ -66,6 +67,8 @@ class Bench:
         dut.i_commit_desc.value = 0
         dut.i_req_valid.value = 0
         dut.i_req_table.value = 0
+        dut.i_bad_valid.value = 0
+        dut.i_bad_table.value = 0
         dut.i_inject_arm.value = 0
         dut.i_inject_double.value = 0
         dut.i_inject_bit.value = 0
@@ -119,6 +122,18 @@ class Bench:
 
     def valid(self, table):
         return (self.dut.o_valid_bits.value.to_unsigned() >> table) & 1
+
+    def bad(self, table):
+        return (self.dut.o_bad_bits.value.to_unsigned() >> table) & 1
+
+    async def mark(self, table):
+        """Mark one table bad, as nh_qmgr does after a failed row write."""
+        dut = self.dut
+        dut.i_bad_table.value = table
+        dut.i_bad_valid.value = 1
+        await FallingEdge(dut.i_clk)
+        dut.i_bad_valid.value = 0
+        await FallingEdge(dut.i_clk)
 
 
 async def start(dut):
@@ -255,3 +270,99 @@ async def lookup_meets_commit(dut):
     assert seen.get(4) == "new", f"no lookup taken right after the commit: {seen}"
     assert len(bench.pulses) == len(bench.commit_cycles), \
         f"{len(bench.pulses)} pulses for {len(bench.commit_cycles)} commits"
+
+
+def fp32_desc(rng):
+    """A trained table: FP32 rows with room for the momentum word after each."""
+    dim = 4 * rng.randint(1, 128)
+    return dict(base=rng.randrange(0, 1 << 40) & ~63, last_row=rng.randrange(1, 1 << 16), stride=4 * dim + 64,
+                dim=dim, fmt=FMT_FP32)
+
+
+async def expect_bad(bench, table, reason=ERR_TABLE_BAD):
+    rsp, _ = await bench.lookup(table)
+    assert rsp["ok"] == 0 and rsp["reason"] == reason, f"table {table}: {rsp}, expected reason {reason}"
+
+
+@cocotb.test()
+async def bad_marks(dut):
+    """A mark answers TABLE_BAD after TABLE_INVALID and TABLE_ECC, and every kind of commit of the table clears it.
+
+    The mark of one table leaves the others alone. A mark that arrives in the cycle in which a commit of its
+    table writes stays, since the failed write behind it may land after the commit.
+    """
+    bench = await start(dut)
+    rng = random.Random(SEED + 3)
+    table, other = rng.sample(range(NUM_TABLES), 2)
+    desc = fp32_desc(rng)
+    for name in (table, other):
+        assert await bench.commit(name, desc) == 1
+
+    await bench.mark(table)
+    assert bench.bad(table) == 1 and bench.bad(other) == 0
+    assert dut.o_bad_bits.value.to_unsigned() == 1 << table
+    await expect_bad(bench, table)
+    expect_desc((await bench.lookup(other))[0], desc, other)
+
+    # A valid commit clears the mark
+    assert await bench.commit(table, desc) == 1
+    assert bench.bad(table) == 0
+    expect_desc((await bench.lookup(table))[0], desc, table)
+
+    # An invalid commit clears it, and the lookup answers TABLE_INVALID first
+    await bench.mark(table)
+    await expect_bad(bench, table)
+    assert await bench.commit(table, dict(desc, dim=6)) == 0
+    assert bench.bad(table) == 0
+    await expect_bad(bench, table, ERR_TABLE_INVALID)
+    await bench.mark(table)
+    await expect_bad(bench, table, ERR_TABLE_INVALID)
+
+    # A DISABLE commit clears it
+    assert await bench.commit(table, desc, disable=True) == 0
+    assert bench.bad(table) == 0
+    await expect_bad(bench, table, ERR_TABLE_INVALID)
+
+    # A double error of a marked table answers TABLE_ECC
+    assert await bench.commit(table, desc, inject=(True, 2 * rng.randrange(14)))
+    await bench.mark(table)
+    await expect_bad(bench, table, ERR_TABLE_ECC)
+    await expect_bad(bench, table, ERR_TABLE_INVALID)
+    assert bench.bad(table) == 1
+    assert await bench.commit(table, desc) == 1
+    assert bench.bad(table) == 0
+
+    # A mark in the commit's write cycle wins
+    commit = cocotb.start_soon(bench.commit(table, desc))
+    for _ in range(10):
+        await FallingEdge(dut.i_clk)
+        if int(dut.o_commit_done.value):
+            break
+    assert int(dut.o_commit_done.value) == 1, "the commit did not reach its write cycle"
+    dut.i_bad_table.value = table
+    dut.i_bad_valid.value = 1
+    await FallingEdge(dut.i_clk)
+    dut.i_bad_valid.value = 0
+    assert await commit == 1
+    assert bench.bad(table) == 1 and bench.valid(table) == 1
+    await expect_bad(bench, table)
+    expect_desc((await bench.lookup(other))[0], desc, other)
+
+
+@cocotb.test()
+async def end_at_limit(dut):
+    """The lookup flags a table whose last row ends exactly at 2^48, where no momentum word fits after it."""
+    bench = await start(dut)
+    rng = random.Random(SEED + 4)
+    table = rng.randrange(NUM_TABLES)
+    top = dict(base=(1 << 48) - 6144, last_row=1, stride=4096, fmt=FMT_FP32, dim=512)
+    below = dict(top, base=top["base"] - 4)
+    for desc, flag in ((top, 1), (below, 0), (top, 1)):
+        assert await bench.commit(table, desc) == 1
+        rsp, _ = await bench.lookup(table)
+        expect_desc(rsp, desc, table)
+        assert rsp["end_at_limit"] == flag, f"{desc}: end_at_limit {rsp['end_at_limit']}"
+    # Another table committed in between keeps its own flag
+    assert await bench.commit(table ^ 1, fp32_desc(rng)) == 1
+    assert (await bench.lookup(table ^ 1))[0]["end_at_limit"] == 0
+    assert (await bench.lookup(table))[0]["end_at_limit"] == 1
