@@ -7,4 +7,5 @@ rtl/qmgr/nh_qmgr_ring.sv
 rtl/qmgr/nh_qmgr_disp.sv
 rtl/qmgr/nh_qmgr_slots.sv
 rtl/qmgr/nh_qmgr_cmd.sv
+rtl/qmgr/nh_qmgr_upd.sv
 rtl/qmgr/nh_qmgr.sv

@@ -21,6 +21,8 @@
 #define NH_REG_TD_COMMIT        0x0050u
 #define NH_REG_TD_VALID_LO      0x0058u
 #define NH_REG_TD_VALID_HI      0x005Cu
+#define NH_REG_TD_BAD_LO        0x0060u
+#define NH_REG_TD_BAD_HI        0x0064u
 #define NH_REG_ELOG_COUNT       0x0080u
 #define NH_REG_ELOG_OVERFLOW    0x0084u
 #define NH_REG_ELOG_POP         0x0088u
@@ -41,9 +43,10 @@
 #define NH_REG_PF_DROPPED       0x0254u
 
 #define NH_ID_VALUE             0x4E48534Cu
-#define NH_VERSION_VALUE        0x00010200u
+#define NH_VERSION_VALUE        0x00010300u
 #define NH_VERSION_1_0          0x00010000u
 #define NH_VERSION_1_1          0x00010100u
+#define NH_VERSION_1_2          0x00010200u
 #define NH_STATUS_CACHE_READY   (1u << 0)
 #define NH_STATUS_PF_BUSY       (1u << 1)
 #define NH_WDOG_DEFAULT         4096u
@@ -60,6 +63,7 @@
 #define NH_TD_COMMIT_OK         (1u << 8)
 
 /* ELOG_HEAD fields */
+#define NH_ELOG_HEAD1_ROW_BAG   (1u << 22)
 #define NH_ELOG_HEAD1_ECC       (1u << 30)
 #define NH_ELOG_HEAD1_VALID     (1u << 31)
 
@@ -101,13 +105,13 @@ enum nh_row_format {
 enum nh_code_width { NH_CODE_8 = 0, NH_CODE_16 = 1, NH_CODE_32 = 2 };
 enum nh_pool { NH_POOL_SUM = 0, NH_POOL_WSUM = 1, NH_POOL_MEAN = 2, NH_POOL_MAX = 3 };
 enum nh_out_format { NH_OUT_FP32 = 0, NH_OUT_BF16 = 1, NH_OUT_FP16 = 2 };
-enum nh_opcode { NH_OP_JOB = 1, NH_OP_INV_RANGE = 2, NH_OP_INV_ALL = 3, NH_OP_PREFETCH = 4 };
+enum nh_opcode { NH_OP_JOB = 1, NH_OP_INV_RANGE = 2, NH_OP_INV_ALL = 3, NH_OP_PREFETCH = 4, NH_OP_UPDATE = 5 };
 enum nh_status { NH_STATUS_OK = 0, NH_STATUS_ERROR = 1, NH_STATUS_REJECTED = 2, NH_STATUS_ABORTED = 3 };
 
 /* RAM numbers for ECC_INJECT, ECC_SINGLE and ECC_DOUBLE */
 enum nh_ram {
   NH_RAM_DESC = 0, NH_RAM_ERRLOG = 1, NH_RAM_CSRBUF = 2, NH_RAM_TAG = 3, NH_RAM_LRU = 4,
-  NH_RAM_DATA = 5, NH_RAM_ROB = 6, NH_RAM_ACC = 7, NH_RAM_META = 8
+  NH_RAM_DATA = 5, NH_RAM_ROB = 6, NH_RAM_ACC = 7, NH_RAM_META = 8, NH_RAM_UPD = 9
 };
 
 /* Error reasons */
@@ -119,7 +123,7 @@ enum nh_reason {
   NH_ERR_ROW_DECERR = 16, NH_ERR_ROW_TIMEOUT = 17, NH_ERR_ROB_ECC = 18, NH_ERR_ACC_ECC = 19,
   NH_ERR_CACHE_TAG_ECC = 20, NH_ERR_CACHE_DATA_ECC = 21, NH_ERR_LRU_ECC = 22, NH_ERR_OUT_WRITE = 23,
   NH_ERR_OUT_TIMEOUT = 24, NH_ERR_CPL_WRITE = 25, NH_ERR_ABORTED = 26, NH_ERR_LATE_RESPONSE = 27,
-  NH_ERR_META_ECC = 28, NH_ERR_ERRLOG_ECC = 29
+  NH_ERR_META_ECC = 28, NH_ERR_ERRLOG_ECC = 29, NH_ERR_ROWS_BAD = 30, NH_ERR_TABLE_BAD = 31
 };
 
 /* Job descriptor, one 64-byte ring entry */
@@ -151,14 +155,36 @@ struct nh_job_desc {
 /* OR into the control word of a delta job; check VERSION first, since 1.0 ignores it */
 #define NH_JOB_DELTA(code_width) ((1u << 24) | (((uint32_t)(code_width) & 3u) << 25))
 
+/* UPDATE entry, one 64-byte ring entry; check VERSION first, since 1.2 rejects opcode 5 */
+struct nh_update_desc {
+  uint32_t control;     /* [3:0] opcode 5, [13:8] trained table, [17:16] pool (sum or weighted
+                           sum), [21] int64, [22] skip, [23] has weights, [24] zero */
+  uint32_t tag_entries; /* [15:0] job tag, [31:16] entries U */
+  uint64_t offsets;     /* U + 1 offsets into contrib */
+  uint64_t contrib;     /* gradient row numbers */
+  uint64_t weights;     /* one FP32 weight per contribution */
+  uint64_t grad;        /* gradient row 0 */
+  uint32_t grad_stride; /* [15:0] bytes between gradient rows */
+  uint32_t grad_rows;   /* number of gradient rows B */
+  uint64_t rows;        /* U row numbers of the trained table */
+  uint32_t lr;          /* FP32 learning rate */
+  uint32_t eps;         /* FP32 */
+};
+
+#define NH_UPDATE_CONTROL(table, pool, idx64, skip, has_weights) \
+  NH_JOB_CONTROL(NH_OP_UPDATE, table, pool, 0, 0, idx64, skip, has_weights)
+
+#define NH_CPL_ROW_BAG          (1u << 16)
+
 /* Completion record, 32 bytes */
 struct nh_completion {
   uint32_t status;      /* [1:0] status, [7:4] opcode, [12:8] reason, [18:16] queue */
   uint32_t tag;         /* [15:0] job tag */
-  uint32_t bags;        /* [15:0] bags output, [31:16] bags poisoned */
+  uint32_t bags;        /* [15:0] bags output, [31:16] bags poisoned; for an UPDATE
+                           entries output and rows not written */
   uint32_t skipped;
   uint64_t index;
-  uint32_t bag;         /* [15:0] bag of the first error */
+  uint32_t bag;         /* [15:0] bag (entry) of the first error, [16] row bag */
   uint32_t reserved;
 };
 

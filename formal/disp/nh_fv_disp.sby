@@ -9,14 +9,14 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 14
+cover: depth 18
 timeout 900
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top nh_fv_disp nh_pkg.sv nh_qmgr_pkg.sv nh_find_first.sv nh_rr_arb.sv nh_wrr_arb.sv nh_skid.sv nh_qmgr_wdog.sv nh_qmgr_ring.sv nh_qmgr_rd.sv nh_qmgr_disp.sv nh_qmgr_slots.sv nh_qmgr_cmd.sv nh_qmgr_cpl.sv nh_qmgr.sv nh_fv_disp.sv
+read_slang -D FORMAL -D SYNTHESIS --top nh_fv_disp nh_pkg.sv nh_qmgr_pkg.sv nh_find_first.sv nh_rr_arb.sv nh_wrr_arb.sv nh_skid.sv nh_qmgr_wdog.sv nh_qmgr_ring.sv nh_qmgr_rd.sv nh_qmgr_disp.sv nh_qmgr_slots.sv nh_qmgr_cmd.sv nh_qmgr_upd.sv nh_qmgr_cpl.sv nh_qmgr.sv nh_fv_disp.sv
 # read_slang flattens the design, so the units are cut at their output nets.
 # The cut comes before any optimization, which could otherwise merge logic of
 # the harness with the logic behind a cut net.
@@ -38,6 +38,7 @@ prep -top nh_fv_disp
 ../../rtl/qmgr/nh_qmgr_disp.sv
 ../../rtl/qmgr/nh_qmgr_slots.sv
 ../../rtl/qmgr/nh_qmgr_cmd.sv
+../../rtl/qmgr/nh_qmgr_upd.sv
 ../../rtl/qmgr/nh_qmgr_cpl.sv
 ../../rtl/qmgr/nh_qmgr.sv
 nh_fv_disp.sv

@@ -4,7 +4,9 @@
 // proofs show. Every job taken goes to nh_csr once, or to nh_pf if it is a
 // PREFETCH that passed its checks, keeps its slot and its record fields until
 // its record retires, and an aborted or reset queue takes no job and holds up
-// no other queue beyond its jobs in flight.
+// no other queue beyond its jobs in flight. An UPDATE is taken only from a
+// drained queue while no other UPDATE is in flight, its queue takes nothing
+// more until its record retires, and it reaches nh_csr after its start walk.
 module nh_fv_disp
   import nh_pkg::*;
   import nh_qmgr_pkg::*;
@@ -54,6 +56,13 @@ module nh_fv_disp
   localparam logic [2:0] INV_WAIT_S = 3'd3;
   localparam logic [2:0] INV_RECORD_S = 3'd4;
   localparam logic [2:0] INV_WRITTEN_S = 3'd5;
+  localparam logic [3:0] UPD_IDLE_S = 4'd0;
+  localparam logic [3:0] UPD_START_WAIT_S = 4'd3;
+  localparam logic [3:0] UPD_DISPATCH_S = 4'd4;
+  localparam logic [3:0] UPD_RUN_S = 4'd5;
+  localparam logic [3:0] UPD_END_PREP_S = 4'd6;
+  localparam logic [3:0] UPD_END_WAIT_S = 4'd8;
+  localparam logic [3:0] UPD_DONE_S = 4'd10;
 
   logic                                       tdesc_req_valid;
   logic                   [      TABLE_W-1:0] tdesc_req_table;
@@ -88,6 +97,7 @@ module nh_fv_disp
 
   // Harness record of the jobs sent to nh_csr, in order, until they retire
   logic                   [NUM_JOB_SLOTS-1:0] pushed_r;
+  logic                   [NUM_JOB_SLOTS-1:0] out_done_r;
   logic                   [NUM_JOB_SLOTS-1:0] done_r;
   logic                   [NUM_JOB_SLOTS-1:0][JOB_SLOT_W-1:0] order_r;
   logic                   [      ORDER_W-1:0] head_r;
@@ -95,12 +105,23 @@ module nh_fv_disp
   logic                   [   JOB_SLOT_W-1:0] head_slot;
   logic                                       lookup_r;
   logic                                       cmd_written_r;
+  logic                                       inv_out_r;
+
+  // UPDATEs taken, by slot, until they retire, and the start walk of each
+  logic                   [NUM_JOB_SLOTS-1:0] update_slot_r;
+  logic                   [NUM_JOB_SLOTS-1:0] start_walked_r;
+  logic                                       take_update;
+  logic                                       upd_state_walk;
+  logic                   [NUM_JOB_SLOTS-1:0] end_walked_r;
+  logic                   [   NUM_QUEUES-1:0] update_queue;
+  logic                   [   NUM_QUEUES-1:0] update_barred;
 
   assign head_slot = order_r[head_r[JOB_SLOT_W-1:0]];
   assign tdesc_rsp_valid = i_rst_n && i_tdesc_rsp_offer && lookup_r;
-  // A PREFETCH that passed makes its own done inside nh_qmgr
-  assign job_done_valid = i_rst_n && i_done_offer && pushed_r[i_done_slot] && !done_r[i_done_slot]
-      && !u_dut.slot_pf_r[i_done_slot];
+  // A PREFETCH that passed makes its own done inside nh_qmgr, and nh_out ends
+  // every other job once
+  assign job_done_valid = i_rst_n && i_done_offer && pushed_r[i_done_slot]
+      && !out_done_r[i_done_slot] && !u_dut.slot_pf_r[i_done_slot];
 
   always_comb begin
     job_done = '0;
@@ -196,17 +217,25 @@ module nh_fv_disp
 
   // The slot in DISP_SEND holds a PREFETCH that passed, which goes to nh_pf
   // without waiting for nh_csr
-  assign pf_pass = u_dut.slot_opcode[dispatch.slot] == OP_PREFETCH && !dispatch.reject;
+  assign pf_pass = u_dut.slot_opcode[u_dut.disp_dispatch.slot] == OP_PREFETCH
+      && !u_dut.disp_dispatch.reject;
 
-  // The cache reports an invalidate done only once it has taken it
-  assign inv_done = i_rst_n && i_inv_done_offer
-      && (u_dut.u_cmd.inv_state_r == INV_WAIT_S
-          || u_dut.u_cmd.inv_state_r == INV_SEND_S && i_inv_ready);
+  // The cache takes one invalidate at a time and reports it done at the
+  // earliest the cycle after it took it
+  assign inv_done = i_rst_n && i_inv_done_offer && inv_out_r;
+
+  assign take_update = u_dut.take_job && u_dut.hold_reason[u_dut.grant_queue] == ERR_NONE
+      && u_dut.hold_desc[u_dut.grant_queue].opcode == OP_UPDATE;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pushed_r      <= '0;
+      out_done_r    <= '0;
       done_r        <= '0;
+      inv_out_r     <= 1'b0;
+      update_slot_r <= '0;
+      start_walked_r <= '0;
+      end_walked_r  <= '0;
       order_r       <= '0;
       head_r        <= '0;
       tail_r        <= '0;
@@ -215,20 +244,39 @@ module nh_fv_disp
     end else begin
       if (u_dut.job_retire) begin
         pushed_r[u_dut.job_retire_slot] <= 1'b0;
+        out_done_r[u_dut.job_retire_slot] <= 1'b0;
         done_r[u_dut.job_retire_slot] <= 1'b0;
+        update_slot_r[u_dut.job_retire_slot] <= 1'b0;
         head_r <= head_r + 1'b1;
+      end
+      if (take_update) begin
+        update_slot_r[u_dut.free_slot] <= 1'b1;
+        start_walked_r[u_dut.free_slot] <= 1'b0;
+        end_walked_r[u_dut.free_slot] <= 1'b0;
+      end
+      if (u_dut.u_upd.upd_inv_done && u_dut.u_upd.state_r == UPD_START_WAIT_S) begin
+        start_walked_r[u_dut.u_upd.slot_r] <= 1'b1;
+      end
+      if (u_dut.u_upd.upd_inv_done && u_dut.u_upd.state_r == UPD_END_WAIT_S) begin
+        end_walked_r[u_dut.u_upd.slot_r] <= 1'b1;
+      end
+      if (inv_valid && i_inv_ready) begin
+        inv_out_r <= 1'b1;
+      end else if (inv_done) begin
+        inv_out_r <= 1'b0;
       end
       if (job_start_valid) begin
         pushed_r[job_start_slot] <= 1'b1;
+        out_done_r[job_start_slot] <= 1'b0;
         done_r[job_start_slot] <= 1'b0;
         order_r[tail_r[JOB_SLOT_W-1:0]] <= job_start_slot;
         tail_r <= tail_r + 1'b1;
       end
       if (job_done_valid) begin
-        done_r[i_done_slot] <= 1'b1;
+        out_done_r[i_done_slot] <= 1'b1;
       end
-      if (u_dut.pf_done_take) begin
-        done_r[u_dut.pf_done_slot] <= 1'b1;
+      if (u_dut.done_valid) begin
+        done_r[u_dut.done.slot] <= 1'b1;
       end
       if (tdesc_req_valid && i_tdesc_req_ready) begin
         lookup_r <= 1'b1;
@@ -243,18 +291,28 @@ module nh_fv_disp
     end
   end
 
-  // Busy slots of each queue, as nh_qmgr_slots holds them
+  // Busy slots of each queue, as nh_qmgr_slots holds them, and the queues
+  // with an UPDATE in flight
   logic [NUM_QUEUES-1:0][COUNT_W-1:0] slot_jobs;
 
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
       slot_jobs[queue] = '0;
+      update_queue[queue] = 1'b0;
       for (int slot = 0; slot < NUM_JOB_SLOTS; slot++) begin
         slot_jobs[queue] += COUNT_W'(u_dut.slot_busy[slot]
             && int'(u_dut.u_slots.queue_r[slot]) == queue);
+        if (update_slot_r[slot] && int'(u_dut.u_slots.queue_r[slot]) == queue) begin
+          update_queue[queue] = 1'b1;
+        end
       end
+      update_barred[queue] = update_queue[queue] && u_dut.taken[queue];
     end
   end
+
+  // The UPDATE sequencer holds a slot not yet sent to nh_csr
+  assign upd_state_walk = u_dut.u_upd.state_r != UPD_IDLE_S
+      && u_dut.u_upd.state_r <= UPD_DISPATCH_S;
 
   // A queue is drained with no job in its slots and no command on its way
   logic [NUM_QUEUES-1:0] drained;
@@ -318,6 +376,8 @@ module nh_fv_disp
   logic         [      QUEUE_W-1:0] track_queue_r;
   err_reason_e                      track_ring_reason_r;
   logic                             track_sent_r;
+  logic                             track_handed_r;
+  logic                             track_handoff;
   logic         [              2:0] track_busy_r;
   logic                             track_take;
   logic                             track_start;
@@ -332,14 +392,18 @@ module nh_fv_disp
   assign track_start = track_r == TRACK_LIVE && job_start_valid && job_start_slot == track_slot_r;
   assign track_retire = track_r == TRACK_LIVE && u_dut.job_retire
       && u_dut.job_retire_slot == track_slot_r;
+  assign track_handoff = track_r == TRACK_LIVE && u_dut.upd_start_valid
+      && u_dut.upd_start.slot == track_slot_r;
 
   // A cycle in which dispatch waits on the table lookup, on the error
-  // register or on nh_csr. A PREFETCH that passed never waits in DISP_SEND.
+  // register, on nh_csr or on an UPDATE's send to nh_csr. A PREFETCH or an
+  // UPDATE that passed waits in DISP_SEND only for that send.
   assign disp_stall = u_dut.u_disp.disp_state_r == DISP_LOOKUP_S && !i_tdesc_req_ready
       || u_dut.u_disp.disp_state_r == DISP_WAIT_S && !tdesc_rsp_valid
       || u_dut.u_disp.disp_state_r == DISP_CHECK_S && u_dut.u_disp.check_reject
          && u_dut.u_disp.reject_pend_r
-      || u_dut.u_disp.disp_state_r == DISP_SEND_S && !pf_pass && !i_dispatch_ready;
+      || u_dut.u_disp.disp_state_r == DISP_SEND_S && (!u_dut.send_allow
+         || !pf_pass && !u_dut.u_disp.upd_send_r && !i_dispatch_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -349,14 +413,19 @@ module nh_fv_disp
       track_queue_r       <= '0;
       track_ring_reason_r <= ERR_NONE;
       track_sent_r        <= 1'b0;
+      track_handed_r      <= 1'b0;
       track_busy_r        <= '0;
     end else begin
       track_first_done_r <= 1'b0;
-      if (track_r == TRACK_LIVE && !track_sent_r && !disp_stall && track_busy_r != '1) begin
+      if (track_r == TRACK_LIVE && !track_sent_r && !track_handed_r && !disp_stall
+          && track_busy_r != '1) begin
         track_busy_r <= track_busy_r + 1'b1;
       end
       if (track_start) begin
         track_sent_r <= 1'b1;
+      end
+      if (track_handoff) begin
+        track_handed_r <= 1'b1;
       end
       if (track_retire) begin
         track_r            <= TRACK_DONE;
@@ -368,6 +437,7 @@ module nh_fv_disp
         track_queue_r       <= u_dut.grant_queue;
         track_ring_reason_r <= u_dut.hold_reason[u_dut.grant_queue];
         track_sent_r        <= 1'b0;
+        track_handed_r      <= 1'b0;
         track_busy_r        <= '0;
       end
     end
@@ -405,6 +475,7 @@ module nh_fv_disp
       m_retire_queue :
       assume (!u_dut.job_retire || u_dut.retire_queue == job_ctx[u_dut.job_retire_slot].queue);
       m_cmd_ready : assume (!u_dut.cmd_ready || u_dut.cmd_valid);
+      m_inv_one : assume (!(inv_out_r && i_inv_ready));
       m_cmd_retire :
       assume (!u_dut.cmd_retire || cmd_written_r && u_dut.retire_queue == u_dut.cmd_queue);
     end
@@ -414,6 +485,9 @@ module nh_fv_disp
   logic                     h_order_ok;
   logic [NUM_JOB_SLOTS-1:0] listed_slots;
   logic [NUM_JOB_SLOTS-1:0] slot_ok;
+  logic [NUM_JOB_SLOTS-1:0] done_ok;
+  logic                     upd_ok;
+  logic                     ports_ok;
 
   always_comb begin
     h_order_ok = tail_r - head_r <= ORDER_W'(NUM_JOB_SLOTS);
@@ -435,9 +509,70 @@ module nh_fv_disp
         end
       end
       slot_ok[slot] = pushed_r[slot] == (u_dut.slot_busy[slot] && u_dut.slot_sent[slot])
-          && (pushed_r[slot] || !done_r[slot])
-          && (!pushed_r[slot] || job_ctx[slot].queue == u_dut.u_slots.queue_r[slot]);
+          && (pushed_r[slot] || !done_r[slot] && !out_done_r[slot])
+          && (!pushed_r[slot] || job_ctx[slot].queue == u_dut.u_slots.queue_r[slot])
+          && (!update_slot_r[slot] || u_dut.slot_busy[slot]);
+      // nh_out's done reaches the completion unit at once, except the UPDATE's
+      done_ok[slot] = (!done_r[slot] || out_done_r[slot] || u_dut.slot_pf_r[slot])
+          && (!out_done_r[slot] || done_r[slot] || u_dut.u_upd.state_r >= UPD_END_PREP_S
+              && u_dut.u_upd.state_r <= UPD_DONE_S && u_dut.u_upd.slot_r == JOB_SLOT_W'(slot));
     end
+    upd_ok = (u_dut.update_r == update_queue)
+        && (u_dut.u_upd.state_r == UPD_IDLE_S || u_dut.u_upd.state_r <= UPD_DONE_S
+            && u_dut.slot_busy[u_dut.u_upd.slot_r] && update_slot_r[u_dut.u_upd.slot_r]
+            && start_walked_r[u_dut.u_upd.slot_r] == (u_dut.u_upd.state_r >= UPD_DISPATCH_S)
+            && end_walked_r[u_dut.u_upd.slot_r] == (u_dut.u_upd.state_r > UPD_END_WAIT_S)
+            && pushed_r[u_dut.u_upd.slot_r] == (u_dut.u_upd.state_r >= UPD_RUN_S)
+            && out_done_r[u_dut.u_upd.slot_r] == (u_dut.u_upd.state_r >= UPD_END_PREP_S)
+            && !done_r[u_dut.u_upd.slot_r]
+            && (u_dut.u_upd.state_r < UPD_RUN_S || !u_dut.slot_pf_r[u_dut.u_upd.slot_r])
+            && !u_dut.slot_reject[u_dut.u_upd.slot_r]
+            && u_dut.slot_reason[u_dut.u_upd.slot_r] == ERR_NONE
+            && u_dut.slot_opcode[u_dut.u_upd.slot_r] == OP_UPDATE
+            && job_ctx[u_dut.u_upd.slot_r].queue == u_dut.u_slots.queue_r[u_dut.u_upd.slot_r])
+        && (!upd_state_walk || u_dut.u_disp.disp_state_r == DISP_IDLE_S
+            || u_dut.u_disp.disp_slot_r != u_dut.u_upd.slot_r)
+        && (u_dut.u_disp.disp_state_r == DISP_IDLE_S
+            || update_slot_r[u_dut.u_disp.disp_slot_r]
+               == (u_dut.u_disp.disp_desc_r.opcode == OP_UPDATE))
+        && (u_dut.u_disp.disp_state_r != DISP_SEND_S
+            || u_dut.u_disp.upd_send_r == (update_slot_r[u_dut.u_disp.disp_slot_r]
+               && !u_dut.u_disp.dispatch_r.reject))
+        && (u_dut.u_disp.disp_state_r != DISP_SEND_S
+            || u_dut.slot_opcode[u_dut.u_disp.disp_slot_r] == u_dut.u_disp.disp_desc_r.opcode
+            && (u_dut.u_disp.dispatch_r.reject || u_dut.u_disp.dispatch_r.reason == ERR_NONE))
+        && (u_dut.u_disp.disp_state_r != DISP_SEND_S || !u_dut.u_disp.upd_send_r
+            || u_dut.u_upd.state_r == UPD_IDLE_S && !u_dut.u_disp.pf_send_r
+            && !u_dut.u_disp.dispatch_r.reject);
+    for (int slot = 0; slot < NUM_JOB_SLOTS; slot++) begin
+      if (update_slot_r[slot]) begin
+        upd_ok = upd_ok && slot_jobs[u_dut.u_slots.queue_r[slot]] == COUNT_W'(1)
+            && !u_dut.cmd_busy_r[u_dut.u_slots.queue_r[slot]]
+            && (!end_walked_r[slot] || start_walked_r[slot])
+            && (u_dut.u_disp.disp_state_r == DISP_IDLE_S
+                || u_dut.u_disp.disp_slot_r != JOB_SLOT_W'(slot) || !start_walked_r[slot]);
+      end
+      if (update_slot_r[slot] && start_walked_r[slot] && !(u_dut.u_upd.state_r != UPD_IDLE_S
+          && u_dut.u_upd.slot_r == JOB_SLOT_W'(slot))) begin
+        upd_ok = upd_ok && end_walked_r[slot] && done_r[slot];
+      end
+      if (update_slot_r[slot] && !start_walked_r[slot] && !(u_dut.u_upd.state_r != UPD_IDLE_S
+          && u_dut.u_upd.slot_r == JOB_SLOT_W'(slot)) && pushed_r[slot]) begin
+        upd_ok = upd_ok && u_dut.slot_reject[slot] && !end_walked_r[slot];
+      end
+    end
+    // The shared ports: a lock belongs to the side that is still offering,
+    // and the cache's one invalidate in flight to the side that waits on it
+    ports_ok = !(u_dut.u_upd.disp_lock_r && u_dut.u_upd.upd_send_lock_r)
+        && (!u_dut.u_upd.disp_lock_r || u_dut.u_disp.disp_state_r == DISP_SEND_S
+            && !u_dut.u_disp.pf_send_r && !u_dut.u_disp.upd_send_r)
+        && (!u_dut.u_upd.upd_send_lock_r || u_dut.u_upd.state_r == UPD_DISPATCH_S)
+        && !(u_dut.u_upd.cmd_lock_r && u_dut.u_upd.upd_inv_lock_r)
+        && (!u_dut.u_upd.cmd_lock_r || u_dut.u_cmd.inv_state_r == INV_SEND_S)
+        && (!u_dut.u_upd.upd_inv_lock_r || u_dut.u_upd.upd_inv_valid)
+        && (u_dut.u_cmd.inv_state_r == INV_WAIT_S) == (inv_out_r && !u_dut.u_upd.inv_owner_upd_r)
+        && (u_dut.u_upd.state_r == UPD_START_WAIT_S || u_dut.u_upd.state_r == UPD_END_WAIT_S)
+           == (inv_out_r && u_dut.u_upd.inv_owner_upd_r);
   end
 
   always_comb begin
@@ -453,11 +588,23 @@ module nh_fv_disp
           && u_dut.slot_reason[track_slot_r] == dispatch.reason
           && (track_ring_reason_r == ERR_NONE
               || dispatch.reject && dispatch.reason == track_ring_reason_r));
-      a_start_prompt : assert (track_r != TRACK_LIVE || track_sent_r || track_busy_r <= 3'd3);
+      a_start_prompt :
+      assert (track_r != TRACK_LIVE || track_sent_r || track_handed_r || track_busy_r <= 3'd3);
       a_start_route :
       assert ((!pf_cmd_valid || job_start_valid && !dispatch_valid && pf_pass)
-          && (!dispatch_valid || !pf_pass && job_start_valid == i_dispatch_ready)
+          && (!dispatch_valid || job_start_valid == i_dispatch_ready)
+          && (!(dispatch_valid && u_dut.send_allow) || !pf_pass)
           && (!job_start_valid || pf_cmd_valid || dispatch_valid));
+      a_one_update : assert ($countones(update_slot_r) <= 1);
+      a_update_barrier : assert (update_barred == '0);
+      a_update_drained :
+      assert (!take_update || drained[u_dut.grant_queue] && update_slot_r == '0);
+      a_start_walk :
+      assert (!(job_start_valid && update_slot_r[job_start_slot] && !dispatch.reject)
+          || start_walked_r[job_start_slot]);
+      a_end_walk :
+      assert (!(u_dut.done_valid && update_slot_r[u_dut.done.slot]
+          && start_walked_r[u_dut.done.slot]) || end_walked_r[u_dut.done.slot]);
       a_pf_fields :
       assert (!(track_start && pf_cmd_valid) || pf_cmd.queue == track_queue_r
           && pf_cmd.tag == job_ctx[track_slot_r].tag
@@ -495,11 +642,15 @@ module nh_fv_disp
       assert ((stop_r & ~pause_seen_r & ~u_dut.abort_pause_r & ~u_dut.resetting_r
           & ~resetting_seen_r) == '0 && (pause_seen_r & ~stop_r) == '0);
       h_listed : assert (listed_slots == pushed_r);
-      h_slot : assert (slot_ok == '1);
+      h_slot : assert (slot_ok == '1 && done_ok == '1);
+      h_upd : assert (upd_ok);
+      h_ports : assert (ports_ok);
       h_track :
       assert (track_r != TRACK_LIVE || u_dut.u_slots.queue_r[track_slot_r] == track_queue_r
           && pushed_r[track_slot_r] == track_sent_r
-          && (track_sent_r || u_dut.u_disp.disp_state_r != DISP_IDLE_S
+          && (!track_handed_r || track_ring_reason_r == ERR_NONE && (track_sent_r
+              || upd_state_walk && u_dut.u_upd.slot_r == track_slot_r))
+          && (track_sent_r || track_handed_r || u_dut.u_disp.disp_state_r != DISP_IDLE_S
               && u_dut.u_disp.disp_slot_r == track_slot_r
               && u_dut.u_disp.disp_queue_r == track_queue_r
               && (u_dut.u_disp.disp_state_r != DISP_SEND_S
@@ -520,7 +671,8 @@ module nh_fv_disp
                   && u_dut.u_disp.dispatch_r.reason == u_dut.u_disp.disp_ring_reason_r)));
       h_unsent :
       assert ($countones(u_dut.slot_busy & ~u_dut.slot_sent)
-          <= ((u_dut.u_disp.disp_state_r == DISP_IDLE_S) ? 0 : 1));
+          <= ((u_dut.u_disp.disp_state_r == DISP_IDLE_S) ? 0 : 1) + (upd_state_walk ? 1 : 0)
+          && (!upd_state_walk || !u_dut.slot_sent[u_dut.u_upd.slot_r]));
       h_lookup : assert (lookup_r == (u_dut.u_disp.disp_state_r == DISP_WAIT_S));
       h_cmd :
       assert (cmd_written_r == (u_dut.u_cmd.inv_state_r == INV_WRITTEN_S)
@@ -540,6 +692,10 @@ module nh_fv_disp
     c_released : cover (i_rst_n && track_first_done_r && stop_r[track_queue_r]);
     c_resumed : cover (i_rst_n && released != '0 && u_dut.disp_req != '0);
     c_reset_done : cover (i_rst_n && u_dut.reset_done != '0 && track_r == TRACK_DONE);
+    c_update_sent : cover (i_rst_n && track_start && track_handed_r);
+    c_update_done :
+    cover (i_rst_n && u_dut.done_valid && end_walked_r[u_dut.done.slot]
+        && update_slot_r[u_dut.done.slot]);
   end
 `else
   logic reset_seen;
@@ -558,6 +714,11 @@ module nh_fv_disp
       (u_dut.cmd_ready |-> u_dut.cmd_valid) and (u_dut.cmd_retire |-> cmd_written_r
       && u_dut.retire_queue == u_dut.cmd_queue))
   else $error("nh_fv_disp: command record taken or retired out of turn");
+
+  // The cache takes no invalidate while one is in flight
+  m_inv_one :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) !(inv_out_r && i_inv_ready))
+  else $error("nh_fv_disp: invalidate ready while another is in flight");
 
   a_start_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
@@ -579,18 +740,47 @@ module nh_fv_disp
           || dispatch.reject && dispatch.reason == track_ring_reason_r))
   else $error("nh_fv_disp: job of slot %0d sent with fields other than its own", track_slot_r);
 
-  // Four cycles of dispatch work at most: lookup, its answer, check, send
+  // Four cycles of dispatch work at most: lookup, its answer, check, send.
+  // An UPDATE that passed is handed to its start walk instead.
   a_start_prompt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
-      track_take ##1 (!disp_stall [-> 4]) |-> track_start)
+      track_take ##1 (!disp_stall [-> 4]) |-> track_start || track_handoff)
   else $error("nh_fv_disp: job of slot %0d not sent after four cycles of work", track_slot_r);
 
   a_start_route :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
       (pf_cmd_valid |-> job_start_valid && !dispatch_valid && pf_pass)
-      and (dispatch_valid |-> !pf_pass && job_start_valid == i_dispatch_ready)
+      and (dispatch_valid |-> job_start_valid == i_dispatch_ready)
+      and (dispatch_valid && u_dut.send_allow |-> !pf_pass)
       and (job_start_valid |-> pf_cmd_valid || dispatch_valid))
   else $error("nh_fv_disp: slot %0d started on the wrong path", job_start_slot);
+
+  a_one_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) $countones(
+      update_slot_r
+  ) <= 1)
+  else $error("nh_fv_disp: two UPDATEs in flight");
+
+  a_update_barrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) update_barred == '0)
+  else $error("nh_fv_disp: queue dispatched past its UPDATE before the UPDATE's record");
+
+  a_update_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      take_update |-> drained[u_dut.grant_queue] && update_slot_r == '0)
+  else $error("nh_fv_disp: UPDATE taken beside a job of its queue or another UPDATE");
+
+  a_start_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      job_start_valid && update_slot_r[job_start_slot] && !dispatch.reject
+      |-> start_walked_r[job_start_slot])
+  else $error("nh_fv_disp: UPDATE of slot %0d sent before its start walk", job_start_slot);
+
+  a_end_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      u_dut.done_valid && update_slot_r[u_dut.done.slot] && start_walked_r[u_dut.done.slot]
+      |-> end_walked_r[u_dut.done.slot])
+  else $error("nh_fv_disp: UPDATE of slot %0d done before its end walk", u_dut.done.slot);
 
   a_pf_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)

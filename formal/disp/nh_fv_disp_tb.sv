@@ -70,6 +70,8 @@ module nh_fv_disp_tb;
   int                                         pf_sent_unready = 0;
   int                                         pf_rejects = 0;
   int                                         pf_done = 0;
+  int                                         updates_sent = 0;
+  int                                         updates_done = 0;
 
   always #1 clk = !clk;
 
@@ -108,19 +110,39 @@ module nh_fv_disp_tb;
     return $urandom_range(0, 99) < percent;
   endfunction
 
-  // A ring entry: mostly jobs that pass the field checks, some commands and
-  // some PREFETCH commands with an aligned list
+  // A ring entry: mostly jobs that pass the field checks, some commands, some
+  // PREFETCH commands with an aligned list and some UPDATEs
   function automatic logic [CTRL_DATA_W-1:0] descriptor_beat();
     logic [CTRL_DATA_W-1:0] data;
     data = {8{$urandom}};
     if (!chance(20)) begin
       if (chance(15)) begin
         data[3:0] = OP_PREFETCH;
+      end else if (chance(15)) begin
+        data[3:0] = OP_UPDATE;
+        data[24:16] = 9'h080 | 9'($urandom_range(0, 1));
+        data[66:64] = '0;
+        data[194:192] = '0;
       end else begin
         data[3:0]   = chance(10) ? 4'($urandom_range(2, 3)) : OP_JOB;
         data[23:16] = 8'h10;
         data[66:64] = '0;
       end
+      data[130:128] = '0;
+    end
+    return data;
+  endfunction
+
+  // Words 8 to 15: aligned addresses and strides, and at most 2^16 gradient
+  // rows within the first 2^40 bytes, so that most UPDATEs pass
+  function automatic logic [CTRL_DATA_W-1:0] second_beat();
+    logic [CTRL_DATA_W-1:0] data;
+    data = {8{$urandom}};
+    if (!chance(10)) begin
+      data[1:0] = '0;
+      data[63:40] = '0;
+      data[65:64] = '0;
+      data[127:112] = '0;
       data[130:128] = '0;
     end
     return data;
@@ -196,11 +218,12 @@ module nh_fv_disp_tb;
       tdesc_rsp.reason <= chance(50) ? ERR_TABLE_INVALID : ERR_TABLE_ECC;
       tdesc_rsp.desc <= '0;
       tdesc_rsp.desc.dim <= DIM_W'($urandom_range(1, 16));
+      tdesc_rsp.desc.stride <= chance(80) ? STRIDE_W'(16'h1000) : STRIDE_W'(0);
       dispatch_ready <= chance(70);
       done_offer <= chance(30);
       done_slot <= JOB_SLOT_W'($urandom);
       done_bag <= BAG_W'($urandom);
-      inv_ready <= chance(60);
+      inv_ready <= chance(60) && !u_fv.inv_out_r;
       inv_done_offer <= chance(40);
       err_ready <= chance(80);
       track <= chance(30);
@@ -229,7 +252,7 @@ module nh_fv_disp_tb;
         rvalid <= 1'b1;
         rid <= read_id[0];
         rlast <= beat_index == int'(read_len[0]);
-        rdata <= (beat_index == 0) ? descriptor_beat() : {8{$urandom}};
+        rdata <= (beat_index == 0) ? descriptor_beat() : second_beat();
         rresp <= chance(3) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       end
 
@@ -304,22 +327,29 @@ module nh_fv_disp_tb;
       if (u_fv.u_dut.reset_done != '0) begin
         drains <= drains + 1;
       end
+      if (u_fv.track_start && u_fv.track_handed_r) begin
+        updates_sent <= updates_sent + 1;
+      end
+      if (u_fv.u_dut.done_valid && u_fv.end_walked_r[u_fv.u_dut.done.slot]
+          && u_fv.update_slot_r[u_fv.u_dut.done.slot]) begin
+        updates_done <= updates_done + 1;
+      end
     end
   end
 
   final begin
     if (sent_jobs == 0 || ring_rejects == 0 || track_aborts == 0 || stopped_releases == 0
         || resumes == 0 || drains == 0 || pf_sent_unready == 0 || pf_rejects == 0
-        || pf_done == 0) begin
+        || pf_done == 0 || updates_sent == 0 || updates_done == 0) begin
       $error(
-          "nh_fv_disp_tb: a trigger was never hit: %0d sent, %0d ring rejections, %0d aborts, %0d released, %0d resumed, %0d drains, %0d PREFETCH tracked past an unready nh_csr, %0d PREFETCH rejected, %0d tracked PREFETCH done",
+          "nh_fv_disp_tb: a trigger was never hit: %0d sent, %0d ring rejections, %0d aborts, %0d released, %0d resumed, %0d drains, %0d PREFETCH tracked past an unready nh_csr, %0d PREFETCH rejected, %0d tracked PREFETCH done, %0d tracked UPDATEs sent after their start walk, %0d UPDATEs done after their end walk",
           sent_jobs, ring_rejects, track_aborts, stopped_releases, resumes, drains,
-          pf_sent_unready, pf_rejects, pf_done);
+          pf_sent_unready, pf_rejects, pf_done, updates_sent, updates_done);
     end else begin
       $display(
-          "nh_fv_disp_tb: finished %0d cycles, %0d tracked jobs sent, %0d ring rejections, %0d aborts, %0d slots freed while stopped, %0d resumes, %0d queue resets drained, %0d PREFETCH handed off (%0d tracked past an unready nh_csr), %0d PREFETCH rejected, %0d tracked PREFETCH done",
+          "nh_fv_disp_tb: finished %0d cycles, %0d tracked jobs sent, %0d ring rejections, %0d aborts, %0d slots freed while stopped, %0d resumes, %0d queue resets drained, %0d PREFETCH handed off (%0d tracked past an unready nh_csr), %0d PREFETCH rejected, %0d tracked PREFETCH done, %0d tracked UPDATEs sent after their start walk, %0d UPDATEs done after their end walk",
           CYCLES, sent_jobs, ring_rejects, track_aborts, stopped_releases, resumes, drains,
-          pf_sent, pf_sent_unready, pf_rejects, pf_done);
+          pf_sent, pf_sent_unready, pf_rejects, pf_done, updates_sent, updates_done);
     end
   end
 

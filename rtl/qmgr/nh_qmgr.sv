@@ -4,8 +4,10 @@
 // sends it to nh_csr, rejected jobs too, so that they complete in order. A
 // PREFETCH that passes goes to nh_pf and its slot is marked done here.
 // Invalidate commands wait for their queue to drain and run in nh_qmgr_cmd.
-// This module keeps the per-queue counts, pause and reset, and merges the
-// error events.
+// An UPDATE waits until its queue has drained and no other UPDATE is in
+// flight, holds its queue until its record retires, and runs its walks in
+// nh_qmgr_upd. This module keeps the per-queue counts, pause and reset, and
+// merges the error events.
 module nh_qmgr
   import nh_pkg::*;
   import nh_qmgr_pkg::*;
@@ -106,6 +108,10 @@ module nh_qmgr
     output inv_req_t o_inv,
     input  logic     i_inv_done,
 
+    // Trained table marked bad after a failed row write
+    output logic               o_table_bad_valid,
+    output logic [TABLE_W-1:0] o_table_bad_table,
+
     // Error events
     output logic       o_err_valid,
     input  logic       i_err_ready,
@@ -174,6 +180,22 @@ module nh_qmgr
   logic                                               pf_done_take;
   logic                                               done_valid;
   job_done_t                                          done;
+
+  // UPDATE walks and the ports they share
+  logic        [   NUM_QUEUES-1:0]                    hold_is_update;
+  logic        [   NUM_QUEUES-1:0]                    update_r;
+  logic                                               send_req;
+  logic                                               send_allow;
+  logic                                               disp_dispatch_valid;
+  dispatch_t                                          disp_dispatch;
+  logic                                               disp_job_start_valid;
+  logic        [   JOB_SLOT_W-1:0]                    disp_job_start_slot;
+  logic                                               upd_start_valid;
+  upd_start_t                                         upd_start;
+  logic                                               cmd_inv_valid;
+  logic                                               cmd_inv_ready;
+  inv_req_t                                           cmd_inv;
+  logic                                               cmd_inv_done;
   job_end_t    [NUM_JOB_SLOTS-1:0]                    cpl_job_end;
   logic        [NUM_JOB_SLOTS-1:0][      COUNT_W-1:0] cpl_skipped;
   fin_job_t    [NUM_JOB_SLOTS-1:0]                    cpl_fin_job;
@@ -226,11 +248,14 @@ module nh_qmgr
       in_flight[queue] = jobs_r[queue] + JOBS_W'(cmd_busy_r[queue]);
       hold_is_cmd[queue] = hold_reason[queue] == ERR_NONE
           && (hold_desc[queue].opcode == OP_INV_RANGE || hold_desc[queue].opcode == OP_INV_ALL);
+      hold_is_update[queue] = hold_reason[queue] == ERR_NONE
+          && hold_desc[queue].opcode == OP_UPDATE;
       reset_done[queue] = resetting_r[queue] && !i_queue_reset[queue] && jobs_r[queue] == '0
           && !cmd_busy_r[queue] && hold_state[queue] != HOLD_FETCHING;
       disp_req[queue] = hold_state[queue] == HOLD_FULL && i_queue_cfg[queue].enable
-          && !pause_eff[queue] && !resetting_r[queue] && !cmd_busy_r[queue]
-          && (!hold_is_cmd[queue] || (jobs_r[queue] == '0 && cmd_idle));
+          && !pause_eff[queue] && !resetting_r[queue] && !cmd_busy_r[queue] && !update_r[queue]
+          && (!hold_is_cmd[queue] || (jobs_r[queue] == '0 && cmd_idle))
+          && (!hold_is_update[queue] || (jobs_r[queue] == '0 && update_r == '0));
     end
   end
 
@@ -319,40 +344,44 @@ module nh_qmgr
   nh_qmgr_disp u_disp (
       .i_clk,
       .i_rst_n,
-      .i_disp_req    (disp_req),
-      .i_weight      (queue_weight),
-      .i_hold_desc   (hold_desc),
-      .i_hold_reason (hold_reason),
-      .i_hold_is_cmd (hold_is_cmd),
-      .i_cache_ways  (queue_ways),
-      .i_abort_req   (abort_req),
+      .i_disp_req       (disp_req),
+      .i_weight         (queue_weight),
+      .i_hold_desc      (hold_desc),
+      .i_hold_reason    (hold_reason),
+      .i_hold_is_cmd    (hold_is_cmd),
+      .i_cache_ways     (queue_ways),
+      .i_abort_req      (abort_req),
       .i_ways_write,
       .i_commit_valid,
       .i_commit_table,
-      .i_slot_found  (slot_found),
-      .i_free_slot   (free_slot),
-      .o_take_job    (take_job),
-      .o_take_cmd    (take_cmd),
-      .o_grant_queue (grant_queue),
+      .i_slot_found     (slot_found),
+      .i_free_slot      (free_slot),
+      .o_take_job       (take_job),
+      .o_take_cmd       (take_cmd),
+      .o_grant_queue    (grant_queue),
       .o_tdesc_req_valid,
       .i_tdesc_req_ready,
       .o_tdesc_req_table,
       .i_tdesc_rsp_valid,
       .i_tdesc_rsp,
-      .o_dispatch_valid,
+      .o_send_req       (send_req),
+      .i_send_allow     (send_allow),
+      .o_dispatch_valid (disp_dispatch_valid),
       .i_dispatch_ready,
-      .o_dispatch,
-      .o_job_start_valid,
-      .o_job_start_slot,
+      .o_dispatch       (disp_dispatch),
+      .o_job_start_valid(disp_job_start_valid),
+      .o_job_start_slot (disp_job_start_slot),
       .o_job_ctx,
-      .o_slot_opcode (slot_opcode),
-      .o_slot_reject (slot_reject),
-      .o_slot_reason (slot_reason),
+      .o_slot_opcode    (slot_opcode),
+      .o_slot_reject    (slot_reject),
+      .o_slot_reason    (slot_reason),
       .o_pf_cmd_valid,
       .o_pf_cmd,
-      .o_reject_valid(reject_valid),
-      .i_reject_ready(err_load),
-      .o_reject_event(reject_event)
+      .o_upd_start_valid(upd_start_valid),
+      .o_upd_start      (upd_start),
+      .o_reject_valid   (reject_valid),
+      .i_reject_ready   (err_load),
+      .o_reject_event   (reject_event)
   );
 
   // Job slots and aborts. Aborts go to every job of the queue still in
@@ -385,16 +414,53 @@ module nh_qmgr
       .i_grant_queue(grant_queue),
       .i_hold_desc  (hold_desc),
       .o_idle       (cmd_idle),
-      .o_inv_valid,
-      .i_inv_ready,
-      .o_inv,
-      .i_inv_done,
+      .o_inv_valid  (cmd_inv_valid),
+      .i_inv_ready  (cmd_inv_ready),
+      .o_inv        (cmd_inv),
+      .i_inv_done   (cmd_inv_done),
       .o_cmd_valid  (cmd_valid),
       .i_cmd_ready  (cmd_ready),
       .o_cmd_queue  (cmd_queue),
       .o_cmd_opcode (cmd_opcode),
       .o_cmd_tag    (cmd_tag),
       .i_cmd_retire (cmd_retire)
+  );
+
+  // UPDATE walks
+  nh_qmgr_upd u_upd (
+      .i_clk,
+      .i_rst_n,
+      .i_start_valid         (upd_start_valid),
+      .i_start               (upd_start),
+      .i_job_ctx             (o_job_ctx),
+      .i_disp_send_req       (send_req),
+      .o_disp_send_allow     (send_allow),
+      .i_disp_dispatch_valid (disp_dispatch_valid),
+      .i_disp_dispatch       (disp_dispatch),
+      .i_disp_job_start_valid(disp_job_start_valid),
+      .i_disp_job_start_slot (disp_job_start_slot),
+      .o_dispatch_valid,
+      .i_dispatch_ready,
+      .o_dispatch,
+      .o_job_start_valid,
+      .o_job_start_slot,
+      .i_cmd_inv_valid       (cmd_inv_valid),
+      .o_cmd_inv_ready       (cmd_inv_ready),
+      .i_cmd_inv             (cmd_inv),
+      .o_cmd_inv_done        (cmd_inv_done),
+      .o_inv_valid,
+      .i_inv_ready,
+      .o_inv,
+      .i_inv_done,
+      .i_job_done_valid,
+      .i_job_done,
+      .i_pf_done_found       (pf_done_found),
+      .i_pf_done_slot        (pf_done_slot),
+      .o_pf_done_take        (pf_done_take),
+      .o_done_valid          (done_valid),
+      .o_done                (done),
+      .o_table_bad_valid,
+      .o_table_bad_table
   );
 
   // Completion records
@@ -481,16 +547,7 @@ module nh_qmgr
       .o_onehot(pf_done_onehot)
   );
 
-  assign pf_done_take = pf_done_found && !i_job_done_valid;
-  assign done_valid   = i_job_done_valid || pf_done_take;
-
   always_comb begin
-    done = i_job_done;
-    if (!i_job_done_valid) begin
-      done = '0;
-      done.slot = pf_done_slot;
-      done.write_reason = ERR_NONE;
-    end
     for (int slot = 0; slot < NUM_JOB_SLOTS; slot++) begin
       cpl_job_end[slot] = i_csr_job_end[slot];
       cpl_skipped[slot] = i_agen_skipped[slot];
@@ -521,6 +578,7 @@ module nh_qmgr
       abort_pause_r <= '0;
       resetting_r   <= '0;
       settle_r      <= '0;
+      update_r      <= '0;
     end else begin
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
         settle_r[queue] <= settle_r[queue] >> 1;
@@ -532,6 +590,13 @@ module nh_qmgr
           cmd_busy_r[queue] <= 1'b1;
         end else if (cmd_retire && int'(retire_queue) == queue) begin
           cmd_busy_r[queue] <= 1'b0;
+        end
+
+        // An UPDATE is its queue's only job from its take to its retirement
+        if (taken[queue] && take_job && hold_is_update[queue]) begin
+          update_r[queue] <= 1'b1;
+        end else if (retired[queue] && job_retire) begin
+          update_r[queue] <= 1'b0;
         end
 
         // Abort pause and queue reset
@@ -678,9 +743,25 @@ module nh_qmgr
     else $error("nh_qmgr: invalidate command of queue %0d beside its jobs", queue);
   end
 
+  a_one_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) $onehot0(update_r))
+  else $error("nh_qmgr: two UPDATEs in flight");
+
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_update_checks
+    a_update_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+        update_r[queue] |-> jobs_r[queue] == JOBS_W'(1) && !cmd_busy_r[queue])
+    else $error("nh_qmgr: UPDATE of queue %0d beside another job or command", queue);
+
+    a_update_holds_queue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+        update_r[queue] |-> !taken[queue])
+    else $error("nh_qmgr: queue %0d dispatched past its UPDATE in flight", queue);
+  end
+
   a_no_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n && reset_seen |=> !o_dispatch_valid && !o_tdesc_req_valid
-      && !o_inv_valid && !o_abort_valid && !o_err_valid && !o_job_start_valid
+      && !o_inv_valid && !o_abort_valid && !o_err_valid && !o_job_start_valid && !o_table_bad_valid
       && !o_ctrl_rd_req_ready && !o_pf_cmd_valid && !o_list_req_ready && !o_list_rsp_valid)
   else $error("nh_qmgr: valid or ready high in reset");
 `endif

@@ -79,7 +79,7 @@ module nh_qmgr_cpl
   logic        [  ORDER_PTR_W-1:0]                 tail_r;
   logic        [NUM_JOB_SLOTS-1:0]                 done_r;
   err_reason_e [NUM_JOB_SLOTS-1:0]                 done_reason_r;
-  logic        [NUM_JOB_SLOTS-1:0][    BAG_W-1:0]  done_bag_r;
+  logic        [NUM_JOB_SLOTS-1:0][     BAG_W-1:0] done_bag_r;
   logic        [   JOB_SLOT_W-1:0]                 head_slot;
   logic        [    WR_SLOT_W-1:0]                 head_ws;
   logic                                            head_written;
@@ -170,7 +170,9 @@ module nh_qmgr_cpl
     job_record.poisoned = fin.poisoned[15:0];
     job_record.skipped = i_agen_skipped[issue_slot];
 
-    // Rejections and aborts dominate, then poisoned bags, then the output writes
+    // Rejections and aborts dominate, then poisoned bags, then the output
+    // writes. An UPDATE counts entries in the bag fields, and its row writes
+    // are of row bags.
     if (i_slot_reject[issue_slot]) begin
       job_record.status = STATUS_REJECTED;
       job_record.reason = i_slot_reason[issue_slot];
@@ -183,10 +185,12 @@ module nh_qmgr_cpl
       job_record.reason = fin.first_reason;
       job_record.index  = fin.first_index;
       job_record.bag    = fin.first_bag;
+      job_record.row_bag = i_job_ctx[issue_slot].update && fin.first_row_bag;
     end else if (done_reason_r[issue_slot] != ERR_NONE) begin
       job_record.status = STATUS_ERROR;
       job_record.reason = done_reason_r[issue_slot];
       job_record.bag    = done_bag_r[issue_slot];
+      job_record.row_bag = i_job_ctx[issue_slot].update;
     end else begin
       job_record.status = STATUS_OK;
       job_record.reason = ERR_NONE;

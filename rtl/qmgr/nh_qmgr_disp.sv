@@ -3,8 +3,10 @@
 // table, is checked against its fields and the table, and goes to nh_csr with
 // its verdict, so rejected jobs complete in order with the rest. A PREFETCH
 // takes the same path, but once it passes it is handed to nh_pf instead of
-// nh_csr and its slot completes on its own. A rejection is also held as an
-// error event until the error register takes it.
+// nh_csr and its slot completes on its own. An UPDATE that passes goes to
+// nh_qmgr_upd, which runs its start walk and sends it to nh_csr later, so
+// dispatch moves on meanwhile. A rejection is also held as an error event
+// until the error register takes it.
 module nh_qmgr_disp
   import nh_pkg::*;
   import nh_qmgr_pkg::*;
@@ -40,7 +42,9 @@ module nh_qmgr_disp
     input  logic                     i_tdesc_rsp_valid,
     input  tdesc_rsp_t               i_tdesc_rsp,
 
-    // Dispatch to nh_csr
+    // Dispatch to nh_csr, once nh_qmgr_upd lets the send through
+    output logic                                 o_send_req,
+    input  logic                                 i_send_allow,
     output logic                                 o_dispatch_valid,
     input  logic                                 i_dispatch_ready,
     output dispatch_t                            o_dispatch,
@@ -54,6 +58,10 @@ module nh_qmgr_disp
     // Hand-off of a PREFETCH that passed, in the cycle of its job start
     output logic    o_pf_cmd_valid,
     output pf_cmd_t o_pf_cmd,
+
+    // Hand-off of an UPDATE that passed, to its start walk
+    output logic       o_upd_start_valid,
+    output upd_start_t o_upd_start,
 
     // Rejection events
     output logic       o_reject_valid,
@@ -100,6 +108,14 @@ module nh_qmgr_disp
   logic                                 snapped_r;
   logic                                 pf_stale_r;
   logic                                 stale_now;
+  logic                                 is_update;
+  logic                                 update_field_bad;
+  logic        [             31:0]      grad_span_lo_r;
+  logic        [             31:0]      grad_span_hi_r;
+  logic        [         ADDR_W:0]      grad_end_r;
+  logic        [        DIM_W+2:0]      elem_bytes;
+  logic                                 update_size_bad;
+  logic                                 upd_send_r;
 
   // Dispatch arbitration
   nh_wrr_arb #(
@@ -138,9 +154,21 @@ module nh_qmgr_disp
   assign is_prefetch = disp_desc_r.opcode == OP_PREFETCH;
   assign list_bad = (disp_desc_r.indices_addr[2:0] & elem_mask) != '0;
 
+  // An UPDATE names GRAD and GRAD_STRIDE in the words of OUT_BASE and
+  // OUT_STRIDE, and ROWS in those of BASES
+  assign is_update = disp_desc_r.opcode == OP_UPDATE;
+  assign update_field_bad = disp_desc_r.pool == POOL_MEAN || disp_desc_r.pool == POOL_MAX
+      || disp_desc_r.delta || (disp_desc_r.offsets_addr[2:0] & elem_mask) != '0
+      || (disp_desc_r.indices_addr[2:0] & elem_mask) != '0
+      || (disp_desc_r.bases_addr[2:0] & elem_mask) != '0
+      || (disp_desc_r.pool == POOL_WSUM && disp_desc_r.weights_addr[1:0] != '0)
+      || disp_desc_r.out_base[1:0] != '0 || disp_desc_r.out_stride[1:0] != '0;
+
   always_ff @(posedge i_clk) begin
     if (is_prefetch) begin
       field_bad_r <= list_bad;
+    end else if (is_update) begin
+      field_bad_r <= update_field_bad;
     end else begin
       field_bad_r <= disp_desc_r.opcode != OP_JOB || disp_desc_r.out_fmt == 2'd3
           || (disp_desc_r.offsets_addr[2:0] & elem_mask) != '0
@@ -156,15 +184,31 @@ module nh_qmgr_disp
     row_span_hi_r <= last_bag * disp_desc_r.out_stride[31:16];
     last_row_start_r <= (ADDR_W + 2)'(disp_desc_r.out_base)
         + ((ADDR_W + 2)'(row_span_hi_r) << 16) + (ADDR_W + 2)'(row_span_lo_r);
+
+    // End of an UPDATE's gradient rows, GRAD + GRAD_ROWS x GRAD_STRIDE, the
+    // same way. Below 2^48 + 2^48 it fits one bit past the address.
+    grad_span_lo_r <= disp_desc_r.grad_rows[15:0] * disp_desc_r.out_stride[15:0];
+    grad_span_hi_r <= disp_desc_r.grad_rows[31:16] * disp_desc_r.out_stride[15:0];
+    grad_end_r <= (ADDR_W + 1)'(disp_desc_r.out_base) + ((ADDR_W + 1)'(grad_span_hi_r) << 16)
+        + (ADDR_W + 1)'(grad_span_lo_r);
   end
 
   // Size checks need the table's dimension and are skipped when the lookup failed
   assign out_row_bytes = (disp_desc_r.out_fmt == OUT_FP32)
       ? {tdesc_rsp_r.desc.dim, 2'b00} : {1'b0, tdesc_rsp_r.desc.dim, 1'b0};
-  assign size_bad = !is_prefetch && disp_desc_r.dest == DEST_MEM && tdesc_rsp_r.ok
-      && (disp_desc_r.out_stride < OUT_STRIDE_W'(out_row_bytes)
+  assign size_bad = is_update ? update_size_bad : !is_prefetch && disp_desc_r.dest == DEST_MEM
+      && tdesc_rsp_r.ok && (disp_desc_r.out_stride < OUT_STRIDE_W'(out_row_bytes)
           || (disp_desc_r.num_bags != '0
               && last_row_start_r + (ADDR_W + 2)'(out_row_bytes) > (ADDR_W + 2)'(1) << ADDR_W));
+
+  // The trained table holds FP32 rows with the momentum word after them. A
+  // committed table already ends within 2^48, so only a last row that ends
+  // right at 2^48 leaves no room for the momentum word.
+  assign elem_bytes = {1'b0, tdesc_rsp_r.desc.dim, 2'b00};
+  assign update_size_bad = tdesc_rsp_r.ok && (tdesc_rsp_r.desc.fmt != FMT_FP32
+      || {1'b0, tdesc_rsp_r.desc.stride} < (STRIDE_W + 1)'(elem_bytes) + (STRIDE_W + 1)'(4)
+      || disp_desc_r.out_stride[GRAD_STRIDE_W-1:0] < GRAD_STRIDE_W'(elem_bytes)
+      || grad_end_r > (ADDR_W + 1)'(1) << ADDR_W || tdesc_rsp_r.end_at_limit);
 
   always_comb begin
     check_reject = 1'b1;
@@ -211,7 +255,7 @@ module nh_qmgr_disp
           end
         end
         DISP_SEND: begin
-          if (pf_send_r || i_dispatch_ready) begin
+          if (i_send_allow && (pf_send_r || upd_send_r || i_dispatch_ready)) begin
             disp_state_r <= DISP_IDLE;
           end
         end
@@ -273,6 +317,7 @@ module nh_qmgr_disp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pf_send_r  <= 1'b0;
+      upd_send_r <= 1'b0;
       snapped_r  <= 1'b0;
       pf_stale_r <= 1'b0;
     end else begin
@@ -286,7 +331,8 @@ module nh_qmgr_disp
         end
       end
       if (disp_state_r == DISP_CHECK) begin
-        pf_send_r <= is_prefetch && !check_reject;
+        pf_send_r  <= is_prefetch && !check_reject;
+        upd_send_r <= is_update && !check_reject;
       end
     end
   end
@@ -294,11 +340,18 @@ module nh_qmgr_disp
   assign o_tdesc_req_valid = disp_state_r == DISP_LOOKUP;
   assign o_tdesc_req_table = disp_desc_r.table_id;
   // A PREFETCH that passed starts its slot without nh_csr. Its completion
-  // record goes through the job path with zero counts.
-  assign o_dispatch_valid = disp_state_r == DISP_SEND && !pf_send_r;
+  // record goes through the job path with zero counts. An UPDATE that passed
+  // starts its slot when nh_qmgr_upd sends it to nh_csr.
+  assign o_send_req = disp_state_r == DISP_SEND;
+  assign o_dispatch_valid = disp_state_r == DISP_SEND && i_send_allow && !pf_send_r && !upd_send_r;
   assign o_dispatch = dispatch_r;
-  assign o_job_start_valid = disp_state_r == DISP_SEND && (pf_send_r || i_dispatch_ready);
-  assign o_pf_cmd_valid = disp_state_r == DISP_SEND && pf_send_r;
+  assign o_job_start_valid = disp_state_r == DISP_SEND && i_send_allow
+      && (pf_send_r || !upd_send_r && i_dispatch_ready);
+  assign o_pf_cmd_valid = disp_state_r == DISP_SEND && i_send_allow && pf_send_r;
+  assign o_upd_start_valid = disp_state_r == DISP_SEND && i_send_allow && upd_send_r;
+  assign o_upd_start.slot = dispatch_r.slot;
+  assign o_upd_start.grad_begin = disp_desc_r.out_base;
+  assign o_upd_start.grad_end = grad_end_r;
   assign o_job_start_slot = dispatch_r.slot;
   assign o_job_ctx = ctx_r;
   assign o_slot_opcode = slot_opcode_r;
@@ -407,6 +460,17 @@ module nh_qmgr_disp
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
       o_pf_cmd_valid && i_abort_req[o_pf_cmd.queue] |-> o_pf_cmd.dropped)
   else $error("nh_qmgr_disp: PREFETCH handed off unmarked in the cycle of an abort");
+
+  a_upd_passed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      o_upd_start_valid |-> !o_job_start_valid && !o_dispatch_valid && !dispatch_r.reject
+      && slot_opcode_r[dispatch_r.slot] == OP_UPDATE)
+  else $error("nh_qmgr_disp: UPDATE handed to its walks without passing its checks");
+
+  a_send_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      o_dispatch_valid && !i_dispatch_ready |=> i_send_allow)
+  else $error("nh_qmgr_disp: send taken away from a dispatch on offer");
 
   a_ways_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)

@@ -45,7 +45,10 @@ package nh_qmgr_pkg;
     logic [ADDR_W-1:0] weights_addr;
     logic [ADDR_W-1:0] out_base;
     logic [OUT_STRIDE_W-1:0] out_stride;
+    logic [ROW_NUM_W-1:0] grad_rows;
     logic [ADDR_W-1:0] bases_addr;
+    logic [FP_W-1:0] lr;
+    logic [FP_W-1:0] eps;
   } job_desc_t;
 
   typedef enum logic [1:0] {
@@ -62,6 +65,27 @@ package nh_qmgr_pkg;
     DISP_SEND
   } disp_state_e;
 
+  typedef enum logic [3:0] {
+    UPD_IDLE,
+    UPD_START_PREP,
+    UPD_START_SEND,
+    UPD_START_WAIT,
+    UPD_DISPATCH,
+    UPD_RUN,
+    UPD_END_PREP,
+    UPD_END_SEND,
+    UPD_END_WAIT,
+    UPD_MARK,
+    UPD_DONE
+  } upd_state_e;
+
+  // An UPDATE that passed its checks, handed from dispatch to its walks
+  typedef struct packed {
+    logic [JOB_SLOT_W-1:0] slot;
+    logic [ADDR_W-1:0] grad_begin;
+    logic [ADDR_W:0] grad_end;
+  } upd_start_t;
+
   typedef enum logic [2:0] {
     INV_IDLE,
     INV_PREP,
@@ -74,7 +98,8 @@ package nh_qmgr_pkg;
   // One completion record, word 0 first
   typedef struct packed {
     logic [31:0] word7_reserved;
-    logic [15:0] word6_reserved;
+    logic [14:0] word6_reserved;
+    logic row_bag;
     logic [BAG_W-1:0] bag;
     logic [INDEX_W-1:0] index;
     logic [COUNT_W-1:0] skipped;
@@ -122,7 +147,10 @@ package nh_qmgr_pkg;
     result = desc;
     result.out_base = data[0+:ADDR_W];
     result.out_stride = data[64+:OUT_STRIDE_W];
+    result.grad_rows = data[96+:ROW_NUM_W];
     result.bases_addr = data[128+:ADDR_W];
+    result.lr = data[192+:FP_W];
+    result.eps = data[224+:FP_W];
     return result;
   endfunction
 
@@ -159,10 +187,49 @@ package nh_qmgr_pkg;
     ctx.out_base = desc.out_base;
     ctx.out_stride = desc.out_stride;
     ctx.cache_ways = cache_ways;
+
+    // An UPDATE keeps GRAD and GRAD_STRIDE where a job keeps OUT_BASE and
+    // OUT_STRIDE, and ROWS where a delta job keeps BASES
+    ctx.update = desc.opcode == OP_UPDATE;
+    ctx.grad_addr = '0;
+    ctx.grad_stride = '0;
+    ctx.grad_rows = '0;
+    ctx.lr = '0;
+    ctx.eps = '0;
+    if (ctx.update) begin
+      ctx.delta = 1'b0;
+      ctx.code_w = CODE_8;
+      ctx.bases_addr = desc.bases_addr;
+      ctx.grad_addr = desc.out_base;
+      ctx.grad_stride = desc.out_stride[GRAD_STRIDE_W-1:0];
+      ctx.grad_rows = desc.grad_rows;
+      ctx.lr = desc.lr;
+      ctx.eps = desc.eps;
+    end
     return ctx;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Walk of the byte range [range_begin, range_end) by the rule of the
+  // invalidate-range command. The end is exclusive and at most 2^48, so the
+  // sector limit rounds it up and wraps to zero only at the top of the space.
+  function automatic inv_req_t inv_from_range(input logic [ADDR_W-1:0] range_begin,
+                                              input logic [ADDR_W:0] range_end);
+    inv_req_t req;
+    logic [SECTOR_ADDR_W:0] limit;
+    limit = range_end[ADDR_W:SECTOR_OFFSET_W]
+        + (SECTOR_ADDR_W + 1)'(range_end[SECTOR_OFFSET_W-1:0] != '0);
+    req.all = 1'b0;
+    req.start = range_begin[ADDR_W-1:SECTOR_OFFSET_W];
+    req.limit = limit[SECTOR_ADDR_W-1:0];
+    if (range_end == {1'b0, range_begin}) begin
+      req.limit = req.start;
+    end else if (limit[SECTOR_ADDR_W] && req.start == '0) begin
+      req.all = 1'b1;
+    end
+    return req;
+  endfunction
 
   function automatic rd_err_e rd_err_from_resp(input logic [1:0] resp);
     unique case (resp)

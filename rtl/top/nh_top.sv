@@ -151,6 +151,8 @@ module nh_top
   logic [TABLE_W-1:0] tdesc_req_table;
   logic tdesc_rsp_valid;
   tdesc_rsp_t tdesc_rsp;
+  logic table_bad_valid;
+  logic [TABLE_W-1:0] table_bad_table;
 
   // Watchdog limits
   logic [WDOG_W-1:0] wdog_ctrl;
@@ -370,6 +372,8 @@ module nh_top
       .i_tdesc_req_table(tdesc_req_table),
       .o_tdesc_rsp_valid(tdesc_rsp_valid),
       .o_tdesc_rsp(tdesc_rsp),
+      .i_table_bad_valid(table_bad_valid),
+      .i_table_bad_table(table_bad_table),
       .o_wdog_ctrl(wdog_ctrl),
       .o_wdog_read(wdog_read),
       .o_wdog_out(wdog_out),
@@ -454,6 +458,8 @@ module nh_top
       .i_inv_ready(inv_ready),
       .o_inv(inv),
       .i_inv_done(inv_done),
+      .o_table_bad_valid(table_bad_valid),
+      .o_table_bad_table(table_bad_table),
       .i_ways_write(ways_write),
       .i_commit_valid(commit_valid),
       .i_commit_table(commit_table),
