@@ -73,7 +73,8 @@ JOB_CTX = Record(
         ("queue", 3), ("tag", 16), ("table_id", 6), ("tdesc", TABLE_DESC.width), ("pool", 2), ("out_fmt", 2),
         ("dest", 1), ("oor", 1), ("idx64", 1), ("delta", 1), ("code_w", 2), ("num_bags", 16), ("offsets_addr", 48),
         ("indices_addr", 48), ("weights_addr", 48), ("bases_addr", 48), ("out_base", 48), ("out_stride", 32),
-        ("cache_ways", 8),
+        ("cache_ways", 8), ("update", 1), ("grad_addr", 48), ("grad_stride", 16), ("grad_rows", 32), ("lr", 32),
+        ("eps", 32),
     ],
 )
 
@@ -82,7 +83,7 @@ LANE_BEAT = Record(
     [
         ("data", LANES * FP_W), ("lane_valid", LANES), ("chunk", 4), ("last_chunk", 1), ("weight", 32),
         ("job_slot", 2), ("win_slot", 3), ("bag", 16), ("index", 64), ("first_row", 1), ("last_row", 1),
-        ("no_row", 1), ("poison", 1), ("reason", 5), ("eoj", 1),
+        ("no_row", 1), ("poison", 1), ("reason", 5), ("eoj", 1), ("row_bag", 1),
     ],
 )
 
@@ -91,28 +92,32 @@ FINAL_BEAT = Record(
     [
         ("data", LANES * FP_W), ("lane_valid", LANES), ("chunk", 4), ("last_chunk", 1), ("job_slot", 2),
         ("bag", 16), ("count", 16), ("has_data", 1), ("poison", 1), ("reason", 5), ("index", 64), ("eoj", 1),
+        ("row_bag", 1), ("momentum", 32),
     ],
 )
 
 OUT_BEAT = Record(
     "out_beat_t",
-    [("data", 512), ("keep", 64), ("last", 1), ("beat", 5), ("job_slot", 2), ("bag", 16), ("poison", 1), ("eoj", 1)],
+    [("data", 512), ("keep", 64), ("last", 1), ("beat", 5), ("job_slot", 2), ("bag", 16), ("poison", 1), ("eoj", 1),
+     ("row", 32)],
 )
 
 FIN_JOB = Record(
-    "fin_job_t", [("bags", 17), ("poisoned", 17), ("first_reason", 5), ("first_bag", 16), ("first_index", 64)]
+    "fin_job_t", [("bags", 17), ("poisoned", 17), ("first_reason", 5), ("first_bag", 16), ("first_index", 64),
+                ("first_row_bag", 1)]
 )
 
 ERR_EVENT = Record(
-    "err_event_t", [("reason", 5), ("queue", 3), ("job_tag", 16), ("bag", 16), ("table_id", 6), ("index", 64)]
+    "err_event_t",
+    [("reason", 5), ("queue", 3), ("job_tag", 16), ("bag", 16), ("table_id", 6), ("index", 64), ("row_bag", 1)],
 )
 
 ECC_COUNT = Record("ecc_count_t", [("single", 2), ("double", 2)])
 
-ECC_INJECT = Record("ecc_inject_t", [("arm", 9), ("double", 1), ("bit_pos", 11)])
+ECC_INJECT = Record("ecc_inject_t", [("arm", 10), ("double", 1), ("bit_pos", 11)])
 
 
-def job_ctx(queue=0, tag=0, table_id=0, dim=32, pool=POOL_SUM, out_fmt=OUT_FP32):
+def job_ctx(queue=0, tag=0, table_id=0, dim=32, pool=POOL_SUM, out_fmt=OUT_FP32, **fields):
     return JOB_CTX.pack(
-        queue=queue, tag=tag, table_id=table_id, tdesc=TABLE_DESC.pack(dim=dim), pool=pool, out_fmt=out_fmt
+        queue=queue, tag=tag, table_id=table_id, tdesc=TABLE_DESC.pack(dim=dim), pool=pool, out_fmt=out_fmt, **fields
     )
