@@ -3,8 +3,11 @@
 // the row is split into 64-byte sectors that take consecutive ROB slots and
 // leave two a cycle, one per cache bank. Every token, with or without a row,
 // leaves one metadata entry for nh_deq in token order, except a skipped index
-// that does not close its bag. Hint rows of a prefetch command take their own
-// path in nh_agen_hint and use only bank cycles that demand leaves idle.
+// that does not close its bag. In an UPDATE a gradient bag's tokens read the
+// gradient matrix and a row bag's one token reads the trained row and its
+// momentum word, allocating no cache way. Hint rows of a prefetch command take
+// their own path in nh_agen_hint and use only bank cycles that demand leaves
+// idle.
 module nh_agen
   import nh_pkg::*;
   import nh_agen_pkg::*;
@@ -77,6 +80,7 @@ module nh_agen
   logic                                                      in_ready;
   token_t                                                    in_token;
   job_ctx_t                                                  in_ctx;
+  read_table_t                                               in_table;
   logic                                                      in_take;
   logic                                                      in_row;
   logic                                                      in_out_of_range;
@@ -99,6 +103,8 @@ module nh_agen
   logic                                                      s3_move;
   job_ctx_t                                                  s2_ctx;
   job_ctx_t                                                  s3_ctx;
+  read_table_t                                               s2_table;
+  read_table_t                                               s3_table;
   logic          [      ROW_SECTORS_W-1:0]                   s3_sectors;
 
   // Issue stage
@@ -153,6 +159,28 @@ module nh_agen
   err_event_t                                                err_r;
   logic          [      NUM_JOB_SLOTS-1:0][     COUNT_W-1:0] skipped_r;
 
+  // Per job slot, the trained table and the gradient matrix. An UPDATE's
+  // trained rows are FP32 with the momentum word after the elements, and its
+  // gradient rows are FP32 of the same dimension. Tokens of a job come long
+  // after its dispatch, so the tables can be registered.
+  read_table_t   [      NUM_JOB_SLOTS-1:0]                   trained_table_r;
+  read_table_t   [      NUM_JOB_SLOTS-1:0]                   grad_table_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < NUM_JOB_SLOTS; slot++) begin
+      trained_table_r[slot].base <= i_job_ctx[slot].tdesc.base;
+      trained_table_r[slot].stride <= i_job_ctx[slot].tdesc.stride;
+      trained_table_r[slot].bytes <= i_job_ctx[slot].update ? row_bytes(
+          FMT_FP32, i_job_ctx[slot].tdesc.dim
+      ) + ROW_BYTES_W'(FP_W / 8) : row_bytes(
+          i_job_ctx[slot].tdesc.fmt, i_job_ctx[slot].tdesc.dim
+      );
+      grad_table_r[slot].base <= i_job_ctx[slot].grad_addr;
+      grad_table_r[slot].stride <= i_job_ctx[slot].grad_stride;
+      grad_table_r[slot].bytes <= row_bytes(FMT_FP32, i_job_ctx[slot].tdesc.dim);
+    end
+  end
+
   // Tokens in through a skid buffer, so ready leaves from a flop
   nh_skid #(
       .WIDTH($bits(token_t))
@@ -170,11 +198,20 @@ module nh_agen
   // Handshake outputs stay low for the whole reset, its first cycle included
   assign o_token_ready = i_rst_n && skid_ready;
 
-  // Bounds check, as signed 64-bit against the table's last row
+  // Bounds check, as signed 64-bit against the table's last row or the
+  // gradient matrix's row count. A row bag is never skipped, because its entry
+  // would then write a row of zeros.
   assign in_ctx = i_job_ctx[in_token.job_slot];
+  assign in_table = (in_ctx.update && !in_token.row_bag) ? grad_table_r[in_token.job_slot]
+      : trained_table_r[in_token.job_slot];
   assign in_row = !in_token.no_row && !in_token.eoj && !in_token.poison;
-  assign in_out_of_range = in_row && index_out_of_range(in_token.index, in_ctx.tdesc.last_row);
-  assign in_skip = in_out_of_range && in_ctx.oor == OOR_SKIP;
+  assign in_out_of_range = in_row && ((in_ctx.update && !in_token.row_bag)
+      ? contribution_out_of_range(
+      in_token.index, in_ctx.grad_rows
+  ) : index_out_of_range(
+      in_token.index, in_ctx.tdesc.last_row
+  ));
+  assign in_skip = in_out_of_range && in_ctx.oor == OOR_SKIP && !in_token.row_bag;
   assign in_drop = in_skip && !in_token.last;
 
   // A skipped index leaves nothing, unless it closes its bag
@@ -207,7 +244,7 @@ module nh_agen
   always_ff @(posedge i_clk) begin
     if (in_take) begin
       s1_token_r <= in_kept;
-      s1_partials_r <= row_partials(in_token.index[ROW_NUM_W-1:0], in_ctx.tdesc.stride);
+      s1_partials_r <= row_partials(in_token.index[ROW_NUM_W-1:0], in_table.stride);
     end
   end
 
@@ -215,8 +252,12 @@ module nh_agen
   assign s1_move = s1_valid_r && (!s2_valid_r || s2_move);
   assign s2_move = s2_valid_r && (!s3_valid_r || s3_move);
   assign s3_move = s3_valid_r && (!iss_valid_r || iss_done);
-  assign s2_ctx  = i_job_ctx[s2_token_r.job_slot];
-  assign s3_ctx  = i_job_ctx[s3_token_r.job_slot];
+  assign s2_ctx = i_job_ctx[s2_token_r.job_slot];
+  assign s3_ctx = i_job_ctx[s3_token_r.job_slot];
+  assign s2_table = (s2_ctx.update && !s2_token_r.row_bag) ? grad_table_r[s2_token_r.job_slot]
+      : trained_table_r[s2_token_r.job_slot];
+  assign s3_table = (s3_ctx.update && !s3_token_r.row_bag) ? grad_table_r[s3_token_r.job_slot]
+      : trained_table_r[s3_token_r.job_slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -243,14 +284,12 @@ module nh_agen
     end
     if (s2_move) begin
       s3_token_r <= s2_token_r;
-      s3_addr_r  <= row_address(s2_ctx.tdesc.base, s2_product_r);
+      s3_addr_r  <= row_address(s2_table.base, s2_product_r);
     end
   end
 
   // Sectors from the row's first byte to its last
-  assign s3_sectors = row_sector_count(
-      s3_addr_r[SECTOR_OFFSET_W-1:0], s3_ctx.tdesc.fmt, s3_ctx.tdesc.dim
-  );
+  assign s3_sectors = row_sector_count(s3_addr_r[SECTOR_OFFSET_W-1:0], s3_table.bytes);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -283,7 +322,7 @@ module nh_agen
       iss_sectors_r <= s3_sectors;
       iss_start_r   <= s3_addr_r[SECTOR_OFFSET_W-1:0];
       iss_queue_r   <= s3_ctx.queue;
-      iss_ways_r    <= s3_ctx.cache_ways;
+      iss_ways_r    <= s3_token_r.row_bag ? '0 : s3_ctx.cache_ways;
     end
   end
 
@@ -356,6 +395,7 @@ module nh_agen
     meta_in.poison = iss_token_r.poison;
     meta_in.reason = iss_token_r.reason;
     meta_in.eoj = iss_token_r.eoj;
+    meta_in.row_bag = iss_token_r.row_bag;
     if (iss_row) begin
       meta_in.weight = iss_token_r.weight;
       meta_in.rob_slot = i_rob_alloc_slot;
@@ -395,6 +435,7 @@ module nh_agen
     err_in.bag = in_token.bag;
     err_in.table_id = in_ctx.table_id;
     err_in.index = in_token.index;
+    err_in.row_bag = in_token.row_bag;
   end
 
   nh_fifo #(
@@ -487,7 +528,8 @@ module nh_agen
   assign o_job_skipped = skipped_r;
 
   logic unused_bits;
-  assign unused_bits = ^{in_ctx, s2_ctx, s3_ctx};
+  assign unused_bits = ^{in_ctx, s2_ctx, s3_ctx, in_table.base, in_table.bytes, s2_table.stride,
+      s2_table.bytes, s3_table.base, s3_table.stride};
 
 `ifndef SYNTHESIS
   a_token_stable :
@@ -555,9 +597,43 @@ module nh_agen
     a_req_partition :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         bank_push[bank] |-> bank_req[bank].queue == i_job_ctx[iss_token_r.job_slot].queue
-        && bank_req[bank].ways == i_job_ctx[iss_token_r.job_slot].cache_ways)
+        && bank_req[bank].ways == (iss_token_r.row_bag ? '0
+        : i_job_ctx[iss_token_r.job_slot].cache_ways))
     else $error("nh_agen: bank %0d request without its job's queue and ways", bank);
   end
+
+  // The tables are registered, so a slot's context must hold a cycle before its tokens
+  read_table_t settle_table;
+
+  always_comb begin
+    settle_table.base   = in_ctx.tdesc.base;
+    settle_table.stride = in_ctx.tdesc.stride;
+    settle_table.bytes  = row_bytes(in_ctx.tdesc.fmt, in_ctx.tdesc.dim);
+    if (in_ctx.update && !in_token.row_bag) begin
+      settle_table.base   = in_ctx.grad_addr;
+      settle_table.stride = in_ctx.grad_stride;
+      settle_table.bytes  = row_bytes(FMT_FP32, in_ctx.tdesc.dim);
+    end else if (in_ctx.update) begin
+      settle_table.bytes = row_bytes(FMT_FP32, in_ctx.tdesc.dim) + ROW_BYTES_W'(4);
+    end
+  end
+
+  a_tables_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_take && in_row |-> in_table == settle_table)
+  else $error("nh_agen: token of job slot %0d in the cycle its context changed", in_token.job_slot);
+
+  // A row bag is one token of an UPDATE, and its row passed the first pass
+  a_row_bag_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_token_valid && i_token.row_bag && !i_token.eoj |-> i_token.first && i_token.last
+      && i_job_ctx[i_token.job_slot].update)
+  else $error("nh_agen: row bag token outside an UPDATE or not alone in its bag");
+
+  a_row_bag_in_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_take && in_token.row_bag |-> !in_out_of_range)
+  else $error("nh_agen: trained row %0d past the table", in_token.index);
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_token_ready && o_rob_alloc_count == '0

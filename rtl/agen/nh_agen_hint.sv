@@ -158,7 +158,7 @@ module nh_agen_hint
       if (h3_move) begin
         iss_valid_r <= 1'b1;
         iss_left_r <= row_sector_count(
-            h3_addr_r[SECTOR_OFFSET_W-1:0], i_pf_ctx.tdesc.fmt, i_pf_ctx.tdesc.dim
+            h3_addr_r[SECTOR_OFFSET_W-1:0], row_bytes(i_pf_ctx.tdesc.fmt, i_pf_ctx.tdesc.dim)
         );
         iss_sector_r <= h3_addr_r[ADDR_W-1:SECTOR_OFFSET_W];
       end else if (iss_done) begin

@@ -100,6 +100,7 @@ module nh_agen_meta
     push_ctrl.last = i_push.last;
     push_ctrl.no_row = i_push.no_row;
     push_ctrl.eoj = i_push.eoj;
+    push_ctrl.row_bag = i_push.row_bag;
     push_data = '0;
     push_data.index_low = i_push.index[HALF_INDEX_W-1:0];
     push_data.shared = i_push.no_row ? i_push.index[INDEX_W-1:HALF_INDEX_W] : i_push.weight;
@@ -255,6 +256,7 @@ module nh_agen_meta
     o_pop.last = head_ctrl.last;
     o_pop.no_row = head_ctrl.no_row;
     o_pop.eoj = head_ctrl.eoj;
+    o_pop.row_bag = head_ctrl.row_bag;
     if (!head_ctrl.no_row) begin
       o_pop.rob_slot = slot_r;
       o_pop.sectors  = head_ctrl.sectors;
@@ -293,6 +295,7 @@ module nh_agen_meta
     err_in.job_tag = i_job_ctx[head_ctrl.job_slot].tag;
     err_in.bag = head_ctrl.bag;
     err_in.table_id = i_job_ctx[head_ctrl.job_slot].table_id;
+    err_in.row_bag = head_ctrl.row_bag;
   end
 
   nh_fifo #(

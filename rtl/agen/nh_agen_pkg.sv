@@ -25,6 +25,7 @@ package nh_agen_pkg;
     logic last;
     logic no_row;
     logic eoj;
+    logic row_bag;
   } meta_ctrl_t;
 
   // The rest, kept in the metadata RAM. A row's index is in range, so its top
@@ -38,6 +39,14 @@ package nh_agen_pkg;
     err_reason_e reason;
   } meta_data_t;
 
+  // Where a token's rows live: the job's table or, for a gradient bag of an
+  // UPDATE, the gradient matrix
+  typedef struct packed {
+    logic [ADDR_W-1:0] base;
+    logic [STRIDE_W-1:0] stride;
+    logic [ROW_BYTES_W-1:0] bytes;
+  } read_table_t;
+
   // Two 16 x 16 partial products of row x stride
   typedef struct packed {
     logic [PARTIAL_W-1:0] high;
@@ -50,6 +59,12 @@ package nh_agen_pkg;
   function automatic logic index_out_of_range(input logic [INDEX_W-1:0] index,
                                               input logic [ROW_NUM_W-1:0] last_row);
     return index[INDEX_W-1:ROW_NUM_W] != '0 || index[ROW_NUM_W-1:0] > last_row;
+  endfunction
+
+  // A contribution c is in range when 0 <= c < B, so with B = 0 none is
+  function automatic logic contribution_out_of_range(input logic [INDEX_W-1:0] index,
+                                                     input logic [ROW_NUM_W-1:0] grad_rows);
+    return index[INDEX_W-1:ROW_NUM_W] != '0 || index[ROW_NUM_W-1:0] >= grad_rows;
   endfunction
 
   function automatic row_partials_t row_partials(input logic [ROW_NUM_W-1:0] row,
@@ -71,9 +86,9 @@ package nh_agen_pkg;
 
   // Sectors from the row's first byte to its last
   function automatic logic [ROW_SECTORS_W-1:0] row_sector_count(
-      input logic [SECTOR_OFFSET_W-1:0] start, input row_fmt_e fmt, input logic [DIM_W-1:0] dim);
+      input logic [SECTOR_OFFSET_W-1:0] start, input logic [ROW_BYTES_W-1:0] bytes);
     logic [ROW_BYTES_W:0] span;
-    span = (ROW_BYTES_W + 1)'(start) + (ROW_BYTES_W + 1)'(row_bytes(fmt, dim)) - 1'b1;
+    span = (ROW_BYTES_W + 1)'(start) + (ROW_BYTES_W + 1)'(bytes) - 1'b1;
     return ROW_SECTORS_W'(span >> SECTOR_OFFSET_W) + 1'b1;
   endfunction
 
