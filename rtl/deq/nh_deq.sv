@@ -3,6 +3,8 @@
 // they land. A walker cuts each row into 128-byte windows at any 4-byte offset,
 // and nh_deq_lanes converts them. The scale and bias of an INT8 or INT4 row are
 // taken from the buffer before the row starts, so rows follow without a gap.
+// A row bag's row of an UPDATE is FP32, and its momentum word, just past the
+// elements, leaves in the weight field of the row's last beat.
 module nh_deq
   import nh_pkg::*;
   import nh_deq_pkg::*;
@@ -65,12 +67,20 @@ module nh_deq
   logic                           hold_front;
   logic                           err_block;
 
-  // Row layout per job slot, registered from the descriptor snapshot
+  // Row layouts per job slot, registered from the descriptor snapshot. An
+  // UPDATE reads FP32 gradient rows and, for its row bags, FP32 trained rows
+  // with their momentum word.
   row_shape_t [NUM_JOB_SLOTS-1:0] shape_r;
+  row_shape_t [NUM_JOB_SLOTS-1:0] row_bag_shape_r;
 
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < NUM_JOB_SLOTS; slot++) begin
-      shape_r[slot] <= row_shape(i_job_ctx[slot].tdesc.fmt, i_job_ctx[slot].tdesc.dim);
+      shape_r[slot] <= row_shape(
+          i_job_ctx[slot].update ? FMT_FP32 : i_job_ctx[slot].tdesc.fmt,
+          i_job_ctx[slot].tdesc.dim,
+          1'b0
+      );
+      row_bag_shape_r[slot] <= row_shape(FMT_FP32, i_job_ctx[slot].tdesc.dim, 1'b1);
     end
   end
 
@@ -86,7 +96,7 @@ module nh_deq
   logic       [               SEQ_W-1:0] push_seq_r;
 
   always_comb begin
-    meta_shape = shape_r[i_meta.job_slot];
+    meta_shape = i_meta.row_bag ? row_bag_shape_r[i_meta.job_slot] : shape_r[i_meta.job_slot];
     row_pos = {push_seq_r, i_meta.start};
 
     meta_row.job_slot = i_meta.job_slot;
@@ -100,6 +110,7 @@ module nh_deq
     meta_row.poison = i_meta.poison;
     meta_row.reason = i_meta.reason;
     meta_row.eoj = i_meta.eoj;
+    meta_row.row_bag = i_meta.row_bag;
     meta_row.data_row = !i_meta.no_row && !i_meta.eoj;
     meta_row.fmt = meta_row.data_row ? meta_shape.fmt : FMT_FP32;
     meta_row.last_chunk = meta_shape.last_chunk;
@@ -298,6 +309,7 @@ module nh_deq
     walk_ctl.poison = cur_r.poison;
     walk_ctl.reason = cur_r.reason;
     walk_ctl.eoj = cur_r.eoj;
+    walk_ctl.row_bag = cur_r.row_bag;
     walk_ctl.data_row = cur_r.data_row;
     walk_ctl.fmt = cur_r.fmt;
     walk_ctl.quant = cur_quant_r;
@@ -313,6 +325,8 @@ module nh_deq
     walk_src.sectors = cur_last ? 2'(cur_r.end_seq - pos_seq) : 2'(need_seq - pos_seq + 1'b1);
     walk_src.retire = cur_r.data_row;
     walk_src.retire_seq = cur_last ? cur_r.end_seq : pos_next[POS_W-1:SECTOR_OFFSET_W];
+    walk_src.momentum_word = WINDOW_WORD_W'(pos_r[2+:WORD_W]) + WINDOW_WORD_W'(cur_r.last_lanes_m1)
+        + 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -348,6 +362,8 @@ module nh_deq
   logic        [WINDOW_SECTORS*SECTOR_WORDS-1:0][FP_W-1:0] s1_words;
   logic        [                LANE_DATA_W-1:0]           s1_window;
   logic        [                LANE_DATA_W-1:0]           s1_data;
+  logic        [           2**WINDOW_WORD_W-1:0][FP_W-1:0] s1_momentum_words;
+  logic        [                       FP_W-1:0]           s1_momentum;
   err_reason_e                                             s1_reason;
 
   always_ff @(posedge i_clk) begin
@@ -372,6 +388,8 @@ module nh_deq
     for (int word = 0; word < LANES; word++) begin
       s1_window[word*FP_W+:FP_W] = s1_words[int'(s1_src_r.word)+word];
     end
+    s1_momentum_words = (2 ** WINDOW_WORD_W * FP_W)'(s1_words);
+    s1_momentum = s1_momentum_words[s1_src_r.momentum_word];
 
     // INT4 nibbles go to a byte each here, which keeps a select off the dequantizer's first stage
     s1_data = s1_window;
@@ -404,6 +422,7 @@ module nh_deq
   beat_ctl_t                             s2_ctl_r;
   logic        [        LANE_DATA_W-1:0] s2_window_r;
   err_reason_e                           s2_reason_r;
+  logic        [               FP_W-1:0] s2_momentum_r;
   logic                                  acc_failed_r;
   err_reason_e                           acc_reason_r;
   logic                                  row_failed;
@@ -429,6 +448,7 @@ module nh_deq
       s2_ctl_r <= s1_ctl_r;
       s2_window_r <= s1_data;
       s2_reason_r <= s1_reason;
+      s2_momentum_r <= s1_momentum;
     end
   end
 
@@ -451,12 +471,13 @@ module nh_deq
     record.bag = s2_ctl_r.bag;
     record.table_id = i_job_ctx[s2_ctl_r.job_slot].table_id;
     record.index = s2_ctl_r.index;
+    record.row_bag = s2_ctl_r.row_bag;
 
     s2_beat.data = s2_window_r;
     s2_beat.lane_valid = s2_ctl_r.lane_valid;
     s2_beat.chunk = s2_ctl_r.chunk;
     s2_beat.last_chunk = s2_ctl_r.last_chunk;
-    s2_beat.weight = s2_ctl_r.weight;
+    s2_beat.weight = (s2_ctl_r.row_bag && s2_ctl_r.last_chunk) ? s2_momentum_r : s2_ctl_r.weight;
     s2_beat.job_slot = s2_ctl_r.job_slot;
     s2_beat.win_slot = s2_ctl_r.win_slot;
     s2_beat.bag = s2_ctl_r.bag;
@@ -467,6 +488,7 @@ module nh_deq
     s2_beat.poison = s2_ctl_r.poison || row_failed;
     s2_beat.reason = s2_ctl_r.poison ? s2_ctl_r.reason : row_reason;
     s2_beat.eoj = s2_ctl_r.eoj;
+    s2_beat.row_bag = s2_ctl_r.row_bag;
   end
 
   // Failures so far in the row, carried from beat to beat
@@ -518,18 +540,38 @@ module nh_deq
   logic [SEQ_W-1:0] buf_landed;
   assign buf_landed = wr_seq_r - free_seq_r;
 
-  logic [11:0] meta_span;
+  logic                 meta_update;
+  row_fmt_e             meta_table_fmt;
+  row_fmt_e             meta_fmt;
+  logic     [DIM_W-1:0] meta_dim;
+  logic     [     11:0] meta_span;
+  assign meta_update = i_job_ctx[i_meta.job_slot].update;
+  assign meta_table_fmt = i_job_ctx[i_meta.job_slot].tdesc.fmt;
+  assign meta_dim = i_job_ctx[i_meta.job_slot].tdesc.dim;
+  assign meta_fmt = meta_update ? FMT_FP32 : meta_table_fmt;
   assign meta_span = 12'(i_meta.start) + row_bytes(
-      i_job_ctx[i_meta.job_slot].tdesc.fmt, i_job_ctx[i_meta.job_slot].tdesc.dim
-  );
+      meta_fmt, meta_dim
+  ) + (i_meta.row_bag ? 12'd4 : 12'd0);
 
   // The row layout is registered, so a slot's descriptor must hold a cycle before its rows
   a_shape_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       meta_fire && meta_row.data_row |-> meta_shape == row_shape(
-      i_job_ctx[i_meta.job_slot].tdesc.fmt, i_job_ctx[i_meta.job_slot].tdesc.dim
+      meta_fmt, meta_dim, i_meta.row_bag
   ))
   else $error("nh_deq: row of job slot %0d in the cycle its descriptor changed", i_meta.job_slot);
+
+  a_row_bag_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      meta_fire && i_meta.row_bag && !i_meta.eoj |-> meta_update && meta_table_fmt == FMT_FP32)
+  else $error("nh_deq: row bag row outside an FP32 UPDATE");
+
+  // The momentum word lies in the sectors that the row's last beat covers
+  a_momentum_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && s1_ctl_r.data_row && s1_ctl_r.row_bag && s1_ctl_r.last_chunk
+      |-> int'(s1_src_r.momentum_word) < int'(s1_src_r.sectors) * SECTOR_WORDS)
+  else $error("nh_deq: momentum word %0d outside the beat's sectors", s1_src_r.momentum_word);
 
   a_meta_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

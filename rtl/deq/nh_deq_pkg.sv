@@ -14,6 +14,7 @@ package nh_deq_pkg;
   localparam int WORD_W = $clog2(SECTOR_WORDS);
   localparam int LANE_W = $clog2(LANES);
   localparam int WINDOW_SECTORS = 3;
+  localparam int WINDOW_WORD_W = $clog2(WINDOW_SECTORS * SECTOR_WORDS);
   localparam int LANE_DATA_W = LANES * FP_W;
   localparam int BEAT_BYTES_W = $clog2(LANES * FP_W / 8) + 1;
   localparam int META_DEPTH = 8;
@@ -31,6 +32,7 @@ package nh_deq_pkg;
     logic poison;
     err_reason_e reason;
     logic eoj;
+    logic row_bag;
     logic data_row;
     row_fmt_e fmt;
     logic [CHUNK_W-1:0] last_chunk;
@@ -71,6 +73,7 @@ package nh_deq_pkg;
     logic poison;
     err_reason_e reason;
     logic eoj;
+    logic row_bag;
     logic data_row;
     row_fmt_e fmt;
     quant_t quant;
@@ -86,6 +89,7 @@ package nh_deq_pkg;
     logic [1:0] sectors;
     logic retire;
     logic [SEQ_W-1:0] retire_seq;
+    logic [WINDOW_WORD_W-1:0] momentum_word;
   } beat_src_t;
 
   function automatic logic is_quantized(input row_fmt_e fmt);
@@ -105,7 +109,10 @@ package nh_deq_pkg;
 
   // Beats, the bytes of the last one, the last byte of the first one and the
   // place of the scale. DIM is a multiple of 4, so INT4 rows hold whole bytes.
-  function automatic row_shape_t row_shape(input row_fmt_e fmt, input logic [DIM_W-1:0] dim);
+  // The last beat of a row bag's row also waits for the momentum word that
+  // follows the elements.
+  function automatic row_shape_t row_shape(input row_fmt_e fmt, input logic [DIM_W-1:0] dim,
+                                           input logic momentum);
     row_shape_t shape;
     logic [DIM_W-1:0] dim_m1;
     logic [LANE_W:0] last_lanes;
@@ -121,6 +128,9 @@ package nh_deq_pkg;
       FMT_INT4: shape.last_bytes = BEAT_BYTES_W'(last_lanes) >> 1;
       default: shape.last_bytes = '0;
     endcase
+    if (momentum) begin
+      shape.last_bytes = shape.last_bytes + BEAT_BYTES_W'(FP_W / 8);
+    end
     shape.first_end = ((shape.last_chunk == '0) ? shape.last_bytes : beat_bytes(fmt)) - 1'b1;
     unique case (fmt)
       FMT_INT8: shape.scale_offset = (dim + DIM_W'(3)) & ~DIM_W'(3);
