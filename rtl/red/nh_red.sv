@@ -6,7 +6,9 @@
 // flight, so eight interleaved bags run at one beat a cycle and every bag adds
 // in index order. A bag is closed after its last row by a check pass, which
 // reads each word for its ECC only, and an output pass that sends the words
-// out. So a double error poisons the bag before any of its chunks leaves.
+// out. So a double error poisons the bag before any of its chunks leaves. The
+// row bag of an UPDATE entry stores its one row unchanged, as max stores a
+// bag's first row, and leaves with the row's momentum and number.
 module nh_red
   import nh_pkg::*;
   import nh_red_pkg::*;
@@ -266,6 +268,7 @@ module nh_red
       issue_op.read = close_reads;
       issue_op.factor = FP32_ONE;
       issue_op.close_last = close_done && !close_head.is_eoj;
+      issue_op.row_bag = slot_r[close_head.win_slot].row_bag;
     end else if (take_beat && beat_is_row) begin
       issue_valid = 1'b1;
       issue_op.kind = OP_ROW;
@@ -274,8 +277,9 @@ module nh_red
       issue_op.job_slot = beat.job_slot;
       issue_op.bag = beat.bag;
       issue_op.read = !beat_fresh;
-      issue_op.maximum = (beat_pool == POOL_MAX);
+      issue_op.maximum = (beat_pool == POOL_MAX) || beat.row_bag;
       issue_op.factor = (beat_pool == POOL_WSUM) ? beat.weight : FP32_ONE;
+      issue_op.row_bag = beat.row_bag;
     end
     acc_re = issue_valid && issue_op.read;
     acc_raddr = acc_addr(issue_op.win_slot, issue_op.chunk);
@@ -384,7 +388,7 @@ module nh_red
           bag: r1_op.bag,
           table_id: i_job_ctx[r1_op.job_slot].table_id,
           index: '0,
-          row_bag: 1'b0
+          row_bag: r1_op.row_bag
       };
 
   nh_fifo #(
@@ -432,7 +436,8 @@ module nh_red
   assign fma_valid = front_advance && r2_valid && (r2_op.kind == OP_ROW);
   assign emit_valid = front_advance && r2_valid && r2_emits;
   assign r2_slot = slot_r[r2_op.win_slot];
-  assign unused_r2_fields = r2_op.read ^ (^r2_slot.job_slot) ^ (^r2_slot.bag) ^ r2_slot.closing;
+  assign unused_r2_fields = r2_op.read ^ r2_op.row_bag ^ (^r2_slot.job_slot) ^ (^r2_slot.bag)
+      ^ r2_slot.closing;
 
   always_comb begin
     emit_beat = '0;
@@ -453,6 +458,8 @@ module nh_red
       emit_beat.poison = r2_slot.poison;
       emit_beat.reason = r2_slot.reason;
       emit_beat.index = r2_slot.index;
+      emit_beat.row_bag = r2_slot.row_bag;
+      emit_beat.momentum = r2_slot.momentum;
     end
   end
 
@@ -572,6 +579,15 @@ module nh_red
         slot_nxt[beat.win_slot].has_data = 1'b1;
         slot_nxt[beat.win_slot].count = beat_count + 1'b1;
       end
+
+      // Row bag: the row number unless poisoned, and the momentum from the last beat
+      slot_nxt[beat.win_slot].row_bag = beat.row_bag;
+      if (beat.row_bag && beat_is_row && !slot_nxt[beat.win_slot].poison) begin
+        slot_nxt[beat.win_slot].index = beat.index;
+      end
+      if (beat.row_bag && beat_is_row && beat.last_chunk) begin
+        slot_nxt[beat.win_slot].momentum = beat.weight;
+      end
       if (beat_closes) begin
         slot_nxt[beat.win_slot].closing = 1'b1;
         slot_nxt[beat.win_slot].job_slot = beat.job_slot;
@@ -645,6 +661,22 @@ module nh_red
         slot_r[slot].reason
     ));
   end
+
+  // A row bag is one row, or one poisoned marker, stored without arithmetic
+  a_row_bag_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_beat && !beat.eoj && beat.row_bag |-> beat.first_row && beat.last_row
+      && (!beat.no_row || beat.poison) && i_job_ctx[beat.job_slot].update);
+
+  a_row_bag_copied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_valid && issue_op.kind == OP_ROW && issue_op.row_bag |-> !issue_op.read
+      && issue_op.maximum);
+
+  a_bag_kind_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_beat && !beat.eoj && (slot_r[beat.win_slot].has_data || slot_r[beat.win_slot].poison)
+      |-> slot_r[beat.win_slot].row_bag == beat.row_bag);
 
   a_err_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

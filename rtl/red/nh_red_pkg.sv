@@ -39,7 +39,8 @@ package nh_red_pkg;
     CLOSE_ZERO   = 2'd3
   } close_phase_e;
 
-  // Per window slot: the open bag's state, kept until its close is sent out
+  // Per window slot: the open bag's state, kept until its close is sent out. A
+  // row bag of an UPDATE also keeps its row's momentum word.
   typedef struct packed {
     logic                    has_data;
     logic                    poison;
@@ -51,6 +52,8 @@ package nh_red_pkg;
     logic [BAG_W-1:0]        bag;
     logic [CHUNK_W-1:0]      last_chunk;
     logic [LANE_COUNT_W-1:0] last_lanes;
+    logic                    row_bag;
+    logic [FP_W-1:0]         momentum;
   } slot_state_t;
 
   // One operation in the read and decode stages
@@ -64,6 +67,7 @@ package nh_red_pkg;
     logic                  maximum;
     logic [FP_W-1:0]       factor;
     logic                  close_last;
+    logic                  row_bag;
   } red_op_t;
 
   function automatic logic [ACC_ADDR_W-1:0] acc_addr(input logic [WINDOW_W-1:0] win_slot,
