@@ -358,8 +358,8 @@ package nh_pkg;
     rd_err_e err;
   } rob_write_t;
 
-  // One reducer beat of up to 32 FP32 lanes. A row bag's beats carry the
-  // row's momentum word in weight.
+  // One reducer beat of up to 32 FP32 lanes. The last beat of a row bag's row
+  // carries the row's momentum word in weight.
   typedef struct packed {
     logic [LANES-1:0][FP_W-1:0] data;
     logic [LANES-1:0] lane_valid;
