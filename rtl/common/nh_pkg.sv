@@ -72,7 +72,7 @@ package nh_pkg;
   localparam int OUT_GEN_W = 8;
   localparam int OUT_TXN_W = 5;
   localparam int OUT_ID_W = OUT_GEN_W + OUT_TXN_W;
-  localparam int OUT_BEAT_W = 5;
+  localparam int OUT_BEAT_W = 6;
   localparam int TUSER_W = 3 + JOB_TAG_W + BAG_W + 1;
 
   // Watchdogs

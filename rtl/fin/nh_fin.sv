@@ -5,7 +5,8 @@
 // bag's first chunk waits at the input for its reciprocal (seven cycles), and
 // the bag's later chunks reuse it. Each chunk then becomes one 512-bit beat of
 // BF16 or FP16, or two of FP32, and a poisoned bag carries the format's quiet
-// NaN in every element.
+// NaN in every element. A training row of an UPDATE is FP32 with its momentum
+// m' as word D, which needs one beat more when D is a multiple of 32.
 module nh_fin
   import nh_pkg::*;
   import nh_fp_pkg::*;
@@ -39,6 +40,7 @@ module nh_fin
   localparam int HALF_LANES = LANES / 2;
   localparam int FP32_BYTES = FP32_W / 8;
   localparam int FP16_BYTES = FP16_W / 8;
+  localparam int LANE_W = $clog2(LANES);
 
   typedef struct packed {
     out_fmt_e              out_fmt;
@@ -51,6 +53,11 @@ module nh_fin
     err_reason_e           reason;
     logic [INDEX_W-1:0]    index;
     logic                  eoj;
+    logic                  train;
+    logic [LANE_W-1:0]     momentum_lane;
+    logic                  momentum_beat;
+    logic [FP_W-1:0]       momentum;
+    logic                  row_bag;
   } side_t;
 
   // Input skid
@@ -84,6 +91,7 @@ module nh_fin
   logic                     hold;
 
   assign head_mean = head_valid && !head.eoj && (i_job_ctx[head.job_slot].pool == POOL_MEAN)
+      && !i_job_ctx[head.job_slot].update
       && head.has_data && !head.poison && (head.count != '0);
   assign recip_start = head_mean && !recip_ready_r && !recip_busy_r;
   assign take_head = head_valid && !hold && (!head_mean || recip_ready_r);
@@ -150,11 +158,19 @@ module nh_fin
   end
 
   // Chunk details travel beside the lanes
-  side_t                    side_in;
-  side_t [MEAN_LATENCY-1:0] side_r;
+  side_t                       side_in;
+  side_t    [MEAN_LATENCY-1:0] side_r;
+
+  logic                        head_train;
+  logic     [      LANE_W-1:0] head_dim_lane;
+  out_fmt_e                    head_fmt;
+
+  assign head_train = i_job_ctx[head.job_slot].update;
+  assign head_dim_lane = i_job_ctx[head.job_slot].tdesc.dim[LANE_W-1:0];
+  assign head_fmt = i_job_ctx[head.job_slot].out_fmt;
 
   always_comb begin
-    side_in.out_fmt = i_job_ctx[head.job_slot].out_fmt;
+    side_in.out_fmt = head_train ? OUT_FP32 : head_fmt;
     side_in.lane_valid = head.lane_valid;
     side_in.chunk = head.chunk;
     side_in.last_chunk = head.last_chunk;
@@ -164,6 +180,11 @@ module nh_fin
     side_in.reason = head.reason;
     side_in.index = head.index;
     side_in.eoj = head.eoj;
+    side_in.train = head_train;
+    side_in.momentum_lane = head_dim_lane;
+    side_in.momentum_beat = head_dim_lane == '0;
+    side_in.momentum = head.momentum;
+    side_in.row_bag = head.row_bag;
   end
 
   always_ff @(posedge i_clk) begin
@@ -173,13 +194,22 @@ module nh_fin
   end
 
   // Convert each lane, then mark poison
-  side_t                         side;
-  logic  [LANES-1:0][FP16_W-1:0] lane_half;
-  logic  [LANES-1:0][BF16_W-1:0] lane_brain;
-  logic  [LANES-1:0][FP32_W-1:0] lane_single;
-  logic  [LANES-1:0][FP16_W-1:0] lane_narrow;
+  side_t                          side;
+  logic  [ LANES-1:0][FP16_W-1:0] lane_half;
+  logic  [ LANES-1:0][BF16_W-1:0] lane_brain;
+  logic  [ LANES-1:0][FP32_W-1:0] lane_single;
+  logic  [ LANES-1:0][FP16_W-1:0] lane_narrow;
+  logic  [ LANES-1:0]             momentum_onehot;
+  logic  [ LANES-1:0]             row_lanes;
+  logic  [FP32_W-1:0]             momentum_single;
 
   assign side = side_r[MEAN_LATENCY-1];
+
+  // m' sits just past the last element, in this chunk unless D fills it
+  assign momentum_onehot = (side.train && side.last_chunk && !side.momentum_beat)
+      ? (LANES'(1) << side.momentum_lane) : '0;
+  assign row_lanes = side.lane_valid | momentum_onehot;
+  assign momentum_single = side.poison ? FP32_QNAN : side.momentum;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_convert
     nh_fp32_to_fp16 u_half (
@@ -193,7 +223,13 @@ module nh_fin
     );
 
     always_comb begin
-      lane_single[lane] = side.poison ? FP32_QNAN : mean_result[lane];
+      if (side.poison) begin
+        lane_single[lane] = FP32_QNAN;
+      end else if (momentum_onehot[lane]) begin
+        lane_single[lane] = side.momentum;
+      end else begin
+        lane_single[lane] = mean_result[lane];
+      end
       if (side.out_fmt == OUT_BF16) begin
         lane_narrow[lane] = side.poison ? BF16_QNAN : lane_brain[lane];
       end else begin
@@ -205,7 +241,9 @@ module nh_fin
   // Pack: FP32 fills two beats per chunk, BF16 and FP16 one
   out_beat_t first_beat;
   out_beat_t second_beat;
+  out_beat_t third_beat;
   logic      needs_second;
+  logic      needs_third;
 
   always_comb begin
     first_beat = '0;
@@ -213,21 +251,33 @@ module nh_fin
     first_beat.bag = side.bag;
     first_beat.poison = side.poison;
     first_beat.eoj = side.eoj;
-    second_beat = first_beat;
+    if (side.train) begin
+      first_beat.row = side.index[ROW_NUM_W-1:0];
+    end
+    second_beat  = first_beat;
+    third_beat   = first_beat;
     needs_second = 1'b0;
+    needs_third  = 1'b0;
 
     if (!side.eoj && side.out_fmt == OUT_FP32) begin
-      needs_second = side.lane_valid[HALF_LANES];
+      needs_second = row_lanes[HALF_LANES];
+      needs_third = side.train && side.last_chunk && side.momentum_beat;
       first_beat.data = lane_single[HALF_LANES-1:0];
       second_beat.data = lane_single[LANES-1:HALF_LANES];
       for (int lane = 0; lane < HALF_LANES; lane++) begin
-        first_beat.keep[lane*FP32_BYTES+:FP32_BYTES] = {FP32_BYTES{side.lane_valid[lane]}};
-        second_beat.keep[lane*FP32_BYTES+:FP32_BYTES] = {FP32_BYTES{side.lane_valid[HALF_LANES+lane]}};
+        first_beat.keep[lane*FP32_BYTES+:FP32_BYTES]  = {FP32_BYTES{row_lanes[lane]}};
+        second_beat.keep[lane*FP32_BYTES+:FP32_BYTES] = {FP32_BYTES{row_lanes[HALF_LANES+lane]}};
       end
-      first_beat.beat  = {side.chunk, 1'b0};
-      second_beat.beat = {side.chunk, 1'b1};
-      first_beat.last  = side.last_chunk && !needs_second;
-      second_beat.last = side.last_chunk;
+      first_beat.beat  = OUT_BEAT_W'({side.chunk, 1'b0});
+      second_beat.beat = OUT_BEAT_W'({side.chunk, 1'b1});
+      first_beat.last  = side.last_chunk && !needs_second && !needs_third;
+      second_beat.last = side.last_chunk && !needs_third;
+
+      // m' alone in the first word of the next chunk
+      third_beat.data  = OUT_DATA_W'(momentum_single);
+      third_beat.keep  = OUT_STRB_W'({FP32_BYTES{1'b1}});
+      third_beat.beat  = OUT_BEAT_W'({(CHUNK_W + 1)'(side.chunk) + 1'b1, 1'b0});
+      third_beat.last  = 1'b1;
     end else if (!side.eoj) begin
       first_beat.data = lane_narrow;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -238,12 +288,14 @@ module nh_fin
     end
   end
 
-  // Two output registers; the lanes advance only when both can take a chunk
+  // Three output registers; the lanes advance only when all can take a chunk
   logic      out_ready;
   logic      first_valid_r;
   out_beat_t first_r;
   logic      second_valid_r;
   out_beat_t second_r;
+  logic      third_valid_r;
+  out_beat_t third_r;
   logic      push;
   logic      advance;
   logic      chunk_out;
@@ -257,12 +309,15 @@ module nh_fin
     if (!i_rst_n) begin
       first_valid_r  <= 1'b0;
       second_valid_r <= 1'b0;
+      third_valid_r  <= 1'b0;
     end else if (advance) begin
       first_valid_r  <= mean_valid[0];
       second_valid_r <= mean_valid[0] && needs_second;
+      third_valid_r  <= mean_valid[0] && needs_third;
     end else if (push) begin
       first_valid_r  <= second_valid_r;
-      second_valid_r <= 1'b0;
+      second_valid_r <= third_valid_r;
+      third_valid_r  <= 1'b0;
     end
   end
 
@@ -270,8 +325,10 @@ module nh_fin
     if (advance) begin
       first_r  <= first_beat;
       second_r <= second_beat;
+      third_r  <= third_beat;
     end else if (push) begin
-      first_r <= second_r;
+      first_r  <= second_r;
+      second_r <= third_r;
     end
   end
 
@@ -302,6 +359,7 @@ module nh_fin
           job_nxt[side.job_slot].first_reason = side.reason;
           job_nxt[side.job_slot].first_bag = side.bag;
           job_nxt[side.job_slot].first_index = side.index;
+          job_nxt[side.job_slot].first_row_bag = side.row_bag;
         end
       end
     end
@@ -327,6 +385,19 @@ module nh_fin
 
   a_second_needs_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) second_valid_r |-> first_valid_r);
+
+  a_third_needs_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) third_valid_r |-> second_valid_r);
+
+  // A training row's last chunk holds exactly the elements left after the full chunks
+  a_train_last_lanes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (mean_valid[0] && !side.eoj && side.train && side.last_chunk)
+      |-> side.lane_valid == (side.momentum_beat ? '1 : (LANES'(1) << side.momentum_lane) - 1'b1));
+
+  a_train_middle_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (mean_valid[0] && !side.eoj && side.train && !side.last_chunk) |-> side.lane_valid == '1);
 
   a_recip_one_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_start |-> !recip_busy_r);

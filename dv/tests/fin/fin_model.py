@@ -41,5 +41,18 @@ def output_row(values, pool, count, has_data, poison, out_fmt):
     return beats
 
 
+def training_row(values, momentum, poison):
+    """The output beats of one training row: w' as FP32 and then m' as word D, 4D + 4 bytes."""
+    words = [fp_model.FP32_QNAN] * (len(values) + 1) if poison else [fp_model.canonical32(v) for v in values] + [momentum]
+    row = b"".join(word.to_bytes(4, "little") for word in words)
+    beats = []
+    count = (len(row) + 63) // 64
+    for number in range(count):
+        piece = row[number * 64:(number + 1) * 64]
+        beats.append(dict(data=int.from_bytes(piece, "little"), keep=(1 << len(piece)) - 1, beat=number,
+                          last=int(number == count - 1), poison=int(poison)))
+    return beats
+
+
 def chunk_lanes(values):
     return [values[i:i + LANES] for i in range(0, len(values), LANES)]

@@ -1,4 +1,4 @@
-"""nh_fin bench: mean scaling, conversion, poison and packing against the specification's model."""
+"""nh_fin bench: mean scaling, conversion, poison and packing, and training rows, against the specification's model."""
 
 import os
 import random
@@ -10,8 +10,8 @@ from cocotb.triggers import FallingEdge, RisingEdge
 import fin_model as fm
 import fp_model
 from nh_structs import (
-    ERR_INDEX_OOR, ERR_ROB_ECC, FIN_JOB, FINAL_BEAT, JOB_CTX, LANES, NUM_JOB_SLOTS, OUT_BEAT, OUT_BF16, OUT_FP16,
-    OUT_FP32, POOL_MAX, POOL_MEAN, POOL_SUM, POOL_WSUM, job_ctx, pack_lanes, unpack_lanes,
+    ERR_ACC_ECC, ERR_INDEX_OOR, ERR_ROB_ECC, ERR_ROW_SLVERR, FIN_JOB, FINAL_BEAT, JOB_CTX, LANES, NUM_JOB_SLOTS, OUT_BEAT, OUT_BF16, OUT_FP16,
+    OUT_FP32, POOL_MAX, POOL_MEAN, POOL_SUM, POOL_WSUM, TABLE_DESC, job_ctx, pack_lanes, unpack_lanes,
 )
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
@@ -69,22 +69,39 @@ def make_bag(rng, job, number, poison_rate=0.1, empty_rate=0.1):
                 reason=reason, index=index)
 
 
+def make_row(rng, job, number, poison_rate=0.25):
+    """One training row as nh_upd sends it: w' in the lanes, m' beside them, index r unless not written."""
+    row = dict(job=job, number=number, values=[sum_value(rng) for _ in range(job["dim"])],
+               momentum=sum_value(rng), count=rng.randint(0, 65535), has_data=1, poison=0, reason=0,
+               index=rng.getrandbits(31), row_bag=0)
+    if rng.random() < poison_rate:
+        row.update(poison=1, reason=rng.choice([ERR_INDEX_OOR, ERR_ROW_SLVERR, ERR_ROB_ECC, ERR_ACC_ECC]),
+                   index=rng.getrandbits(64), row_bag=rng.randint(0, 1))
+    return row
+
+
 def final_beats(bag):
     job = bag["job"]
     chunks = fm.chunk_lanes(bag["values"])
+    extra = dict(row_bag=bag["row_bag"], momentum=bag["momentum"]) if job.get("train") else {}
     beats = []
     for chunk, lanes in enumerate(chunks):
         beats.append(FINAL_BEAT.pack(
             data=lanes + [0] * (LANES - len(lanes)), lane_valid=(1 << len(lanes)) - 1, chunk=chunk,
             last_chunk=int(chunk == len(chunks) - 1), job_slot=job["slot"], bag=bag["number"],
             count=bag["count"], has_data=bag["has_data"], poison=bag["poison"], reason=bag["reason"],
-            index=bag["index"],
+            index=bag["index"], **extra,
         ))
     return beats
 
 
 def expected_out(bag):
     job = bag["job"]
+    if job.get("train"):
+        beats = fm.training_row(bag["values"], bag["momentum"], bag["poison"])
+        for beat in beats:
+            beat.update(job_slot=job["slot"], bag=bag["number"], eoj=0, row=bag["index"] & 0xFFFF_FFFF)
+        return beats
     beats = fm.output_row(bag["values"], job["pool"], bag["count"], bag["has_data"], bag["poison"], job["fmt"])
     for beat in beats:
         beat.update(job_slot=job["slot"], bag=bag["number"], eoj=0)
@@ -150,7 +167,7 @@ def compare(dut, got, want):
             if not g["eoj"] or g["job_slot"] != w["job_slot"]:
                 problems.append(f"beat {number}: expected end of job {w['job_slot']}, got {describe_beat(g)}")
             continue
-        wrong = [k for k in ("keep", "last", "beat", "job_slot", "bag", "poison", "eoj") if g[k] != w[k]]
+        wrong = [k for k in ("keep", "last", "beat", "job_slot", "bag", "poison", "eoj", "row") if k in w and g[k] != w[k]]
         mask = int.from_bytes(bytes(0xFF if (w["keep"] >> i) & 1 else 0 for i in range(64)), "little")
         if (g["data"] & mask) != w["data"]:
             wrong.append("data")
@@ -170,12 +187,13 @@ def compare(dut, got, want):
 
 
 def job_stats(bags):
-    stats = dict(bags=0, poisoned=0, first_reason=0, first_bag=0, first_index=0)
+    stats = dict(bags=0, poisoned=0, first_reason=0, first_bag=0, first_index=0, first_row_bag=0)
     for bag in bags:
         stats["bags"] += 1
         if bag["poison"]:
             if stats["poisoned"] == 0:
-                stats.update(first_reason=bag["reason"], first_bag=bag["number"], first_index=bag["index"])
+                stats.update(first_reason=bag["reason"], first_bag=bag["number"], first_index=bag["index"],
+                             first_row_bag=bag.get("row_bag", 0))
             stats["poisoned"] += 1
     return stats
 
@@ -189,7 +207,8 @@ async def run_jobs(dut, rng, jobs, gap_rate=0.1, ready_rate=0.7):
     want = []
     for job in jobs:
         # A slot's settings change only at its job's start, as at dispatch
-        contexts[job["slot"]] = job_ctx(dim=job["dim"], pool=job["pool"], out_fmt=job["fmt"])
+        contexts[job["slot"]] = JOB_CTX.pack(tdesc=TABLE_DESC.pack(dim=job["dim"]), pool=job["pool"],
+                                             out_fmt=job["fmt"], update=int(job.get("train", 0)))
         dut.i_job_ctx.value = pack_lanes(contexts, JOB_CTX.width)
         await run.start_job(job["slot"])
         for bag in job["bags"]:
@@ -212,6 +231,14 @@ async def run_jobs(dut, rng, jobs, gap_rate=0.1, ready_rate=0.7):
         got = FIN_JOB.unpack(unpack_lanes(dut.o_job.value.to_unsigned(), FIN_JOB.width, NUM_JOB_SLOTS)[job["slot"]])
         assert got == job_stats(job["bags"]), f"job slot {job['slot']}: counts {got}, expected {job_stats(job['bags'])}"
     return run
+
+
+def make_training_job(rng, slot, rows, dim=None, **row_args):
+    """An UPDATE: pool sum or weighted sum, and an output format that the finisher must ignore."""
+    job = dict(slot=slot, dim=dim or rng.randint(4, 512), pool=rng.choice((POOL_SUM, POOL_WSUM)),
+               fmt=rng.choice(FORMATS), train=True)
+    job["bags"] = [make_row(rng, job, number, **row_args) for number in range(rows)]
+    return job
 
 
 def make_job(rng, slot, bags, dim=None, pool=None, fmt=None, **bag_args):
@@ -306,3 +333,33 @@ async def reset_midstream(dut):
     await RisingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
     await run_jobs(dut, rng, [make_job(rng, n, rng.randint(1, 5)) for n in range(NUM_JOB_SLOTS)], gap_rate=0.0)
+
+
+@cocotb.test()
+async def training_rows(dut):
+    """Training rows at D = 4, 16, 100, 128 and 512: m' at word D, rows not written, counts and first cause."""
+    await start(dut)
+    rng = random.Random(SEED + 5)
+    jobs = []
+    for dim in (4, 16, 100, 128, 512, 31, 32, 33, 48):
+        jobs.append(make_training_job(rng, len(jobs) % NUM_JOB_SLOTS, 4, dim=dim))
+    # Every row not written, then every row written
+    jobs.append(make_training_job(rng, 1, 3, dim=128, poison_rate=1.0))
+    jobs.append(make_training_job(rng, 2, 3, dim=512, poison_rate=0.0))
+    await run_jobs(dut, rng, jobs, gap_rate=0.2, ready_rate=0.6)
+
+
+@cocotb.test()
+async def training_beside_forward(dut):
+    """Training and forward jobs in turn in every slot, with a mean job right after a training job."""
+    await start(dut)
+    rng = random.Random(SEED + 6)
+    jobs = []
+    for number in range(16):
+        slot = number % NUM_JOB_SLOTS
+        if number % 2:
+            jobs.append(make_training_job(rng, slot, rng.randint(0, 6)))
+        else:
+            jobs.append(make_job(rng, slot, rng.randint(0, 6), pool=POOL_MEAN if number % 4 == 2 else None,
+                                 poison_rate=0.2))
+    await run_jobs(dut, rng, jobs, gap_rate=0.3, ready_rate=0.5)

@@ -73,7 +73,8 @@ JOB_CTX = Record(
         ("queue", 3), ("tag", 16), ("table_id", 6), ("tdesc", TABLE_DESC.width), ("pool", 2), ("out_fmt", 2),
         ("dest", 1), ("oor", 1), ("idx64", 1), ("delta", 1), ("code_w", 2), ("num_bags", 16), ("offsets_addr", 48),
         ("indices_addr", 48), ("weights_addr", 48), ("bases_addr", 48), ("out_base", 48), ("out_stride", 32),
-        ("cache_ways", 8),
+        ("cache_ways", 8), ("update", 1), ("grad_addr", 48), ("grad_stride", 16), ("grad_rows", 32), ("lr", 32),
+        ("eps", 32),
     ],
 )
 
@@ -91,16 +92,21 @@ FINAL_BEAT = Record(
     [
         ("data", LANES * FP_W), ("lane_valid", LANES), ("chunk", 4), ("last_chunk", 1), ("job_slot", 2),
         ("bag", 16), ("count", 16), ("has_data", 1), ("poison", 1), ("reason", 5), ("index", 64), ("eoj", 1),
+        ("row_bag", 1), ("momentum", 32),
     ],
 )
 
 OUT_BEAT = Record(
     "out_beat_t",
-    [("data", 512), ("keep", 64), ("last", 1), ("beat", 5), ("job_slot", 2), ("bag", 16), ("poison", 1), ("eoj", 1)],
+    [
+        ("data", 512), ("keep", 64), ("last", 1), ("beat", 6), ("job_slot", 2), ("bag", 16), ("poison", 1), ("eoj", 1),
+        ("row", 32),
+    ],
 )
 
 FIN_JOB = Record(
-    "fin_job_t", [("bags", 17), ("poisoned", 17), ("first_reason", 5), ("first_bag", 16), ("first_index", 64)]
+    "fin_job_t",
+    [("bags", 17), ("poisoned", 17), ("first_reason", 5), ("first_bag", 16), ("first_index", 64), ("first_row_bag", 1)],
 )
 
 ERR_EVENT = Record(
