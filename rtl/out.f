@@ -1,1 +1,2 @@
+rtl/out/nh_out_txn.sv
 rtl/out/nh_out.sv

@@ -3,6 +3,7 @@ rtl/common/nh_pkg.sv
 rtl/common/nh_find_first.sv
 rtl/common/nh_fifo.sv
 rtl/common/nh_skid.sv
+rtl/out/nh_out_txn.sv
 rtl/out/nh_out.sv
 formal/out/nh_fv_out.sv
 formal/out/nh_fv_out_tb.sv

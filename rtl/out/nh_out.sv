@@ -4,8 +4,10 @@
 // row address (OUT_BASE + bag x OUT_STRIDE) in a three-stage pipeline, then
 // shift each beat to the row's offset in its 64-byte line, carrying the tail
 // of the previous beat, and cut bursts at 1 KiB so none crosses 4 KiB. Every
-// burst takes one of 16 write IDs, each with its own generation and age, and a
-// job is done once its end-of-job beat has passed and all its bursts answered.
+// burst takes one of 32 write slots (nh_out_txn), and a job is done once its
+// end-of-job beat has passed and all its bursts answered. An UPDATE's training
+// rows go back into the trained table at base + row x STRIDE, and a poisoned
+// one is dropped here without a write.
 module nh_out
   import nh_pkg::*;
 (
@@ -58,7 +60,6 @@ module nh_out
     output err_event_t o_err_event
 );
 
-  localparam int NUM_TXN = 1 << OUT_TXN_W;
   localparam int PIPE = 3;
   localparam int AW_FIFO_DEPTH = 4;
   localparam int W_FIFO_DEPTH = 6;
@@ -69,6 +70,7 @@ module nh_out
   typedef struct packed {
     out_beat_t beat;
     dest_e dest;
+    logic drop;
   } pipe_t;
 
   typedef struct packed {
@@ -91,6 +93,14 @@ module nh_out
     logic [JOB_SLOT_W-1:0] job_slot;
   } axis_t;
 
+  // Row placement per job slot
+  logic [NUM_JOB_SLOTS-1:0] slot_train;
+  dest_e [NUM_JOB_SLOTS-1:0] slot_dest;
+  logic [NUM_JOB_SLOTS-1:0][ADDR_W-1:0] slot_base;
+  logic [NUM_JOB_SLOTS-1:0][15:0] slot_stride_lo;
+  logic [NUM_JOB_SLOTS-1:0][15:0] slot_stride_hi;
+  logic [NUM_JOB_SLOTS-1:0][11:0] slot_row_bytes;
+
   // Address pipeline
   logic [PIPE-1:0] pipe_valid_r;
   pipe_t [PIPE-1:0] pipe_r;
@@ -100,7 +110,9 @@ module nh_out
   logic [ADDR_W-1:0] row_addr_r;
   logic pipe_advance;
   logic head_take;
-  job_ctx_t in_ctx;
+  logic in_train;
+  logic [15:0] factor_lo;
+  logic [15:0] factor_hi;
   job_ctx_t head_ctx;
   pipe_t head;
 
@@ -141,26 +153,19 @@ module nh_out
   logic mem_busy;
   logic switch_wait;
 
-  // Write IDs
-  logic [NUM_TXN-1:0] txn_busy_r;
-  logic [NUM_TXN-1:0][OUT_GEN_W-1:0] txn_gen_r;
-  logic [NUM_TXN-1:0][WDOG_W-1:0] txn_age_r;
-  logic [NUM_TXN-1:0][JOB_SLOT_W-1:0] txn_job_r;
-  logic [NUM_TXN-1:0][BAG_W-1:0] txn_bag_r;
-  logic [OUT_TXN_W-1:0] txn_next_r;
-  logic [NUM_TXN-1:0] txn_free_rotated;
+  // Write slots
   logic txn_found;
-  logic [OUT_TXN_W-1:0] txn_found_idx;
   logic [OUT_TXN_W-1:0] txn_alloc;
+  logic [OUT_ID_W-1:0] txn_id;
   logic txn_take;
-  logic [NUM_TXN-1:0] txn_expired;
-  logic expire_found;
   logic [OUT_TXN_W-1:0] expire_idx;
-  logic [NUM_TXN-1:0] expire_onehot;
+  logic [JOB_SLOT_W-1:0] expire_job;
+  logic [BAG_W-1:0] expire_bag;
   logic [OUT_TXN_W-1:0] b_slot;
-  logic [OUT_GEN_W-1:0] b_gen;
   logic b_fire;
   logic b_match;
+  logic [JOB_SLOT_W-1:0] b_job;
+  logic [BAG_W-1:0] b_bag;
 
   // Jobs
   logic [NUM_JOB_SLOTS-1:0][OUT_TXN_W:0] job_pending_r;
@@ -197,9 +202,36 @@ module nh_out
   logic b_late;
 
   //
-  // Address pipeline
+  // Row placement: a training row goes back into the trained table, so its
+  // job slot takes the table's base and stride in place of the output's
   //
-  assign in_ctx = i_job_ctx[i_out.job_slot];
+  always_comb begin
+    for (int job = 0; job < NUM_JOB_SLOTS; job++) begin
+      slot_train[job] = i_job_ctx[job].update;
+      if (i_job_ctx[job].update) begin
+        slot_dest[job] = DEST_MEM;
+        slot_base[job] = i_job_ctx[job].tdesc.base;
+        slot_stride_lo[job] = i_job_ctx[job].tdesc.stride;
+        slot_stride_hi[job] = i_job_ctx[job].tdesc.stride;
+        slot_row_bytes[job] = (12'(i_job_ctx[job].tdesc.dim) << 2) + 12'd4;
+      end else begin
+        slot_dest[job] = i_job_ctx[job].dest;
+        slot_base[job] = i_job_ctx[job].out_base;
+        slot_stride_lo[job] = i_job_ctx[job].out_stride[15:0];
+        slot_stride_hi[job] = i_job_ctx[job].out_stride[31:16];
+        slot_row_bytes[job] = 12'(i_job_ctx[job].tdesc.dim) *
+            12'(out_elem_bytes(i_job_ctx[job].out_fmt));
+      end
+    end
+  end
+
+  //
+  // Address pipeline: a forward row is bag x OUT_STRIDE and a training row
+  // row x STRIDE, each as two 16 x 16 products
+  //
+  assign in_train = slot_train[i_out.job_slot];
+  assign factor_lo = in_train ? i_out.row[15:0] : i_out.bag;
+  assign factor_hi = in_train ? i_out.row[31:16] : i_out.bag;
   assign pipe_advance = !pipe_valid_r[PIPE-1] || head_take;
   assign o_out_ready = i_rst_n && pipe_advance;
 
@@ -214,11 +246,12 @@ module nh_out
   always_ff @(posedge i_clk) begin
     if (pipe_advance) begin
       pipe_r[0].beat <= i_out;
-      pipe_r[0].dest <= in_ctx.dest;
-      product_lo_r <= i_out.bag * in_ctx.out_stride[15:0];
-      product_hi_r <= i_out.bag * in_ctx.out_stride[31:16];
+      pipe_r[0].dest <= slot_dest[i_out.job_slot];
+      pipe_r[0].drop <= in_train && i_out.poison && !i_out.eoj;
+      product_lo_r <= factor_lo * slot_stride_lo[i_out.job_slot];
+      product_hi_r <= factor_hi * slot_stride_hi[i_out.job_slot];
       pipe_r[1] <= pipe_r[0];
-      partial_r <= i_job_ctx[pipe_r[0].beat.job_slot].out_base + ADDR_W'(product_lo_r);
+      partial_r <= slot_base[pipe_r[0].beat.job_slot] + ADDR_W'(product_lo_r);
       pipe_r[2] <= pipe_r[1];
       row_addr_r <= partial_r + (ADDR_W'(product_hi_r) << 16);
     end
@@ -231,7 +264,7 @@ module nh_out
   // Line alignment
   //
   assign head_offset = row_addr_r[OFFSET_W-1:0];
-  assign head_row_bytes = 12'(head_ctx.tdesc.dim) * 12'(out_elem_bytes(head_ctx.out_fmt));
+  assign head_row_bytes = slot_row_bytes[head.beat.job_slot];
   assign head_total = ROW_BEATS_W'((13'(head_offset) + 13'(head_row_bytes) + 13'(LINE_BYTES - 1)) >> 6);
   assign head_needs_flush = (head_offset != '0) && head.beat.last
       && ((head.beat.keep >> (LINE_BYTES - 32'(head_offset))) != '0);
@@ -272,7 +305,7 @@ module nh_out
       emit_strb  = flush_strb;
       emit_job   = flush_job_r;
       emit_bag   = flush_bag_r;
-    end else if (pipe_valid_r[PIPE-1] && !head.beat.eoj && head.dest == DEST_MEM
+    end else if (pipe_valid_r[PIPE-1] && !head.beat.eoj && !head.drop && head.dest == DEST_MEM
         && !switch_wait) begin
       mem_emit   = 1'b1;
       emit_addr  = {row_addr_r[ADDR_W-1:OFFSET_W], 6'b0} + (ADDR_W'(head.beat.beat) << 6);
@@ -299,7 +332,7 @@ module nh_out
     if (flush_pending_r) begin
       head_take = 1'b0;
     end else if (pipe_valid_r[PIPE-1]) begin
-      if (head.beat.eoj) begin
+      if (head.beat.eoj || head.drop) begin
         head_take = 1'b1;
       end else if (switch_wait) begin
         head_take = 1'b0;
@@ -322,7 +355,8 @@ module nh_out
     end else begin
       if (flush_pending_r && w_push) begin
         flush_pending_r <= 1'b0;
-      end else if (head_take && !head.beat.eoj && head.dest == DEST_MEM && head_needs_flush) begin
+      end else if (head_take && !head.beat.eoj && !head.drop && head.dest == DEST_MEM
+          && head_needs_flush) begin
         flush_pending_r <= 1'b1;
       end
       if (w_push) begin
@@ -332,7 +366,7 @@ module nh_out
   end
 
   always_ff @(posedge i_clk) begin
-    if (head_take && !head.beat.eoj && head.dest == DEST_MEM) begin
+    if (head_take && !head.beat.eoj && !head.drop && head.dest == DEST_MEM) begin
       carry_data_r  <= head.beat.data;
       carry_strb_r  <= head.beat.keep;
       flush_addr_r  <= row_addr_r;
@@ -346,7 +380,7 @@ module nh_out
   //
   // Channel FIFOs
   //
-  assign aw_in.id   = {txn_gen_r[txn_alloc], txn_alloc};
+  assign aw_in.id   = txn_id;
   assign aw_in.addr = emit_addr;
   assign aw_in.len  = emit_len;
   assign w_in.data  = emit_data;
@@ -397,7 +431,7 @@ module nh_out
   assign o_m_out_wlast = w_out.last;
 
   // Stream
-  assign axis_push = head_take && !head.beat.eoj && head.dest == DEST_STREAM;
+  assign axis_push = head_take && !head.beat.eoj && !head.drop && head.dest == DEST_STREAM;
   assign axis_in.data = head.beat.data;
   assign axis_in.keep = head.beat.keep;
   assign axis_in.last = head.beat.last;
@@ -424,82 +458,36 @@ module nh_out
   assign o_m_axis_tuser = axis_out.user;
 
   //
-  // Write IDs, allocated in rotation
+  // Write slots
   //
-  always_comb begin
-    for (int index = 0; index < NUM_TXN; index++) begin
-      txn_free_rotated[index] = !txn_busy_r[OUT_TXN_W'(index)+txn_next_r];
-    end
-  end
-
-  nh_find_first #(
-      .N(NUM_TXN)
-  ) u_txn_find (
-      .i_vec(txn_free_rotated),
-      .o_found(txn_found),
-      .o_idx(txn_found_idx),
-      .o_onehot()
-  );
-
-  assign txn_alloc = txn_found_idx + txn_next_r;
-
-  always_comb begin
-    for (int index = 0; index < NUM_TXN; index++) begin
-      txn_expired[index] = txn_busy_r[index] && (txn_age_r[index] >= i_wdog_out);
-    end
-  end
-
-  nh_find_first #(
-      .N(NUM_TXN)
-  ) u_expire_find (
-      .i_vec(txn_expired),
-      .o_found(expire_found),
-      .o_idx(expire_idx),
-      .o_onehot(expire_onehot)
-  );
-
-  assign b_slot = i_m_out_bid[OUT_TXN_W-1:0];
-  assign b_gen = i_m_out_bid[OUT_ID_W-1:OUT_TXN_W];
   assign o_m_out_bready = i_rst_n && err_free;
   assign b_fire = i_m_out_bvalid && o_m_out_bready;
-  assign b_match = txn_busy_r[b_slot] && (txn_gen_r[b_slot] == b_gen);
-  assign b_error = b_fire && b_match && (i_m_out_bresp[1] == 1'b1);
-  assign b_late = b_fire && !b_match;
-  // A response that needs the error port takes it first, and a response for
-  // the expiring burst itself wins over its retirement
-  assign expire_take = expire_found && err_free && !(b_late || b_error)
-      && !(b_fire && b_match && b_slot == expire_idx);
+  assign b_slot = i_m_out_bid[OUT_TXN_W-1:0];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      txn_busy_r <= '0;
-      txn_gen_r  <= '0;
-      txn_age_r  <= '0;
-      txn_job_r  <= '0;
-      txn_bag_r  <= '0;
-      txn_next_r <= '0;
-    end else begin
-      for (int index = 0; index < NUM_TXN; index++) begin
-        if (txn_busy_r[index] && txn_age_r[index] != '1) begin
-          txn_age_r[index] <= txn_age_r[index] + 1'b1;
-        end
-      end
-      if (txn_take) begin
-        txn_busy_r[txn_alloc] <= 1'b1;
-        txn_age_r[txn_alloc] <= '0;
-        txn_job_r[txn_alloc] <= emit_job;
-        txn_bag_r[txn_alloc] <= emit_bag;
-        txn_next_r <= txn_alloc + 1'b1;
-      end
-      if (b_fire && b_match) begin
-        txn_busy_r[b_slot] <= 1'b0;
-      end
-      if (expire_take) begin
-        txn_busy_r[expire_idx] <= 1'b0;
-        txn_gen_r[expire_idx]  <= txn_gen_r[expire_idx] + 1'b1;
-      end
-    end
-  end
+  nh_out_txn u_txn (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_wdog        (i_wdog_out),
+      .o_free        (txn_found),
+      .o_slot        (txn_alloc),
+      .o_id          (txn_id),
+      .i_take        (txn_take),
+      .i_take_job    (emit_job),
+      .i_take_bag    (emit_bag),
+      .i_b_fire      (b_fire),
+      .i_b_id        (i_m_out_bid),
+      .i_b_resp_error(i_m_out_bresp[1]),
+      .o_b_match     (b_match),
+      .o_b_error     (b_error),
+      .o_b_late      (b_late),
+      .o_b_job       (b_job),
+      .o_b_bag       (b_bag),
+      .i_err_free    (err_free),
+      .o_expire      (expire_take),
+      .o_expire_slot (expire_idx),
+      .o_expire_job  (expire_job),
+      .o_expire_bag  (expire_bag)
+  );
 
   //
   // Job completion
@@ -532,23 +520,21 @@ module nh_out
         job_pending_r[job] <= job_pending_r[job]
             + (OUT_TXN_W + 1)'(txn_take && emit_job == JOB_SLOT_W'(job))
             + (OUT_TXN_W + 1)'(axis_push && head.beat.job_slot == JOB_SLOT_W'(job))
-            - (OUT_TXN_W + 1)'(b_fire && b_match && txn_job_r[b_slot] == JOB_SLOT_W'(job))
-            - (OUT_TXN_W + 1)'(expire_take && txn_job_r[expire_idx] == JOB_SLOT_W'(job))
+            - (OUT_TXN_W + 1)'(b_match && b_job == JOB_SLOT_W'(job))
+            - (OUT_TXN_W + 1)'(expire_take && expire_job == JOB_SLOT_W'(job))
             - (OUT_TXN_W + 1)'(axis_pop && axis_out.job_slot == JOB_SLOT_W'(job));
       end
       // The job keeps its failed write of the lowest bag, and within that bag
       // an error response before a timeout, whatever order they are found in
-      if (b_error && (job_reason_r[txn_job_r[b_slot]] == ERR_NONE
-          || txn_bag_r[b_slot] < job_bag_r[txn_job_r[b_slot]]
-          || (txn_bag_r[b_slot] == job_bag_r[txn_job_r[b_slot]]
-          && job_reason_r[txn_job_r[b_slot]] == ERR_OUT_TIMEOUT))) begin
-        job_reason_r[txn_job_r[b_slot]] <= ERR_OUT_WRITE;
-        job_bag_r[txn_job_r[b_slot]] <= txn_bag_r[b_slot];
+      if (b_error && (job_reason_r[b_job] == ERR_NONE || b_bag < job_bag_r[b_job]
+          || (b_bag == job_bag_r[b_job] && job_reason_r[b_job] == ERR_OUT_TIMEOUT))) begin
+        job_reason_r[b_job] <= ERR_OUT_WRITE;
+        job_bag_r[b_job] <= b_bag;
       end
-      if (expire_take && (job_reason_r[txn_job_r[expire_idx]] == ERR_NONE
-          || txn_bag_r[expire_idx] < job_bag_r[txn_job_r[expire_idx]])) begin
-        job_reason_r[txn_job_r[expire_idx]] <= ERR_OUT_TIMEOUT;
-        job_bag_r[txn_job_r[expire_idx]] <= txn_bag_r[expire_idx];
+      if (expire_take && (job_reason_r[expire_job] == ERR_NONE
+          || expire_bag < job_bag_r[expire_job])) begin
+        job_reason_r[expire_job] <= ERR_OUT_TIMEOUT;
+        job_bag_r[expire_job] <= expire_bag;
       end
       if (done_found) begin
         job_done_sent_r[done_idx] <= 1'b1;
@@ -589,19 +575,21 @@ module nh_out
       end else if (b_error) begin
         err_valid_r <= 1'b1;
         err_event_r.reason <= ERR_OUT_WRITE;
-        err_event_r.queue <= i_job_ctx[txn_job_r[b_slot]].queue;
-        err_event_r.job_tag <= i_job_ctx[txn_job_r[b_slot]].tag;
-        err_event_r.bag <= txn_bag_r[b_slot];
-        err_event_r.table_id <= i_job_ctx[txn_job_r[b_slot]].table_id;
+        err_event_r.queue <= i_job_ctx[b_job].queue;
+        err_event_r.job_tag <= i_job_ctx[b_job].tag;
+        err_event_r.bag <= b_bag;
+        err_event_r.table_id <= i_job_ctx[b_job].table_id;
         err_event_r.index <= '0;
+        err_event_r.row_bag <= slot_train[b_job];
       end else if (expire_take) begin
         err_valid_r <= 1'b1;
         err_event_r.reason <= ERR_OUT_TIMEOUT;
-        err_event_r.queue <= i_job_ctx[txn_job_r[expire_idx]].queue;
-        err_event_r.job_tag <= i_job_ctx[txn_job_r[expire_idx]].tag;
-        err_event_r.bag <= txn_bag_r[expire_idx];
-        err_event_r.table_id <= i_job_ctx[txn_job_r[expire_idx]].table_id;
+        err_event_r.queue <= i_job_ctx[expire_job].queue;
+        err_event_r.job_tag <= i_job_ctx[expire_job].tag;
+        err_event_r.bag <= expire_bag;
+        err_event_r.table_id <= i_job_ctx[expire_job].table_id;
         err_event_r.index <= '0;
+        err_event_r.row_bag <= slot_train[expire_job];
       end
     end
   end
@@ -610,7 +598,8 @@ module nh_out
   assign o_err_event = err_event_r;
 
   logic unused_ok;
-  assign unused_ok = ^{expire_onehot, done_onehot, head_ctx, in_ctx, i_m_out_bresp[0]};
+  // txn_alloc and expire_idx name the slot for the proofs and benches
+  assign unused_ok = ^{done_onehot, head_ctx, i_m_out_bresp[0], b_slot, txn_alloc, expire_idx};
 
 `ifndef SYNTHESIS
   // Assertions
@@ -640,8 +629,17 @@ module nh_out
                    o_m_out_awvalid |-> 13'(o_m_out_awaddr[11:0]) + (13'(o_m_out_awlen) + 13'd1) * 13'd64
                    <= 13'h1000)
   else $error("burst crosses 4 KiB");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) txn_take |-> !txn_busy_r[txn_alloc])
-  else $error("busy write ID taken");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) txn_take |-> txn_found)
+  else $error("burst started without a free write slot");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   mem_emit && !flush_pending_r |-> !head.drop)
+  else $error("row marked not to be written reached the write channel");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   axis_push |-> !slot_train[head.beat.job_slot])
+  else $error("training row sent to the stream");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_err_valid && o_err_event.row_bag |-> o_err_event.reason inside {ERR_OUT_WRITE, ERR_OUT_TIMEOUT})
+  else $error("row bag flag on a record that is not a row write");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !(axis_push && mem_busy) && !(w_push && !flush_pending_r && o_m_axis_tvalid))
   else $error("row overtook an earlier row on the other port");

@@ -95,7 +95,7 @@ module nh_tb_cover
   localparam int SHORT_STALL_CYCLES = 64;
   localparam int LONG_STALL_CYCLES = 1000;
   localparam int TXN_GEN_W = CTRL_GEN_W;
-  localparam int TXN_SLOT_W = CTRL_TXN_W;
+  localparam int TXN_SLOT_W = (OUT_TXN_W > CTRL_TXN_W) ? OUT_TXN_W : CTRL_TXN_W;
   localparam int TXN_ID_W = TXN_GEN_W + TXN_SLOT_W;
   localparam int TXN_SLOTS = 2 ** TXN_SLOT_W;
   localparam int TXN_CHANNELS = 3;
@@ -103,10 +103,19 @@ module nh_tb_cover
   localparam int TXN_CTRL_WRITE = 1;
   localparam int TXN_OUT_WRITE = 2;
 
-  // The three transaction channels share one table layout
-  if (OUT_GEN_W != TXN_GEN_W || OUT_TXN_W != TXN_SLOT_W) begin : g_id_layout
+  // The three transaction channels share one table layout, as wide as the
+  // widest slot number
+  if (OUT_GEN_W != TXN_GEN_W) begin : g_id_layout
     $error("output write IDs are not laid out as control IDs");
   end
+
+  function automatic logic [TXN_ID_W-1:0] ctrl_txn_id(input logic [CTRL_ID_W-1:0] id);
+    return {id[CTRL_ID_W-1:CTRL_TXN_W], TXN_SLOT_W'(id[CTRL_TXN_W-1:0])};
+  endfunction
+
+  function automatic logic [TXN_ID_W-1:0] out_txn_id(input logic [OUT_ID_W-1:0] id);
+    return {id[OUT_ID_W-1:OUT_TXN_W], TXN_SLOT_W'(id[OUT_TXN_W-1:0])};
+  endfunction
 
   // Cycle count and reset edges
   logic [AGE_W-1:0] cycle_r;
@@ -349,12 +358,12 @@ module nh_tb_cover
   assign txn_issue_ready = {i_m_out_awready, i_m_ctrl_awready, i_m_ctrl_arready};
   assign txn_issue_fire = txn_issue_valid & txn_issue_ready;
   assign txn_issue_new = txn_issue_valid & ~txn_waiting_r;
-  assign txn_issue_id = {i_m_out_awid, i_m_ctrl_awid, i_m_ctrl_arid};
+  assign txn_issue_id = {out_txn_id(i_m_out_awid), ctrl_txn_id(i_m_ctrl_awid), ctrl_txn_id(i_m_ctrl_arid)};
   assign txn_done_fire = {
     i_m_out_bvalid && i_m_out_bready, i_m_ctrl_bvalid && i_m_ctrl_bready, i_m_ctrl_rvalid && i_m_ctrl_rready
   };
   assign txn_done_last = {1'b1, 1'b1, i_m_ctrl_rlast};
-  assign txn_done_id = {i_m_out_bid, i_m_ctrl_bid, i_m_ctrl_rid};
+  assign txn_done_id = {out_txn_id(i_m_out_bid), ctrl_txn_id(i_m_ctrl_bid), ctrl_txn_id(i_m_ctrl_rid)};
   assign txn_done_resp = {i_m_out_bresp, i_m_ctrl_bresp, i_m_ctrl_rresp};
 
   logic [TXN_CHANNELS-1:0][TXN_SLOTS-1:0] txn_busy_r;
@@ -569,7 +578,7 @@ module nh_tb_cover
   // Control master
   cp_ctrl_reads_outstanding_16 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      txn_outstanding[TXN_CTRL_READ] == (TXN_SLOT_W + 1)'(TXN_SLOTS));
+      txn_outstanding[TXN_CTRL_READ] == (TXN_SLOT_W + 1)'(2 ** CTRL_TXN_W));
 
   cp_ctrl_burst_16 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_ar_fire && i_m_ctrl_arlen == 8'(MAX_BURST_BEATS - 1));

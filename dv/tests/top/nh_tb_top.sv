@@ -791,7 +791,7 @@ module nh_tb_top
   assign probe_read_ids_busy = (MSHR_W + 1)'($countones(read_ids_busy));
   assign probe_ctrl_reads_busy = CTRL_READS_W'($countones(u_top.u_qmgr.u_rd.slot_busy));
   assign probe_ctrl_writes_busy = CTRL_WRITES_W'($countones(u_top.u_qmgr.u_cpl.ws_busy));
-  assign probe_out_writes_busy = OUT_WRITES_W'($countones(u_top.u_out.txn_busy_r));
+  assign probe_out_writes_busy = OUT_WRITES_W'($countones(u_top.u_out.u_txn.busy_r));
   assign probe_job_slots_busy = JOB_SLOTS_W'($countones(u_top.u_qmgr.u_slots.busy_r));
 `endif
 
