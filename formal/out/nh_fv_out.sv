@@ -2,7 +2,8 @@
 // write ID and every job, fed by the ports and by the unit's own allocate,
 // response and retire events, and checks that an ID has one owner, that every
 // burst ends exactly once, that a job is done once and only when nothing of it
-// is left, and that no burst crosses 4 KiB.
+// is left, and that no burst crosses 4 KiB. Jobs may be UPDATEs, whose
+// training rows go to their table's rows and never to the stream.
 module nh_fv_out
   import nh_pkg::*;
 #(
@@ -23,6 +24,7 @@ module nh_fv_out
     input logic                  i_out_valid,
     input logic [JOB_SLOT_W-1:0] i_out_job_slot,
     input logic [     BAG_W-1:0] i_out_bag,
+    input logic [ ROW_NUM_W-1:0] i_out_row,
     input logic                  i_out_eoj,
     input logic                  i_out_poison,
 
@@ -52,7 +54,8 @@ module nh_fv_out
     job_ctx = i_job_ctx;
     if (STRIDE_FIXED) begin
       for (int job = 0; job < NUM_JOB_SLOTS; job++) begin
-        job_ctx[job].out_stride = FIXED_STRIDE;
+        job_ctx[job].out_stride   = FIXED_STRIDE;
+        job_ctx[job].tdesc.stride = STRIDE_W'(FIXED_STRIDE);
       end
     end
   end
@@ -68,7 +71,10 @@ module nh_fv_out
   job_ctx_t                    in_ctx;
 
   assign in_ctx = job_ctx[i_out_job_slot];
-  assign row_bytes = 12'(in_ctx.tdesc.dim) * 12'(out_elem_bytes(in_ctx.out_fmt));
+  assign row_bytes = in_ctx.update ? (12'(in_ctx.tdesc.dim) << 2) + 12'd4
+      : 12'(in_ctx.tdesc.dim) * 12'(out_elem_bytes(
+      in_ctx.out_fmt
+  ));
   assign row_beats = ROW_BEATS_W'((row_bytes + 12'(LINE_BYTES - 1)) >> 6);
   assign row_last = next_beat_r == row_beats - 1'b1;
   assign bytes_left = row_bytes - (12'(next_beat_r) << 6);
@@ -80,6 +86,7 @@ module nh_fv_out
     out_beat.keep     = (i_out_eoj || !row_last) ? '1 : ~('1 << bytes_left[6:0]);
     out_beat.job_slot = i_out_job_slot;
     out_beat.bag      = i_out_bag;
+    out_beat.row      = i_out_row;
     out_beat.poison   = i_out_poison;
     out_beat.eoj      = i_out_eoj;
     if (!i_out_eoj && row_last && bytes_left[6:0] == 7'd64) begin
@@ -158,6 +165,7 @@ module nh_fv_out
 
   logic [JOB_SLOT_W-1:0] row_job_r;
   logic [     BAG_W-1:0] row_bag_r;
+  logic [ ROW_NUM_W-1:0] row_row_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -168,6 +176,7 @@ module nh_fv_out
     if (in_fire && next_beat_r == '0) begin
       row_job_r <= i_out_job_slot;
       row_bag_r <= i_out_bag;
+      row_row_r <= i_out_row;
     end
   end
 
@@ -308,6 +317,7 @@ module nh_fv_out
   logic                  in_waiting_r;
   logic [JOB_SLOT_W-1:0] in_job_r;
   logic [     BAG_W-1:0] in_bag_r;
+  logic [ ROW_NUM_W-1:0] in_row_r;
   logic                  in_eoj_r;
   logic                  in_poison_r;
 
@@ -324,6 +334,7 @@ module nh_fv_out
     end
     in_job_r    <= i_out_job_slot;
     in_bag_r    <= i_out_bag;
+    in_row_r    <= i_out_row;
     in_eoj_r    <= i_out_eoj;
     in_poison_r <= i_out_poison;
   end
@@ -369,12 +380,13 @@ module nh_fv_out
       if (in_waiting_r) begin
         m_in_hold :
         assume (i_out_valid && i_out_job_slot == in_job_r && i_out_bag == in_bag_r
-            && i_out_eoj == in_eoj_r && i_out_poison == in_poison_r);
+            && i_out_row == in_row_r && i_out_eoj == in_eoj_r && i_out_poison == in_poison_r);
       end
       if (i_out_valid) begin
         m_in_job :
-        assume (!eoj_pending_r[i_out_job_slot] && (next_beat_r == '0
-            || (!i_out_eoj && i_out_job_slot == row_job_r && i_out_bag == row_bag_r)));
+        assume (!eoj_pending_r[i_out_job_slot] && !i_out_row[ROW_NUM_W-1] && (next_beat_r == '0
+            || (!i_out_eoj && i_out_job_slot == row_job_r && i_out_bag == row_bag_r
+            && i_out_row == row_row_r)));
       end
       if (i_m_out_bvalid && i_m_out_bid == i_track_id) begin
         m_b_sent : assume (track_out_r);
@@ -392,7 +404,9 @@ module nh_fv_out
           && i_job_ctx[job].tdesc.dim[1:0] == 2'b00
           && i_job_ctx[job].out_fmt != out_fmt_e'(2'd3)
           && i_job_ctx[job].out_base[1:0] == 2'b00 && !i_job_ctx[job].out_base[ADDR_W-1]
-          && i_job_ctx[job].out_stride[1:0] == 2'b00 && !i_job_ctx[job].out_stride[OUT_STRIDE_W-1]);
+          && i_job_ctx[job].out_stride[1:0] == 2'b00 && !i_job_ctx[job].out_stride[OUT_STRIDE_W-1]
+          && i_job_ctx[job].tdesc.base[1:0] == 2'b00 && !i_job_ctx[job].tdesc.base[ADDR_W-1]
+          && i_job_ctx[job].tdesc.stride[1:0] == 2'b00);
     end
   end
 
@@ -410,6 +424,9 @@ module nh_fv_out
       end
       if (CHECK_JOBS && retire) begin
         a_retire_busy : assert (busy_r[retire_txn]);
+      end
+      if (CHECK_JOBS && t_fire) begin
+        a_train_no_stream : assert (!job_ctx[stream_job].update);
       end
       if (CHECK_BURSTS && awvalid) begin
         a_burst_4k :
@@ -449,12 +466,13 @@ module nh_fv_out
   always_comb begin
     c_done_after_burst : cover (i_rst_n && done_valid && answer);
     c_retire : cover (i_rst_n && retire && take);
+    c_train_burst : cover (i_rst_n && take && job_ctx[take_job].update);
   end
 `else
   m_in_hold :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
       i_out_valid && !out_ready |=> i_out_valid && $stable(
-      {i_out_job_slot, i_out_bag, i_out_eoj, i_out_poison}
+      {i_out_job_slot, i_out_bag, i_out_row, i_out_eoj, i_out_poison}
   ))
   else $error("nh_fv_out: input beat dropped while waiting");
 
@@ -484,6 +502,10 @@ module nh_fv_out
   assert property (@(posedge i_clk)
       !first_r && in_reset_r && !i_rst_n |-> !awvalid && !wvalid && !tvalid && !done_valid && !out_ready && !bready)
   else $error("nh_fv_out: a port offers a transfer in reset");
+
+  a_train_no_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) t_fire |-> !job_ctx[stream_job].update)
+  else $error("nh_fv_out: training row of job %0d on the stream", stream_job);
 
   a_burst_4k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -28,6 +28,7 @@ module nh_fv_out_tb;
   logic                         out_valid = 1'b0;
   logic     [   JOB_SLOT_W-1:0] out_job = '0;
   logic     [        BAG_W-1:0] out_bag = '0;
+  logic     [    ROW_NUM_W-1:0] out_row = '0;
   logic                         out_eoj = 1'b0;
   logic                         out_poison = 1'b0;
   logic                         awready = 1'b0;
@@ -68,6 +69,7 @@ module nh_fv_out_tb;
       .i_out_valid    (out_valid),
       .i_out_job_slot (out_job),
       .i_out_bag      (out_bag),
+      .i_out_row      (out_row),
       .i_out_eoj      (out_eoj),
       .i_out_poison   (out_poison),
       .i_m_out_awready(awready),
@@ -103,6 +105,12 @@ module nh_fv_out_tb;
     if ($urandom_range(0, 3) == 0) begin
       ctx.out_stride = OUT_STRIDE_W'($urandom_range(row_bytes, 1 << 30)) & ~OUT_STRIDE_W'(3);
     end
+    // An UPDATE writes its rows of 4D + 4 bytes back into the table
+    if ($urandom_range(0, 3) == 0) begin
+      ctx.update = 1'b1;
+      ctx.tdesc.base = {2'b00, 14'($urandom), $urandom} & ~ADDR_W'(3);
+      ctx.tdesc.stride = STRIDE_W'(4 * int'(ctx.tdesc.dim) + 4 + 4 * $urandom_range(0, 4096));
+    end
     return ctx;
   endfunction
 
@@ -118,7 +126,7 @@ module nh_fv_out_tb;
     if (cycle % RESET_EVERY < RESET_CYCLES || cycle >= CYCLES) begin
       rst_n <= 1'b0;
       steady <= (cycle / RESET_EVERY) % 4 == 1;
-      track_id <= OUT_ID_W'($urandom_range(0, 31));
+      track_id <= OUT_ID_W'($urandom_range(0, 63));
       dropped_first <= 1'b0;
       for (int slot = 0; slot < NUM_JOB_SLOTS; slot++) begin
         job_ctx[slot] <= random_ctx(slot, (cycle / RESET_EVERY) % 4 == 1);
@@ -166,6 +174,7 @@ module nh_fv_out_tb;
       rows_left = steady ? 400 : $urandom_range(0, 6);
       out_job <= JOB_SLOT_W'(slot);
       out_bag <= BAG_W'($urandom_range(0, 3));
+      out_row <= ROW_NUM_W'($urandom_range(0, 1 << 20));
       out_eoj <= 1'b0;
       out_poison <= $urandom_range(0, 7) == 0;
       out_valid <= rows_left != 0;
@@ -177,6 +186,7 @@ module nh_fv_out_tb;
     if (rows_left != 0) begin
       rows_left--;
       out_bag <= out_bag + 1'b1;
+      out_row <= out_row + ROW_NUM_W'($urandom_range(1, 1000));
       out_poison <= $urandom_range(0, 7) == 0;
       out_valid <= 1'b1;
     end else begin
