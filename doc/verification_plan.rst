@@ -117,7 +117,8 @@ Benches
    * - fin
      - ``nh_fin``
      - ``fin_model.py`` on ``fp_model.py``
-     - mean scaling, output formats, poison, packing, job counts, throughput
+     - mean scaling, output formats, poison, packing, job counts, throughput,
+       and the training rows of UPDATE jobs
    * - regs
      - ``tb_regs``: ``nh_regs_tdesc`` on its own ports and a whole
        ``nh_regs`` beside it
@@ -583,6 +584,13 @@ Output and completion errors
        LATE_RESPONSE, and the completion record must not wait for it.
      - E1, E7
      - R6
+   * - test_output_writes_outstanding (``test_output_slots.py``)
+     - Every write response of a job of 96 one-burst rows held 400 cycles.
+       The output master must have all 32 write slots in use at once, so
+       nothing ahead of it holds fewer bursts outstanding, and every row must
+       be written as the model gives it.
+     - E1
+     -
    * - test_completion_write_errors
      - SLVERR, DECERR and a response held past a 200-cycle control limit on
        three of six completion writes (CPL_WRITE each, with the tag and table
@@ -1625,9 +1633,14 @@ Unit test cases
        ranked behind the row causes of its bag, at least 0.85 beats per cycle
      - X7, X9, E2, E4
    * - fin
-     - formats_and_pools, mean_cases, random_jobs, throughput
+     - formats_and_pools, mean_cases, random_jobs, throughput,
+       training_rows, training_beside_forward
      - mean examples and every power-of-two count, output formats, poison,
-       job counts, output rate
+       job counts, output rate. Training rows of D = 4, 16, 31, 32, 33, 48,
+       100, 128 and 512 as FP32 with m' at word D (in a beat of its own when
+       D is a multiple of 32), the row number on every beat, rows not written
+       counted with their first cause and ROW_BAG, and forward jobs of every
+       pooling mode between them
      - X3, X8, T3
    * - regs
      - commits_and_lookups, ecc_counts, lookup_meets_commit,
