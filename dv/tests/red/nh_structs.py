@@ -83,7 +83,7 @@ LANE_BEAT = Record(
     [
         ("data", LANES * FP_W), ("lane_valid", LANES), ("chunk", 4), ("last_chunk", 1), ("weight", 32),
         ("job_slot", 2), ("win_slot", 3), ("bag", 16), ("index", 64), ("first_row", 1), ("last_row", 1),
-        ("no_row", 1), ("poison", 1), ("reason", 5), ("eoj", 1), ("row_bag", 1),
+        ("no_row", 1), ("poison", 1), ("reason", 5), ("eoj", 1),
     ],
 )
 
@@ -98,26 +98,27 @@ FINAL_BEAT = Record(
 
 OUT_BEAT = Record(
     "out_beat_t",
-    [("data", 512), ("keep", 64), ("last", 1), ("beat", 5), ("job_slot", 2), ("bag", 16), ("poison", 1), ("eoj", 1),
-     ("row", 32)],
+    [
+        ("data", 512), ("keep", 64), ("last", 1), ("beat", 6), ("job_slot", 2), ("bag", 16), ("poison", 1), ("eoj", 1),
+        ("row", 32),
+    ],
 )
 
 FIN_JOB = Record(
-    "fin_job_t", [("bags", 17), ("poisoned", 17), ("first_reason", 5), ("first_bag", 16), ("first_index", 64),
-                ("first_row_bag", 1)]
+    "fin_job_t",
+    [("bags", 17), ("poisoned", 17), ("first_reason", 5), ("first_bag", 16), ("first_index", 64), ("first_row_bag", 1)],
 )
 
 ERR_EVENT = Record(
-    "err_event_t",
-    [("reason", 5), ("queue", 3), ("job_tag", 16), ("bag", 16), ("table_id", 6), ("index", 64), ("row_bag", 1)],
+    "err_event_t", [("reason", 5), ("queue", 3), ("job_tag", 16), ("bag", 16), ("table_id", 6), ("index", 64)]
 )
 
 ECC_COUNT = Record("ecc_count_t", [("single", 2), ("double", 2)])
 
-ECC_INJECT = Record("ecc_inject_t", [("arm", 10), ("double", 1), ("bit_pos", 11)])
+ECC_INJECT = Record("ecc_inject_t", [("arm", 9), ("double", 1), ("bit_pos", 11)])
 
 
-def job_ctx(queue=0, tag=0, table_id=0, dim=32, pool=POOL_SUM, out_fmt=OUT_FP32, **fields):
+def job_ctx(queue=0, tag=0, table_id=0, dim=32, pool=POOL_SUM, out_fmt=OUT_FP32):
     return JOB_CTX.pack(
-        queue=queue, tag=tag, table_id=table_id, tdesc=TABLE_DESC.pack(dim=dim), pool=pool, out_fmt=out_fmt, **fields
+        queue=queue, tag=tag, table_id=table_id, tdesc=TABLE_DESC.pack(dim=dim), pool=pool, out_fmt=out_fmt
     )
