@@ -9,7 +9,8 @@ from .job import (WINDOW_BAGS, BagResult, EarlyEnd, JobModel, JobResult, StreamP
 from .memory import SparseMemory
 from .prefetch import MAX_COUNT, PrefetchResult, read_list, run_prefetch
 from .records import (DISPATCH_REASONS, INDEX_REASONS, ROW_REASONS, VERSION, VERSION_1_0, CompletionRecord,
-                      ErrorRecord, JobDesc, check_log_groups, log_group, tuser_pack, tuser_unpack)
+                      ErrorRecord, JobDesc, UpdateDesc, check_log_groups, log_group, tuser_pack, tuser_unpack)
+from .update import EntryResult, Step, UpdateResult, gradient_scale, run_update, square_sum, update_step
 from .watchdog import row_read_retired, stored_limit
 
 __all__ = [
@@ -20,4 +21,6 @@ __all__ = [
     "decode_delta", "decode_row", "encode_output", "fp", "fp8_class", "invalidated_sectors", "log_group",
     "out_elem_bytes", "poison_row", "read_list", "row_bytes", "row_read_retired", "run_prefetch", "sectors",
     "stored_limit", "stream_packet", "tuser_pack", "tuser_unpack",
+    "EntryResult", "Step", "UpdateDesc", "UpdateResult", "gradient_scale", "run_update", "square_sum",
+    "update_step",
 ]

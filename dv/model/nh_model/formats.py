@@ -40,6 +40,7 @@ class Opcode(IntEnum):
     INV_RANGE = 2
     INV_ALL = 3
     PREFETCH = 4
+    UPDATE = 5
 
 
 class Status(IntEnum):
@@ -83,6 +84,8 @@ class Reason(IntEnum):
     LATE_RESPONSE = 27
     META_ECC = 28
     ERRLOG_ECC = 29
+    ROWS_BAD = 30
+    TABLE_BAD = 31
 
 
 class Ram(IntEnum):
@@ -95,6 +98,7 @@ class Ram(IntEnum):
     ROB = 6
     ACC = 7
     META = 8
+    UPD = 9
 
 
 ROW_ERROR_REASONS = (Reason.ROW_SLVERR, Reason.ROW_DECERR, Reason.ROW_TIMEOUT)

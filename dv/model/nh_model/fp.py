@@ -59,6 +59,23 @@ def fma(a, b, c):
     return from_sf(sf.f32_mul_add(to_sf(a), to_sf(b), to_sf(c)))
 
 
+def mul(a, b):
+    return from_sf(sf.f32_mul(to_sf(a), to_sf(b)))
+
+
+def div(a, b):
+    return from_sf(sf.f32_div(to_sf(a), to_sf(b)))
+
+
+def sqrt(a):
+    return from_sf(sf.f32_sqrt(to_sf(a)))
+
+
+def neg(a):
+    """Sign flipped, also on a NaN, as the update step's -mult."""
+    return (a ^ 0x80000000) & 0xFFFFFFFF
+
+
 def maximum_number(a, b):
     """IEEE 754-2019 maximumNumber with +0 above -0 and a canonical NaN."""
     if is_nan32(a) and is_nan32(b):

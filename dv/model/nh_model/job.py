@@ -7,6 +7,8 @@ from .formats import (ADDR_LIMIT, MAX_BAG_LEN, SECTOR_BYTES, Fmt, Opcode, OutFmt
                       encode_output, out_elem_bytes, poison_row, row_bytes, sectors)
 from .prefetch import run_prefetch
 from .records import CompletionRecord, ErrorRecord, JobDesc, tuser_pack
+from .update import early_check as update_early_check
+from .update import run_update
 
 STREAM_BEAT_BYTES = 64
 # Delta row numbers are unsigned 32-bit
@@ -129,6 +131,10 @@ class JobModel:
         self.failed_rows = {}
         # bag -> ACC_ECC, for a bag whose accumulator word was uncorrectable
         self.failed_bags = {}
+        # Tables marked bad by a failed row write of an UPDATE, until their next commit
+        self.bad_tables = set()
+        # entry -> places of uncorrectable accumulator or update buffer words of an UPDATE
+        self.failed_entries = {}
         self._rows = {}
 
     # Dispatch checks
@@ -147,8 +153,10 @@ class JobModel:
     @staticmethod
     def early_field_check(desc):
         """Checks 1 and 2 of dispatch, which come ahead of the table check."""
-        if desc.opcode not in (Opcode.JOB, Opcode.INV_RANGE, Opcode.INV_ALL, Opcode.PREFETCH):
+        if desc.opcode not in (Opcode.JOB, Opcode.INV_RANGE, Opcode.INV_ALL, Opcode.PREFETCH, Opcode.UPDATE):
             return Reason.BAD_FIELD
+        if desc.opcode == Opcode.UPDATE:
+            return update_early_check(desc)
         if desc.opcode == Opcode.PREFETCH:
             return Reason.BAD_FIELD if desc.indices % desc.elem_bytes else Reason.NONE
         if desc.opcode != Opcode.JOB:
@@ -209,6 +217,10 @@ class JobModel:
             self._rows[key] = decode_row(table.fmt, table.dim, data)
         return self._rows[key]
 
+    def commit_table(self, number):
+        """A commit of the table's descriptor, valid or not, clears its bad mark."""
+        self.bad_tables.discard(number)
+
     def forget_rows(self):
         self._rows.clear()
 
@@ -257,6 +269,12 @@ class JobModel:
         row whose write failed or was retired, or to a list of them for a row
         written in several bursts of which more than one failed.
         """
+        if desc.opcode == Opcode.UPDATE:
+            result = run_update(self, desc, queue, table, table_reason, desc.table in self.bad_tables,
+                                write_failures, self.failed_entries)
+            if result.marks_table_bad:
+                self.bad_tables.add(desc.table)
+            return result
         completion = CompletionRecord(opcode=desc.opcode, queue=queue, tag=desc.tag)
         result = JobResult(desc=desc, queue=queue, completion=completion, table=table)
 
@@ -274,6 +292,8 @@ class JobModel:
             return result
         if table is None:
             return reject(table_reason)
+        if desc.table in self.bad_tables:
+            return reject(Reason.TABLE_BAD)
         if desc.opcode == Opcode.PREFETCH:
             # The completion is written at hand-off with zero counts. The
             # hints and their records are in result.prefetch.

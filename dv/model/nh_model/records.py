@@ -4,8 +4,8 @@ from dataclasses import dataclass, field, fields
 
 from .formats import ADDR_LIMIT, Reason
 
-# VERSION register: major 1, minor 2, which adds cache partitions by queue
-VERSION = 0x00010200
+# VERSION register: major 1, minor 3, which adds the UPDATE job
+VERSION = 0x00010300
 VERSION_1_0 = 0x00010000
 
 
@@ -109,6 +109,88 @@ class JobDesc:
 
 
 @dataclass
+class UpdateDesc:
+    """The ring entry of an UPDATE (OPCODE 5)."""
+
+    opcode: int = 5
+    table: int = 0
+    pool: int = 0
+    idx64: int = 0
+    skip: int = 0
+    has_weights: int = 0
+    delta: int = 0
+    tag: int = 0
+    entries: int = 0
+    offsets: int = 0
+    contrib: int = 0
+    weights: int = 0
+    grad: int = 0
+    grad_stride: int = 0
+    grad_rows: int = 0
+    rows: int = 0
+    lr: int = 0
+    eps: int = 0
+    # Ignored by an UPDATE, set by a test that checks so
+    out_fmt: int = 0
+    dest: int = 0
+    code_w: int = 0
+
+    def encode(self):
+        words = [0] * 16
+        words[0] = ((self.opcode & 0xF) | ((self.table & 0x3F) << 8) | ((self.pool & 3) << 16)
+                    | ((self.out_fmt & 3) << 18) | ((self.dest & 1) << 20) | ((self.idx64 & 1) << 21)
+                    | ((self.skip & 1) << 22) | ((self.has_weights & 1) << 23) | ((self.delta & 1) << 24)
+                    | ((self.code_w & 3) << 25))
+        words[1] = (self.tag & 0xFFFF) | ((self.entries & 0xFFFF) << 16)
+        for index, value in ((2, self.offsets), (4, self.contrib), (6, self.weights), (8, self.grad),
+                             (12, self.rows)):
+            words[index] = value & 0xFFFFFFFF
+            words[index + 1] = (value >> 32) & 0xFFFF
+        words[10] = self.grad_stride & 0xFFFF
+        words[11] = self.grad_rows & 0xFFFFFFFF
+        words[14] = self.lr & 0xFFFFFFFF
+        words[15] = self.eps & 0xFFFFFFFF
+        return b"".join(w.to_bytes(4, "little") for w in words)
+
+    @classmethod
+    def decode(cls, data):
+        w0 = _word(data, 0)
+        w1 = _word(data, 1)
+        return cls(
+            opcode=w0 & 0xF,
+            table=(w0 >> 8) & 0x3F,
+            pool=(w0 >> 16) & 3,
+            out_fmt=(w0 >> 18) & 3,
+            dest=(w0 >> 20) & 1,
+            idx64=(w0 >> 21) & 1,
+            skip=(w0 >> 22) & 1,
+            has_weights=(w0 >> 23) & 1,
+            delta=(w0 >> 24) & 1,
+            code_w=(w0 >> 25) & 3,
+            tag=w1 & 0xFFFF,
+            entries=(w1 >> 16) & 0xFFFF,
+            offsets=_addr(data, 2),
+            contrib=_addr(data, 4),
+            weights=_addr(data, 6),
+            grad=_addr(data, 8),
+            grad_stride=_word(data, 10) & 0xFFFF,
+            grad_rows=_word(data, 11),
+            rows=_addr(data, 12),
+            lr=_word(data, 14),
+            eps=_word(data, 15),
+        )
+
+    @property
+    def elem_bytes(self):
+        return 8 if self.idx64 else 4
+
+    @property
+    def bags(self):
+        """The entry count, where code shared with jobs asks for BAGS."""
+        return self.entries
+
+
+@dataclass
 class CompletionRecord:
     status: int = 0
     opcode: int = 0
@@ -120,6 +202,8 @@ class CompletionRecord:
     skipped: int = 0
     index: int = 0
     bag: int = 0
+    # Set when the first error of an UPDATE is of a row bag or a row write
+    row_bag: int = 0
     reserved: int = 0
 
     def encode(self):
@@ -131,7 +215,7 @@ class CompletionRecord:
             self.skipped & 0xFFFFFFFF,
             self.index & 0xFFFFFFFF,
             (self.index >> 32) & 0xFFFFFFFF,
-            self.bag & 0xFFFF,
+            (self.bag & 0xFFFF) | ((self.row_bag & 1) << 16),
             self.reserved & 0xFFFFFFFF,
         ]
         return b"".join(w.to_bytes(4, "little") for w in words)
@@ -150,12 +234,13 @@ class CompletionRecord:
             skipped=_word(data, 3),
             index=_word(data, 4) | (_word(data, 5) << 32),
             bag=_word(data, 6) & 0xFFFF,
+            row_bag=(_word(data, 6) >> 16) & 1,
             reserved=_word(data, 7),
         )
 
     def unused_bits(self, data):
         """Bits of words 0, 1 and 6 outside the fields, which the record must write as zero."""
-        return ((_word(data, 0) & ~0x71FF3) & 0xFFFFFFFF, _word(data, 1) >> 16, _word(data, 6) >> 16)
+        return ((_word(data, 0) & ~0x71FF3) & 0xFFFFFFFF, _word(data, 1) >> 16, _word(data, 6) >> 17)
 
     def diff(self, other):
         return [f"{f.name}: expected {getattr(self, f.name):#x}, seen {getattr(other, f.name):#x}"
@@ -170,12 +255,15 @@ class ErrorRecord:
     bag: int = 0
     table: int = 0
     index: int = 0
+    # Set on records of an UPDATE's row bag W(u) and of its row writes
+    row_bag: int = 0
 
     def head_words(self, ecc=False):
         """ELOG_HEAD0 to ELOG_HEAD3 of this record at the head of the log."""
         return (
             (self.reason & 0x1F) | ((self.queue & 7) << 8) | ((self.tag & 0xFFFF) << 16),
-            (self.bag & 0xFFFF) | ((self.table & 0x3F) << 16) | (int(ecc) << 30) | (1 << 31),
+            (self.bag & 0xFFFF) | ((self.table & 0x3F) << 16) | ((self.row_bag & 1) << 22) | (int(ecc) << 30)
+            | (1 << 31),
             self.index & 0xFFFFFFFF,
             (self.index >> 32) & 0xFFFFFFFF,
         )
@@ -190,13 +278,14 @@ class ErrorRecord:
             bag=head1 & 0xFFFF,
             table=(head1 >> 16) & 0x3F,
             index=head2 | (head3 << 32),
+            row_bag=(head1 >> 22) & 1,
         )
         return record, bool((head1 >> 30) & 1), bool((head1 >> 31) & 1)
 
 
 # Error log groups whose records arrive in their own order
 DISPATCH_REASONS = frozenset({Reason.RING_READ, Reason.RING_TIMEOUT, Reason.BAD_FIELD, Reason.NO_WEIGHTS,
-                              Reason.TABLE_INVALID, Reason.TABLE_ECC})
+                              Reason.TABLE_INVALID, Reason.TABLE_ECC, Reason.TABLE_BAD})
 INDEX_REASONS = frozenset({Reason.INDEX_OOR, Reason.INDEX_SKIPPED})
 ROW_REASONS = frozenset({Reason.ROW_SLVERR, Reason.ROW_DECERR, Reason.ROW_TIMEOUT, Reason.ROB_ECC})
 
@@ -213,7 +302,8 @@ def log_group(record):
     if record.reason in INDEX_REASONS:
         return ("index", record.queue, record.tag, record.bag)
     if record.reason in ROW_REASONS:
-        return ("row", record.queue, record.tag, record.bag)
+        # A gradient bag and the row bag of one UPDATE entry share BAG
+        return ("row", record.queue, record.tag, record.bag, record.row_bag)
     return None
 
 

@@ -44,7 +44,7 @@ def job(**fields):
 
 
 def test_version():
-    assert VERSION == 0x00010200
+    assert VERSION == 0x00010300
 
 
 def test_descriptor_fields():

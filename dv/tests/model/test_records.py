@@ -137,7 +137,7 @@ def test_error_log_groups():
     skipped = ErrorRecord(Reason.INDEX_SKIPPED, 1, 7, 4, 0, 99)
     other = ErrorRecord(Reason.ACC_ECC, 1, 7, 4, 0, 0)
     assert log_group(reject[0]) == ("dispatch", 2)
-    assert log_group(rows[0]) == ("row", 1, 7, 4)
+    assert log_group(rows[0]) == ("row", 1, 7, 4, 0)
     assert log_group(skipped) == ("index", 1, 7, 4)
     assert log_group(other) is None
     groups = {log_group(reject[0]): reject, log_group(rows[0]): rows, log_group(skipped): [skipped]}
