@@ -231,6 +231,18 @@ class JobModel:
         a line until something drops it. A test relies on that only where
         nothing else can evict the line.
         """
+        start %= ADDR_LIMIT
+        # An UPDATE's walk may end exactly at 2^48
+        end = end if end == ADDR_LIMIT else end % ADDR_LIMIT
+        if end >= start:
+            # Sector numbers [first, last) without listing them, as an UPDATE's walk can span gigabytes
+            first, last = start // SECTOR_BYTES, (end + SECTOR_BYTES - 1) // SECTOR_BYTES
+            for key in list(self._rows):
+                base, stride, dim, fmt, index = key
+                row = sectors(base + index * stride, row_bytes(fmt, dim))
+                if row[0] < last and first <= row[-1]:
+                    del self._rows[key]
+            return
         dropped = set(invalidated_sectors(start, end))
         for key in list(self._rows):
             base, stride, dim, fmt, index = key

@@ -217,6 +217,11 @@ def run_update(job_model, desc, queue, table, table_reason=Reason.TABLE_INVALID,
     reason = table_check(desc, table)
     if reason != Reason.NONE:
         return reject(reason)
+    # Every UPDATE that passed dispatch runs both walks: the gradients are read anew, and rows of the
+    # trained table read after it are read anew
+    job_model.invalidate_range(desc.grad, desc.grad + desc.grad_rows * desc.grad_stride)
+    start, end = result.region()
+    job_model.invalidate_range(start, end)
     if desc.entries == 0:
         return result
 
