@@ -230,6 +230,8 @@ class WriteSlave(AxiSlaveWrite):
         self.faults = FaultList()
         # (address, bytes, response, delayed) of every burst that had a fault
         self.faulted = []
+        # Cycles from a burst's last W beat to its OKAY response, in order
+        self.latency = 0
         self.responder = Responder(clock, period_ps, self._respond)
         super().__init__(bus, clock, reset, target=target, reset_active_level=False)
 
@@ -266,6 +268,9 @@ class WriteSlave(AxiSlaveWrite):
             b = self.b_channel._transaction_obj()
             b.bid = int(aw.awid)
             b.bresp = RESPONSES[fault.response] if fault else OKAY
+            if fault is None and self.latency:
+                self.responder.add(b, self.latency)
+                continue
             if fault is None:
                 await self.b_channel.send(b)
                 continue

@@ -78,6 +78,8 @@ class Env:
         self.cache_seen = {}
         # prefetch.Hints of a test that submits PREFETCH commands
         self.hints = None
+        # RAMs whose ECC counters a check reads: the update buffer (RAM 9) once a test runs UPDATEs
+        self.ecc_rams = 9
 
         # Control-read faults (see ctrl.Fault), each used once unless it says otherwise
         self.ctrl_faults = FaultList()
@@ -300,6 +302,7 @@ class Env:
         for name, value in table.reg_words().items():
             await self.write(getattr(regs, name), value)
         await self.write(regs.TD_COMMIT, (number & 0x3F) | (int(disable) << 31))
+        self.model.commit_table(number)
         valid = table.is_valid() and not disable
         self.tables[number] = table if valid else None
         if check:
@@ -654,7 +657,7 @@ class Env:
         if not low <= counters[Reason.LATE_RESPONSE] <= high:
             problems.append(f"ERR_COUNT[LATE_RESPONSE] is {counters[Reason.LATE_RESPONSE]}, "
                             f"expected {low} to {high}")
-        for ram in range(9):
+        for ram in range(self.ecc_rams):
             single, double = await self.read(regs.ecc_single(ram)), await self.read(regs.ecc_double(ram))
             low_single, low_double, high_double = self.expected_ecc.get(ram, (0, 0, 0))
             exact = low_single == 0 or ram in self.exact_single
@@ -698,7 +701,7 @@ class Env:
 
 
 def _matches(expected, record):
-    for name in ("reason", "queue", "tag", "bag", "table", "index"):
+    for name in ("reason", "queue", "tag", "bag", "table", "index", "row_bag"):
         value = getattr(expected, name)
         if value is not None and value != getattr(record, name):
             return False

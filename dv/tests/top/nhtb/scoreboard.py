@@ -5,7 +5,9 @@ from dataclasses import dataclass, field
 
 from cocotb.utils import get_time_from_sim_steps
 
-from nh_model import CompletionRecord, EarlyEnd, Reason, check_early_end, poison_row, tuser_unpack
+import numpy as np
+
+from nh_model import CompletionRecord, EarlyEnd, Opcode, Reason, check_early_end, poison_row, tuser_unpack
 
 BEAT = 64
 
@@ -33,6 +35,8 @@ class Expect:
     ended_early: bool = False
     # The model result the outputs and record matched, if one did
     matched: object = None
+    # Each bag may match any of the results, as a forward job that reads rows an UPDATE writes meanwhile
+    any_bag_result: bool = False
 
     @property
     def desc(self):
@@ -65,6 +69,8 @@ class Scoreboard:
         self.retired_writes = set()
         # Per queue, a job list and the position before which none of its jobs waits for a record
         self._waiting_from = {}
+        # [start, end) of a trained table's rows and the UPDATEs on it in dispatch order
+        self.update_regions = []
 
     # Expectations
 
@@ -75,6 +81,14 @@ class Scoreboard:
         job = Expect(queue, len(self.jobs[queue]), list(results), early)
         self.jobs[queue].append(job)
         desc = job.desc
+        if desc.opcode == Opcode.UPDATE and results[0].writes:
+            start, end = results[0].region()
+            for region in self.update_regions:
+                if region[:2] == (start, end):
+                    region[2].append(job)
+                    break
+            else:
+                self.update_regions.append((start, end, [job]))
         if desc.opcode == 1 and desc.dest == 0:
             start, end = results[0].output_region()
             if end > start:
@@ -140,7 +154,20 @@ class Scoreboard:
         job.record_time = time
         job.record_cycle = self.env.cycle
 
+    def _update_of(self, address):
+        """The UPDATE that writes this address: the first on its table with no record yet, since one
+        UPDATE runs at a time and writes its record after every row write's response."""
+        for start, end, jobs in self.update_regions:
+            if start <= address < end:
+                waiting = [job for job in jobs if job.record is None and not job.dropped]
+                return waiting[0] if waiting else jobs[-1]
+        return None
+
     def on_out_write(self, time, address, data):
+        job = self._update_of(address)
+        if job is not None:
+            job.writes.append((time, address, data))
+            return
         for start, end, job in self.regions:
             if start <= address < end:
                 job.writes.append((time, address, data))
@@ -148,6 +175,10 @@ class Scoreboard:
         self.problems.append(f"output write of {len(data)} bytes at {address:#x} outside every job's rows")
 
     def on_out_bresp(self, time, address):
+        job = self._update_of(address)
+        if job is not None:
+            (job.late_bresp_times if address in self.retired_writes else job.bresp_times).append(time)
+            return
         for start, end, job in self.regions:
             if start <= address < end:
                 (job.late_bresp_times if address in self.retired_writes else job.bresp_times).append(time)
@@ -212,6 +243,8 @@ class Scoreboard:
         unused = record.unused_bits(job.record_raw)
         if any(unused) or record.reserved:
             problems.append(f"record bits outside the fields are set: {unused}, word 7 {record.reserved:#x}")
+        if job.desc.opcode == Opcode.UPDATE:
+            return problems + self._check_update(job)
 
         # Stream packets of this job, in bag order, matched by queue and tag
         if job.desc.dest == 1 and job.desc.opcode == 1:
@@ -274,6 +307,56 @@ class Scoreboard:
             observed.append((bag, data == poison, data, None))
         return observed
 
+    def _check_update(self, job):
+        """An UPDATE's record, and its row writes byte for byte: exactly the D + 1 words of each row it
+        writes, once each, in entry order, all answered before the record."""
+        result = job.results[0]
+        record = job.record
+        problems = [f"record {d}" for d in result.completion.diff(record)]
+        if result.writes or job.writes:
+            start, end = result.region()
+            size = end - start
+            want = np.zeros(size, dtype=np.uint8)
+            mask = np.zeros(size, dtype=np.uint8)
+            for address, data in result.writes:
+                want[address - start:address - start + len(data)] = np.frombuffer(data, dtype=np.uint8)
+                mask[address - start:address - start + len(data)] = 1
+            seen = np.zeros(size, dtype=np.uint8)
+            count = np.zeros(size, dtype=np.uint16)
+            previous = start
+            for _, address, data in job.writes:
+                if not (start <= address and address + len(data) <= end):
+                    problems.append(f"row write of {len(data)} bytes at {address:#x} outside the trained rows")
+                    continue
+                if address < previous:
+                    problems.append(f"row write at {address:#x} after one at {previous:#x}, not in entry order")
+                previous = address
+                seen[address - start:address - start + len(data)] = np.frombuffer(data, dtype=np.uint8)
+                count[address - start:address - start + len(data)] += 1
+            stray = np.nonzero((count > 0) & (mask == 0))[0]
+            if len(stray):
+                problems.append(f"{len(stray)} bytes written outside the rows' D + 1 words, first at "
+                                f"{start + int(stray[0]):#x}")
+            missing = np.nonzero((count == 0) & (mask == 1))[0]
+            if len(missing):
+                problems.append(f"{len(missing)} row bytes not written, first at {start + int(missing[0]):#x}")
+            twice = np.nonzero(count > 1)[0]
+            if len(twice):
+                problems.append(f"{len(twice)} bytes written more than once, first at {start + int(twice[0]):#x}")
+            differ = np.nonzero((mask == 1) & (count > 0) & (seen != want))[0]
+            if len(differ):
+                first = int(differ[0])
+                row, offset = divmod(first, result.table.stride)
+                problems.append(f"{len(differ)} row bytes differ from the model, first row {row} byte {offset}: "
+                                f"seen {bytes(seen[first:first + 8]).hex()}, expected "
+                                f"{bytes(want[first:first + 8]).hex()}")
+        times = [t for t, _, _ in job.writes] + job.bresp_times
+        if times and job.record_time < max(times):
+            problems.append("completion record written before the last row write or its response")
+        if not problems:
+            job.matched = result
+        return problems
+
     def _compare(self, job, result, record, observed):
         problems = []
         expected = result.completion
@@ -294,6 +377,9 @@ class Scoreboard:
             problems.append(f"{len(observed)} bags output, expected {len(result.bags)}")
         for position, (bag, poisoned, data, packet) in enumerate(observed[:len(result.bags)]):
             want = result.bags[position]
+            if job.any_bag_result:
+                want = next((other.bags[position] for other in job.results
+                             if position < len(other.bags) and other.bags[position].data == data), want)
             if bag != want.bag:
                 problems.append(f"output {position} is bag {bag}, expected bag {want.bag}")
             if packet is not None and poisoned != want.poisoned:
