@@ -1,0 +1,79 @@
+"""The update rate: an UPDATE of 4,096 rows, one contribution each, from its doorbell to its completion record."""
+
+import cocotb
+
+from nhtb import perf
+from nhtb.common import tag_counter
+from nhtb.env import Env
+from nhtb.prefetch import reads_in, region_sectors
+from nhtb.update import Trainer
+
+ENTRIES = 4096
+GRAD_ROWS = 256
+LATENCY = 200
+TARGET = 12
+
+
+async def update_rate(dut, seed, dim, max_cycles):
+    """Cycles per row of the specification's update shape at dimension dim, logged as a PERF line.
+
+    Rows lie on sector boundaries and the table is never read before, so every trained row misses. The read
+    ports, the control master and the row write responses all answer after 200 cycles.
+    """
+    env = await Env.create(dut, seed=seed, max_cycles=max_cycles)
+    await env.setup_queue(0)
+    trainer = Trainer(env)
+    stride = (4 * dim + 4 + 63) // 64 * 64
+    table = await trainer.table(0, ENTRIES, dim, stride=stride)
+    grad = trainer.gradients(GRAD_ROWS, dim)
+    env.hbm.set_fixed_latency(LATENCY)
+    env.ctrl_latency = (LATENCY, LATENCY)
+    env.out_write.latency = LATENCY
+
+    # Every gradient row is read by 16 entries, in a shuffled order
+    contributions = [[u % GRAD_ROWS] for u in range(ENTRIES)]
+    env.rng.shuffle(contributions)
+    desc = trainer.make_update(0, list(range(ENTRIES)), contributions, (*grad, GRAD_ROWS),
+                               next(tag_counter(dim)))
+    first = len(env.hbm.log)
+    start = perf.Snapshot(env)
+    doorbell = env.cycle
+    job = await trainer.submit(0, desc)
+    await env.wait_jobs(max_cycles=max_cycles - 20_000, poll=256)
+    end = perf.Snapshot(env)
+    cycles = job.record_cycle - doorbell
+    table_reads = len(reads_in(env, region_sectors(table), first))
+    rate = cycles / ENTRIES
+    detail = (f"{cycles} cycles for {ENTRIES} rows of D = {dim}, STRIDE {stride}, one contribution each over "
+              f"{GRAD_ROWS} gradient rows, {table_reads} sector reads of the trained table, latency {LATENCY} on "
+              f"reads, control reads and write responses")
+    perf.report(env, start, end)
+    await env.finish(max_cycles=20_000)
+    trainer.check_tables()
+    return env, rate, detail
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_perf_update_rate(dut):
+    """D = 128: at least one row every 12 cycles from the doorbell to the completion record."""
+    env, rate, detail = await update_rate(dut, 801, 128, 400_000)
+    dut._log.info(f"PERF update_rate {rate:.2f} cycles per row target {TARGET} ({detail}, measured by make test, "
+                  f"test_perf_update_rate)")
+    if rate > TARGET:
+        env.fail(f"{rate:.2f} cycles per row is above the target of {TARGET}")
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def test_perf_update_rate_d4(dut):
+    """The same shape at D = 4, reported."""
+    _, rate, detail = await update_rate(dut, 802, 4, 400_000)
+    dut._log.info(f"PERF update_rate_d4 {rate:.2f} cycles per row reported ({detail}, measured by make test, "
+                  f"test_perf_update_rate_d4)")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_perf_update_rate_d512(dut):
+    """The same shape at D = 512, reported."""
+    _, rate, detail = await update_rate(dut, 803, 512, 800_000)
+    dut._log.info(f"PERF update_rate_d512 {rate:.2f} cycles per row reported ({detail}, measured by make test, "
+                  f"test_perf_update_rate_d512)")
