@@ -325,3 +325,44 @@ async def test_update_failed_write_marks_table_bad(dut):
         env.fail(f"TD_BAD_LO reads {bad:#x} after the table was committed again")
     await trainer.submit(1, trainer.make_update(13, [1, 3], [[0], [2]], (*grad, 4), next(tags)))
     await finish(env, trainer)
+
+
+def f32_words(*values):
+    return b"".join((v & 0xFFFF_FFFF).to_bytes(4, "little") for v in values)
+
+
+# The worked examples of the update step as (D, G, w, m, LR, EPS, w' and m' written)
+ONE = 0x3F800000
+QNAN = 0x7FC00000
+EXAMPLES = [
+    (4, [ONE, 0x40000000, 0x40000000, 0x40800000], [ONE] * 4, 0, 0x3F000000, 0,
+     [0x3F4CCCCD, 0x3F19999A, 0x3F19999A, 0x3E4CCCCC, 0x40C80000]),
+    (12, [ONE] * 12, [0x3E800000] * 12, 0x40000000, 0x3DCCCCCD, 0x322BCC77, [0x3E44E11C] * 12 + [0x40400000]),
+    (4, None, [ONE] * 4, 0, 0x3C23D70A, 0, [QNAN] * 4 + [0]),
+    (4, None, [ONE] * 4, ONE, 0x3C23D70A, 0, [ONE] * 4 + [ONE]),
+    (4, [0x7F800001, ONE, ONE, ONE], [ONE] * 4, 0, 0x3F000000, 0, [QNAN] * 5),
+    (4, [ONE] * 4, [0x7F800000, ONE, 0x80000000, 0x40400000], ONE, ONE, 0,
+     [0x7F800000, 0x3E95F61A, 0xBF3504F3, 0x4012BEC3, 0x40000000]),
+    (4, [0x1C800000] * 4, [0x00800000] * 4, 0, 0x35800000, 0, [0xB5800000] * 4 + [0x00000200]),
+    (4, [ONE] * 4, [0x00080000] * 4, 0, 0x00000200, 0, [0x0007FE00] * 4 + [ONE]),
+]
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_update_worked_examples(dut):
+    """The worked examples of the update step, one UPDATE each, with G a single gradient row (or none) and the rows
+    written compared with the examples' values as well as with the model."""
+    env, trainer = await start(dut, 315)
+    tags = tag_counter(0xF00)
+    for number, (dim, grad, w, m, lr, eps, written) in enumerate(EXAMPLES):
+        table = await trainer.table(16 + number, 4, dim, stride=4 * dim + 4)
+        env.mem.write(table.row_address(2), f32_words(*w, m))
+        address, stride = trainer.gradients(1, dim)
+        if grad is not None:
+            env.mem.write(address, f32_words(*grad))
+        desc = trainer.make_update(16 + number, [2], [[0] if grad is not None else []], (address, stride, 1),
+                                   next(tags), lr=lr, eps=eps)
+        job = await trainer.submit(0, desc)
+        if job.results[0].writes != [(table.row_address(2), f32_words(*written))]:
+            env.fail(f"the model's row for example {number} differs from the example's values")
+    await finish(env, trainer)
