@@ -1406,6 +1406,126 @@ test_prefetch_pending_one_dropped about 3,170. On the loaded 8-core machine
 they took 4.2, 3.8 and 6.4 s of CPU time (user and system time of the make,
 the four cases together in one process).
 
+Update jobs
+~~~~~~~~~~~
+
+The tests of UPDATE are in ``test_update.py``. Each UPDATE is submitted
+through ``nhtb/update.py``, which takes the model's result for it on a
+memory that already holds the rows of every UPDATE submitted before, so a
+job rung behind an UPDATE is expected to read the new rows. The scoreboard
+takes the output writes that fall in a trained table's rows as that
+table's running UPDATE (one runs at a time, and its record follows every
+row write's response). For every UPDATE it compares the completion record
+field by field, ROW_BAG included, and the bytes written with the model's:
+exactly the D + 1 words of each row written, each byte once, in entry order
+and all answered before the record. When the test ends, every trained
+table's whole region in memory (rows not listed and the bytes past 4D + 3
+of each row included) must equal the model's. CACHE_HIT + CACHE_MISS of
+each queue must grow by the sectors of G(u) and W(u) of its UPDATEs and the
+sectors of its forward jobs. Records, ERR_COUNT and the ECC counters of
+RAMs 0 to 9 are checked as for jobs.
+
+A forward job of another queue that reads rows while an UPDATE writes them
+uses bags of one row, each in one sector, and each bag may match the old or
+the new row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_update_d4_shared_sectors
+     - D = 4, STRIDE = 4D + 4 (neighbouring rows share sectors), int32, two
+       UPDATEs of 24 rows back to back.
+     -
+     -
+   * - test_update_d100_int64_weights
+     - D = 100, int64 arrays, weighted sums, with OUT_FMT, DEST and CODE_W
+       set, which must be ignored.
+     -
+     -
+   * - test_update_d128_across_4k
+     - D = 128, STRIDE = 4D + 4 from a base 260 bytes below a 4 KiB
+       boundary, so rows and their writes cross 4 KiB.
+     -
+     -
+   * - test_update_d512
+     - D = 512, int64, rows of 2,052 bytes written in several bursts.
+     -
+     -
+   * - test_update_empty_lists_and_hot_row
+     - Entries with no contribution and a gradient row that nearly every
+       entry reads, some several times, then an UPDATE whose lists are all
+       empty.
+     -
+     -
+   * - test_update_contributions_out_of_range
+     - Contributions below 0 and at or above B, with and without SKIP,
+       int32 and int64, and B = 0.
+     -
+     -
+   * - test_update_zero_and_one_entry
+     - U = 0 and U = 1, with and without weights.
+     -
+     -
+   * - test_update_65535_entries
+     - U = 65,535 at D = 4, one contribution each.
+     -
+     -
+   * - test_update_forward_jobs_same_queue
+     - A forward job before the UPDATE in its queue reads and caches the
+       old rows, one after it must read the new ones.
+     -
+     -
+   * - test_update_beside_other_queues
+     - Two forward jobs and a PREFETCH of the trained table in three other
+       queues while the UPDATE runs (row write responses after 200 cycles),
+       then a forward job after its record that must read every new row.
+     -
+     -
+   * - test_update_two_queues_one_table
+     - A second UPDATE of overlapping rows in another queue, rung once the
+       first writes, must write no row before the first's writes are all
+       answered and must start from the first's rows.
+     -
+     -
+   * - test_update_dispatch_rejections
+     - Each BAD_FIELD cause of the four checks, NO_WEIGHTS and
+       TABLE_INVALID, each followed by an UPDATE that runs, and GRAD + B x
+       GRAD_STRIDE exactly at 2^48, which passes.
+     -
+     -
+   * - test_update_malformed_rows
+     - ROWS equal, decreasing, past LAST_ROW and negative (int32 and int64,
+       and 2^32 in an int64 list), and malformed offsets before, at and
+       after the bad row, each followed by an UPDATE that runs.
+     -
+     -
+   * - test_update_failed_write_marks_table_bad
+     - A row write answered SLVERR gives ERROR, OUT_WRITE with ROW_BAG and
+       TD_BAD_LO set. An UPDATE, a job and a PREFETCH on the table are then
+       rejected with TABLE_BAD, an UPDATE of another table runs, and after a
+       commit the table is used again.
+     -
+     -
+   * - test_update_worked_examples
+     - The worked examples of the update step, one UPDATE each, with the
+       rows written also compared with the examples' values.
+     -
+     -
+   * - test_perf_update_rate (``test_perf_update.py``)
+     - D = 128, U = 4,096 rows on sector boundaries never read before, one
+       contribution each spread evenly over B = 256, read ports, control
+       reads and row write responses after 200 cycles: cycles from the
+       doorbell to the completion record over 4,096 must be at most 12.
+       test_perf_update_rate_d4 and test_perf_update_rate_d512 report the
+       same shape at D = 4 and D = 512.
+     -
+     -
+
 Performance
 ~~~~~~~~~~~
 
@@ -2708,6 +2828,14 @@ Not verified yet
   divider is tested on about 260,000 chosen and random pairs and the square
   root on every significand at two exponents only (see `Update arithmetic
   bench`_).
+* No top test of UPDATE injects a row read error, a retired row write, an
+  uncorrectable accumulator or update buffer word, or ends an UPDATE early
+  (abort, queue reset or a failed control read). The model takes row read
+  faults, failed writes and the update buffer's words by entry, but has no
+  early end of an UPDATE.
+* A forward job that reads trained rows while an UPDATE writes them is
+  checked only on rows of one sector, so a row read as a mix of old and new
+  sectors is not aimed at.
 * A double error in a bag's last write to an accumulator chunk is not read,
   and so neither counted nor logged, when the bag is already poisoned at its
   close. This is the specified rule, and no test injects such an error into
