@@ -14,8 +14,9 @@ LATENCY = 200
 TARGET = 12
 
 
-async def update_rate(dut, seed, dim, max_cycles):
-    """Cycles per row of the specification's update shape at dimension dim, logged as a PERF line.
+async def update_rate(dut, seed, dim, max_cycles, name, target=None):
+    """Cycles per row of the specification's update shape at dimension dim, logged as a PERF line before the
+    job is checked. Fails above the target, when one is given.
 
     Rows lie on sector boundaries and the table is never read before, so every trained row misses. The read
     ports, the control master and the row write responses all answer after 200 cycles.
@@ -44,36 +45,31 @@ async def update_rate(dut, seed, dim, max_cycles):
     cycles = job.record_cycle - doorbell
     table_reads = len(reads_in(env, region_sectors(table), first))
     rate = cycles / ENTRIES
-    detail = (f"{cycles} cycles for {ENTRIES} rows of D = {dim}, STRIDE {stride}, one contribution each over "
-              f"{GRAD_ROWS} gradient rows, {table_reads} sector reads of the trained table, latency {LATENCY} on "
-              f"reads, control reads and write responses")
+    goal = f"target {target}" if target else "reported"
+    dut._log.info(f"PERF {name} {rate:.2f} cycles per row {goal} ({cycles} cycles for {ENTRIES} rows of D = {dim}, "
+                  f"STRIDE {stride}, one contribution each over {GRAD_ROWS} gradient rows, {table_reads} sector "
+                  f"reads of the trained table, latency {LATENCY} on reads, control reads and write responses, "
+                  f"measured by make test, test_perf_{name})")
     perf.report(env, start, end)
     await env.finish(max_cycles=20_000)
     trainer.check_tables()
-    return env, rate, detail
+    if target and rate > target:
+        env.fail(f"{rate:.2f} cycles per row is above the target of {target}")
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
 async def test_perf_update_rate(dut):
     """D = 128: at least one row every 12 cycles from the doorbell to the completion record."""
-    env, rate, detail = await update_rate(dut, 801, 128, 400_000)
-    dut._log.info(f"PERF update_rate {rate:.2f} cycles per row target {TARGET} ({detail}, measured by make test, "
-                  f"test_perf_update_rate)")
-    if rate > TARGET:
-        env.fail(f"{rate:.2f} cycles per row is above the target of {TARGET}")
+    await update_rate(dut, 801, 128, 400_000, "update_rate", TARGET)
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
 async def test_perf_update_rate_d4(dut):
     """The same shape at D = 4, reported."""
-    _, rate, detail = await update_rate(dut, 802, 4, 400_000)
-    dut._log.info(f"PERF update_rate_d4 {rate:.2f} cycles per row reported ({detail}, measured by make test, "
-                  f"test_perf_update_rate_d4)")
+    await update_rate(dut, 802, 4, 400_000, "update_rate_d4")
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_perf_update_rate_d512(dut):
     """The same shape at D = 512, reported."""
-    _, rate, detail = await update_rate(dut, 803, 512, 800_000)
-    dut._log.info(f"PERF update_rate_d512 {rate:.2f} cycles per row reported ({detail}, measured by make test, "
-                  f"test_perf_update_rate_d512)")
+    await update_rate(dut, 803, 512, 800_000, "update_rate_d512")
