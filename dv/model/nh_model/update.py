@@ -194,8 +194,8 @@ def run_update(job_model, desc, queue, table, table_reason=Reason.TABLE_INVALID,
     (table_reason). bad says the table is marked bad. write_failures maps an
     entry to OUT_WRITE or OUT_TIMEOUT (or a list of both) for a row write
     that failed or was retired. acc_faults maps an entry to the places of
-    its uncorrectable accumulator or update buffer words, any of "grad",
-    "row" and "buffer".
+    its uncorrectable words: "grad" and "row" for the accumulators of G(u)
+    and W(u), "grad_buffer" and "row_buffer" for their update buffer beats.
     """
     completion = CompletionRecord(opcode=desc.opcode, queue=queue, tag=desc.tag)
     result = UpdateResult(desc=desc, queue=queue, completion=completion, table=table)
@@ -265,9 +265,9 @@ def run_update(job_model, desc, queue, table, table_reason=Reason.TABLE_INVALID,
         if fault is not None:
             entry.causes.append((fault, row, 1))
             entry.errors.append(ErrorRecord(fault, queue, desc.tag, u, desc.table, row, 1))
-        for place in ("row", "buffer"):
+        for place in ("row", "grad_buffer", "row_buffer"):
             if place in faults:
-                row_bag = int(place == "row")
+                row_bag = int(place.startswith("row"))
                 entry.causes.append((Reason.ACC_ECC, 0, row_bag))
                 entry.errors.append(ErrorRecord(Reason.ACC_ECC, queue, desc.tag, u, desc.table, 0, row_bag))
 

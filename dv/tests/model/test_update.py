@@ -337,3 +337,17 @@ def test_writes_touch_only_the_row_words():
     (address, data), = result.writes
     assert address == TABLE + 3 * 32 and len(data) == 20
     assert result.region() == (TABLE, TABLE + 7 * 32 + 20)
+
+
+def test_uncorrectable_words_by_place():
+    grads = [(ONE, ONE, ONE, ONE)]
+    memory, table = setup(grads=grads, offsets=(0, 1, 2, 3), contrib=(0, 0, 0), row_list=(1, 2, 3))
+    model = JobModel(memory)
+    model.failed_entries = {1: {"row_buffer", "grad"}, 2: {"grad_buffer"}}
+    result = model.run(update(entries=3, grad_rows=1), 0, table)
+    assert result.errors == [ErrorRecord(Reason.ACC_ECC, 0, 0x77, 1, 5, 0, 0), ErrorRecord(Reason.ACC_ECC, 0, 0x77, 1, 5, 0, 1),
+                             ErrorRecord(Reason.ACC_ECC, 0, 0x77, 2, 5, 0, 0)]
+    record = result.completion
+    assert (record.status, record.reason, record.bag, record.row_bag, record.bags_poisoned) == (
+        Status.ERROR, Reason.ACC_ECC, 1, 0, 2)
+    assert [address for address, _ in result.writes] == [TABLE + 20]
