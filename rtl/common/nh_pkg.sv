@@ -72,7 +72,7 @@ package nh_pkg;
   localparam int OUT_GEN_W = 8;
   localparam int OUT_TXN_W = 5;
   localparam int OUT_ID_W = OUT_GEN_W + OUT_TXN_W;
-  localparam int OUT_BEAT_W = 5;
+  localparam int OUT_BEAT_W = 6;
   localparam int TUSER_W = 3 + JOB_TAG_W + BAG_W + 1;
 
   // Watchdogs
@@ -140,7 +140,8 @@ package nh_pkg;
     OP_JOB = 4'd1,
     OP_INV_RANGE = 4'd2,
     OP_INV_ALL = 4'd3,
-    OP_PREFETCH = 4'd4
+    OP_PREFETCH = 4'd4,
+    OP_UPDATE = 4'd5
   } opcode_e;
 
   typedef enum logic [1:0] {
@@ -358,8 +359,8 @@ package nh_pkg;
     rd_err_e err;
   } rob_write_t;
 
-  // One reducer beat of up to 32 FP32 lanes. A row bag's beats carry the
-  // row's momentum word in weight.
+  // One reducer beat of up to 32 FP32 lanes. The last beat of a row bag's row
+  // carries the row's momentum word in weight.
   typedef struct packed {
     logic [LANES-1:0][FP_W-1:0] data;
     logic [LANES-1:0] lane_valid;
@@ -438,11 +439,13 @@ package nh_pkg;
     logic [10:0] bit_pos;
   } ecc_inject_t;
 
-  // Table descriptor lookup at dispatch
+  // Table descriptor lookup at dispatch. end_at_limit marks a table whose last
+  // row ends exactly at 2^48, so an UPDATE finds no room for its momentum word.
   typedef struct packed {
     table_desc_t desc;
     logic ok;
     err_reason_e reason;
+    logic end_at_limit;
   } tdesc_rsp_t;
 
   // Queue settings from nh_regs
