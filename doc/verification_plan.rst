@@ -2227,6 +2227,10 @@ taken for 20,000 cycles or an expected beat has not come out after 50,000.
        taken modulo it) corrected and counted, then a double error in a G
        word and one in a W word: counted, one ACC_ECC record with BAG,
        ROW_BAG and the job's queue, tag and table, and the row not written
+   * - unit_buffer_errors_in_one_entry
+     - double errors in two G words of one entry give two records, and
+       double errors in the G and W words of one chunk give G's record
+       only. All four words are counted
    * - unit_chain_rate
      - 64 back-to-back entries of D = 4. The first 16 must enter the scalar
        chain exactly two cycles apart. They did, and the 64 entries took 375
@@ -2894,7 +2898,7 @@ Not verified yet
   entry boundary. No test measures forward throughput beside an UPDATE.
 * When the G and W words of one chunk of the update buffer are both
   uncorrectable, ``nh_upd`` counts both but writes only the G word's
-  record. No test makes both words of a chunk bad.
+  record (unit_buffer_errors_in_one_entry shows it).
 * No top test of UPDATE injects a row read error, a retired row write, an
   uncorrectable accumulator or update buffer word, or ends an UPDATE early
   (abort, queue reset or a failed control read). The model takes row read

@@ -487,6 +487,37 @@ async def unit_buffer_errors(dut):
 
 
 @cocotb.test()
+async def unit_buffer_errors_in_one_entry(dut):
+    """Bad words in two chunks give two records; bad G and W words of one chunk give G's record only."""
+    rng = random.Random(SEED + 18)
+    bench = Bench(dut, rng)
+    await bench.start()
+    bench.set_job(0, 64, queue=2, tag=7, table_id=3)
+    for number, (first, second) in enumerate([(0, 1), (0, 2)]):
+        entry = random_entries(rng, 0, 64, 1, 0.0, first_bag=number)[0]
+        inputs, expected = stream(rng, [entry], ecc_causes={0: 0})
+        records = len(bench.errors)
+        outputs = len(bench.outputs)
+        # Arm before beat 'first' and again before beat 'second' (G is beats 0 and 1, W beats 2 and 3)
+        for beat, send_from, send_to in ((first, 0, second), (second, second, len(inputs))):
+            dut.i_upd_ecc_inject.value = ECC_INJECT.pack(arm=1 << RAM_UPD, double=1, bit_pos=64 * beat + 3)
+            done = bench.inject_done
+            await bench.send(inputs[send_from:send_to])
+            while bench.inject_done == done:
+                await RisingEdge(dut.o_clk)
+            dut.i_upd_ecc_inject.value = 0
+            for _ in range(2):
+                await RisingEdge(dut.o_clk)
+        await bench.wait_outputs(outputs + len(expected))
+        compare(dut, bench.outputs[outputs:], expected, f"two bad words {first} and {second}")
+        new = bench.errors[records:]
+        want_rows = [0, 0] if second == 1 else [0]
+        assert [record["row_bag"] for record in new] == want_rows, f"records {new}"
+    assert bench.double == 4, f"doubles {bench.double}"
+    bench.stop()
+
+
+@cocotb.test()
 async def unit_chain_rate(dut):
     """Back-to-back entries of D = 4: the scalar chain takes one entry every two cycles."""
     rng = random.Random(SEED + 16)
