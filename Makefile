@@ -23,8 +23,9 @@ KNOWN_ISSUES ?= dv/known_issues.txt
 # bench with the longest limit starts first. On 8 cores shared with other builds
 # the model bench took 1.5 minutes, regs 1, common, fin, fp and red 2.5 to 4.5,
 # cache 5, and top 27: its build and then its longest test, the ring count
-# wrap, which alone took 17.
-BENCH_TIMEOUT ?= 600 cache=900 top=2700
+# wrap, which alone took 17. With the whole update unit in it, the upd bench
+# took 9 minutes on three jobs alone, most of it the coverage build.
+BENCH_TIMEOUT ?= 600 cache=900 upd=1500 top=2700
 TEST_JOBS ?= $(shell nproc)
 RUN_TESTS = $(PYTHON) dv/run_tests.py --benches $(BENCH_DIR) --known $(KNOWN_ISSUES) \
   $(foreach limit,$(BENCH_TIMEOUT),--timeout $(limit)) --jobs $(TEST_JOBS)
