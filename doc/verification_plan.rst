@@ -2119,7 +2119,8 @@ gives one operand per cycle to each unit in use, or leaves random cycles
 idle, and writes every result to a file that Python reads in one piece.
 Python does no work per cycle. With the 16.8 million roots of its two walks
 and its build, the bench took 64 CPU-seconds under ``make test
-BENCHES=upd``.
+BENCHES=upd`` before it held the whole unit, and 541 since, most of them in
+the build.
 
 The reference is softfloatpy, rounding to nearest even, with 0x7FC00000 for
 every NaN result. The walks over every significand are checked by an exact

@@ -779,6 +779,19 @@ module nh_upd
   a_err_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_push |-> unused_err_push_ready);
 
+  // nh_red holds a refused beat, and the record output holds a refused record
+  a_input_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_final_valid && !o_final_ready) |=> i_final_valid && $stable(
+      i_final
+  ));
+
+  a_err_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_err_valid && !i_err_ready) |=> o_err_valid && $stable(
+      o_err_event
+  ));
+
   a_output_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_final_valid && !i_final_ready) |=> o_final_valid && $stable(
