@@ -8,4 +8,5 @@ rtl/qmgr/nh_qmgr_disp.sv
 rtl/qmgr/nh_qmgr_slots.sv
 rtl/qmgr/nh_qmgr_cmd.sv
 rtl/qmgr/nh_qmgr_upd.sv
+rtl/qmgr/nh_qmgr_err.sv
 rtl/qmgr/nh_qmgr.sv

@@ -16,7 +16,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top nh_fv_disp nh_pkg.sv nh_qmgr_pkg.sv nh_find_first.sv nh_rr_arb.sv nh_wrr_arb.sv nh_skid.sv nh_qmgr_wdog.sv nh_qmgr_ring.sv nh_qmgr_rd.sv nh_qmgr_disp.sv nh_qmgr_slots.sv nh_qmgr_cmd.sv nh_qmgr_upd.sv nh_qmgr_cpl.sv nh_qmgr.sv nh_fv_disp.sv
+read_slang -D FORMAL -D SYNTHESIS --top nh_fv_disp nh_pkg.sv nh_qmgr_pkg.sv nh_find_first.sv nh_rr_arb.sv nh_wrr_arb.sv nh_skid.sv nh_qmgr_wdog.sv nh_qmgr_ring.sv nh_qmgr_rd.sv nh_qmgr_disp.sv nh_qmgr_slots.sv nh_qmgr_cmd.sv nh_qmgr_upd.sv nh_qmgr_err.sv nh_qmgr_cpl.sv nh_qmgr.sv nh_fv_disp.sv
 # read_slang flattens the design, so the units are cut at their output nets.
 # The cut comes before any optimization, which could otherwise merge logic of
 # the harness with the logic behind a cut net.
@@ -39,6 +39,7 @@ prep -top nh_fv_disp
 ../../rtl/qmgr/nh_qmgr_slots.sv
 ../../rtl/qmgr/nh_qmgr_cmd.sv
 ../../rtl/qmgr/nh_qmgr_upd.sv
+../../rtl/qmgr/nh_qmgr_err.sv
 ../../rtl/qmgr/nh_qmgr_cpl.sv
 ../../rtl/qmgr/nh_qmgr.sv
 nh_fv_disp.sv

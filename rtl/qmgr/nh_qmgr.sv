@@ -7,7 +7,7 @@
 // An UPDATE waits until its queue has drained and no other UPDATE is in
 // flight, holds its queue until its record retires, and runs its walks in
 // nh_qmgr_upd. This module keeps the per-queue counts, pause and reset, and
-// merges the error events.
+// nh_qmgr_err merges the error events.
 module nh_qmgr
   import nh_pkg::*;
   import nh_qmgr_pkg::*;
@@ -118,8 +118,6 @@ module nh_qmgr
     output err_event_t o_err_event
 );
 
-  localparam int LATE_COUNT_W = 4;
-  localparam int LATE_HOLD = 8;
   localparam int SETTLE_CYCLES = 2;
 
   // Queue state
@@ -220,17 +218,9 @@ module nh_qmgr
   err_event_t                                         cpl_err_event;
   logic                                               late_rd;
   logic                                               late_wr;
-  logic        [ LATE_COUNT_W-1:0]                    late_rd_r;
-  logic        [ LATE_COUNT_W-1:0]                    late_wr_r;
-  logic                                               late_rd_hold_r;
-  logic                                               late_wr_hold_r;
-  logic                                               err_load;
-  logic                                               err_pick_reject;
-  logic                                               err_pick_cpl;
-  logic                                               err_pick_late_rd;
-  logic                                               err_pick_late_wr;
-  logic                                               err_valid_r;
-  err_event_t                                         err_event_r;
+  logic                                               late_rd_hold;
+  logic                                               late_wr_hold;
+  logic                                               reject_ready;
 
   // Queue conditions
   //
@@ -337,7 +327,7 @@ module nh_qmgr
       .o_fetch_reason     (fetch_reason),
       .o_fetch_queue      (beat_queue),
       .o_late             (late_rd),
-      .i_late_hold        (late_rd_hold_r)
+      .i_late_hold        (late_rd_hold)
   );
 
   // Dispatch and checks
@@ -380,7 +370,7 @@ module nh_qmgr
       .o_upd_start_valid(upd_start_valid),
       .o_upd_start      (upd_start),
       .o_reject_valid   (reject_valid),
-      .i_reject_ready   (err_load),
+      .i_reject_ready   (reject_ready),
       .o_reject_event   (reject_event)
   );
 
@@ -512,7 +502,7 @@ module nh_qmgr
       .i_err_ready      (cpl_err_ready),
       .o_err_event      (cpl_err_event),
       .o_late           (late_wr),
-      .i_late_hold      (late_wr_hold_r)
+      .i_late_hold      (late_wr_hold)
   );
 
   // PREFETCH slots
@@ -620,49 +610,24 @@ module nh_qmgr
     end
   end
 
-  // Error events, one register for every source
-  assign err_load = !err_valid_r || i_err_ready;
-  assign err_pick_reject = reject_valid;
-  assign err_pick_cpl = !err_pick_reject && cpl_err_valid;
-  assign err_pick_late_rd = !err_pick_reject && !cpl_err_valid && late_rd_r != '0;
-  assign err_pick_late_wr = !err_pick_reject && !cpl_err_valid && late_rd_r == '0
-      && late_wr_r != '0;
-  assign cpl_err_ready = err_load && err_pick_cpl;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      late_rd_r      <= '0;
-      late_wr_r      <= '0;
-      late_rd_hold_r <= 1'b0;
-      late_wr_hold_r <= 1'b0;
-      err_valid_r    <= 1'b0;
-    end else begin
-      late_rd_r <= late_rd_r + LATE_COUNT_W'(late_rd) - LATE_COUNT_W'(err_load && err_pick_late_rd);
-      late_wr_r <= late_wr_r + LATE_COUNT_W'(late_wr) - LATE_COUNT_W'(err_load && err_pick_late_wr);
-      late_rd_hold_r <= late_rd_r >= LATE_COUNT_W'(LATE_HOLD);
-      late_wr_hold_r <= late_wr_r >= LATE_COUNT_W'(LATE_HOLD);
-
-      if (err_load) begin
-        err_valid_r <= err_pick_reject || err_pick_cpl || err_pick_late_rd || err_pick_late_wr;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (err_load) begin
-      if (err_pick_reject) begin
-        err_event_r <= reject_event;
-      end else if (err_pick_cpl) begin
-        err_event_r <= cpl_err_event;
-      end else begin
-        err_event_r        <= '0;
-        err_event_r.reason <= ERR_LATE_RESPONSE;
-      end
-    end
-  end
-
-  assign o_err_valid = err_valid_r;
-  assign o_err_event = err_event_r;
+  // Error events
+  nh_qmgr_err u_err (
+      .i_clk,
+      .i_rst_n,
+      .i_reject_valid(reject_valid),
+      .o_reject_ready(reject_ready),
+      .i_reject_event(reject_event),
+      .i_cpl_valid   (cpl_err_valid),
+      .o_cpl_ready   (cpl_err_ready),
+      .i_cpl_event   (cpl_err_event),
+      .i_late_rd     (late_rd),
+      .i_late_wr     (late_wr),
+      .o_late_rd_hold(late_rd_hold),
+      .o_late_wr_hold(late_wr_hold),
+      .o_err_valid,
+      .i_err_ready,
+      .o_err_event
+  );
 
   // Queue status. A queue is busy while it has work in flight or a descriptor
   // fetched or on its way.
@@ -686,13 +651,6 @@ module nh_qmgr
   logic reset_seen;
   initial reset_seen = 1'b0;
   always @(posedge i_clk) reset_seen <= reset_seen || !i_rst_n;
-
-  a_err_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
-      o_err_valid && !i_err_ready |=> o_err_valid && $stable(
-      o_err_event
-  ))
-  else $error("nh_qmgr: error event changed before it was accepted");
 
   a_job_done_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
@@ -725,10 +683,6 @@ module nh_qmgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
       o_pf_cmd_valid |-> o_job_start_valid && !pf_done_r[o_job_start_slot])
   else $error("nh_qmgr: PREFETCH handed off outside a job start");
-
-  a_late_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) late_rd_r != '1 && late_wr_r != '1)
-  else $error("nh_qmgr: late response count about to wrap");
 
   a_one_cmd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) $countones(
