@@ -125,8 +125,9 @@ Benches
      - commit checks, lookups, ECC counts, a double error clearing the valid
        bit once, a lookup of the old word asked for from three cycles before
        a commit of its table to eight after, the prefetch counters,
-       STATUS.PF_BUSY, the CACHE_WAYS and TD_COMMIT pulses, and every kind of
-       32-bit counter across its top
+       STATUS.PF_BUSY, the CACHE_WAYS and TD_COMMIT pulses, every kind of
+       32-bit counter across its top, and the marks of tables made bad by a
+       failed row write
    * - pf
      - ``nh_fv_pf_tb``: ``nh_pf`` inside its proof harness (SystemVerilog on
        Verilator)
@@ -1632,8 +1633,9 @@ Unit test cases
    * - regs
      - commits_and_lookups, ecc_counts, lookup_meets_commit,
        prefetch_counters, counter_wrap, status_pf_busy, ways_write_pulse,
-       commit_pulse, error_counters_wrap, overflow_counter_wraps,
-       ecc_counters_wrap, cache_counters_wrap, prefetch_counter_clear_at_top
+       commit_pulse, table_bad_marks, update_fields, bad_marks, end_at_limit,
+       error_counters_wrap, overflow_counter_wraps, ecc_counters_wrap,
+       cache_counters_wrap, prefetch_counter_clear_at_top
      - each commit check on its own, a table ending exactly at 2^48, DISABLE,
        unwritten tables, a single error counted on every lookup until the
        next commit, a double error counted once and then TABLE_INVALID, no
@@ -1655,7 +1657,14 @@ Unit test cases
        PF_ROWS_DROPPED gets to the top through its port. The others would
        need up to 2^31 cycles, so the test loads the counter register from
        the testbench in an idle cycle, with the design's assertions off for
-       three cycles around the load
+       three cycles around the load. A table marked bad answers TABLE_BAD
+       after TABLE_INVALID and TABLE_ECC, TD_BAD_LO and TD_BAD_HI show the
+       marks of both halves and ignore writes, and a valid, an invalid and a
+       DISABLE commit each clear their own table's mark, while a mark that
+       meets the commit's write stays. The lookup flags a table whose last
+       row ends at 2^48. VERSION reads 0x00010300, ELOG_HEAD1 shows ROW_BAG
+       in bit 22, ROWS_BAD and TABLE_BAD count in ERR_COUNT, and RAM 9
+       counts in ECC_SINGLE and ECC_DOUBLE and is armed by ECC_INJECT
      - E2, E5
    * - upd
      - the eight tests of `Update arithmetic bench`_

@@ -24,6 +24,7 @@ module nh_fv_disp
     input logic                                  i_done_offer,
     input logic       [   JOB_SLOT_W-1:0]        i_done_slot,
     input logic       [    BAG_W-1:0]            i_done_bag,
+    input logic                                  i_done_fail,
     input logic                                  i_inv_ready,
     input logic                                  i_inv_done_offer,
     input logic                                  i_err_ready,
@@ -113,6 +114,8 @@ module nh_fv_disp
   logic                                       take_update;
   logic                                       upd_state_walk;
   logic                   [NUM_JOB_SLOTS-1:0] end_walked_r;
+  logic                   [NUM_JOB_SLOTS-1:0] out_fail_r;
+  logic                   [NUM_JOB_SLOTS-1:0] marked_r;
   logic                   [   NUM_QUEUES-1:0] update_queue;
   logic                   [   NUM_QUEUES-1:0] update_barred;
 
@@ -126,7 +129,7 @@ module nh_fv_disp
   always_comb begin
     job_done = '0;
     job_done.slot = i_done_slot;
-    job_done.write_reason = ERR_NONE;
+    job_done.write_reason = i_done_fail ? ERR_OUT_WRITE : ERR_NONE;
     job_done.write_bag = i_done_bag;
   end
 
@@ -236,6 +239,8 @@ module nh_fv_disp
       update_slot_r <= '0;
       start_walked_r <= '0;
       end_walked_r  <= '0;
+      out_fail_r    <= '0;
+      marked_r      <= '0;
       order_r       <= '0;
       head_r        <= '0;
       tail_r        <= '0;
@@ -253,6 +258,10 @@ module nh_fv_disp
         update_slot_r[u_dut.free_slot] <= 1'b1;
         start_walked_r[u_dut.free_slot] <= 1'b0;
         end_walked_r[u_dut.free_slot] <= 1'b0;
+        marked_r[u_dut.free_slot] <= 1'b0;
+      end
+      if (u_dut.o_table_bad_valid) begin
+        marked_r[u_dut.u_upd.slot_r] <= 1'b1;
       end
       if (u_dut.u_upd.upd_inv_done && u_dut.u_upd.state_r == UPD_START_WAIT_S) begin
         start_walked_r[u_dut.u_upd.slot_r] <= 1'b1;
@@ -274,6 +283,7 @@ module nh_fv_disp
       end
       if (job_done_valid) begin
         out_done_r[i_done_slot] <= 1'b1;
+        out_fail_r[i_done_slot] <= i_done_fail;
       end
       if (u_dut.done_valid) begin
         done_r[u_dut.done.slot] <= 1'b1;
@@ -529,7 +539,12 @@ module nh_fv_disp
             && !u_dut.slot_reject[u_dut.u_upd.slot_r]
             && u_dut.slot_reason[u_dut.u_upd.slot_r] == ERR_NONE
             && u_dut.slot_opcode[u_dut.u_upd.slot_r] == OP_UPDATE
-            && job_ctx[u_dut.u_upd.slot_r].queue == u_dut.u_slots.queue_r[u_dut.u_upd.slot_r])
+            && job_ctx[u_dut.u_upd.slot_r].queue == u_dut.u_slots.queue_r[u_dut.u_upd.slot_r]
+            && u_dut.u_upd.table_r == job_ctx[u_dut.u_upd.slot_r].table_id
+            && marked_r[u_dut.u_upd.slot_r] == (u_dut.u_upd.state_r == UPD_DONE_S
+               && out_fail_r[u_dut.u_upd.slot_r])
+            && (u_dut.u_upd.state_r < UPD_END_PREP_S || u_dut.u_upd.write_reason_r
+                == (out_fail_r[u_dut.u_upd.slot_r] ? ERR_OUT_WRITE : ERR_NONE)))
         && (!upd_state_walk || u_dut.u_disp.disp_state_r == DISP_IDLE_S
             || u_dut.u_disp.disp_slot_r != u_dut.u_upd.slot_r)
         && (u_dut.u_disp.disp_state_r == DISP_IDLE_S
@@ -550,15 +565,16 @@ module nh_fv_disp
             && !u_dut.cmd_busy_r[u_dut.u_slots.queue_r[slot]]
             && (!end_walked_r[slot] || start_walked_r[slot])
             && (u_dut.u_disp.disp_state_r == DISP_IDLE_S
-                || u_dut.u_disp.disp_slot_r != JOB_SLOT_W'(slot) || !start_walked_r[slot]);
+                || u_dut.u_disp.disp_slot_r != JOB_SLOT_W'(slot)
+                || !start_walked_r[slot] && !marked_r[slot]);
       end
       if (update_slot_r[slot] && start_walked_r[slot] && !(u_dut.u_upd.state_r != UPD_IDLE_S
           && u_dut.u_upd.slot_r == JOB_SLOT_W'(slot))) begin
-        upd_ok = upd_ok && end_walked_r[slot] && done_r[slot];
+        upd_ok = upd_ok && end_walked_r[slot] && done_r[slot] && marked_r[slot] == out_fail_r[slot];
       end
       if (update_slot_r[slot] && !start_walked_r[slot] && !(u_dut.u_upd.state_r != UPD_IDLE_S
           && u_dut.u_upd.slot_r == JOB_SLOT_W'(slot)) && pushed_r[slot]) begin
-        upd_ok = upd_ok && u_dut.slot_reject[slot] && !end_walked_r[slot];
+        upd_ok = upd_ok && u_dut.slot_reject[slot] && !end_walked_r[slot] && !marked_r[slot];
       end
     end
     // The shared ports: a lock belongs to the side that is still offering,
@@ -605,6 +621,15 @@ module nh_fv_disp
       a_end_walk :
       assert (!(u_dut.done_valid && update_slot_r[u_dut.done.slot]
           && start_walked_r[u_dut.done.slot]) || end_walked_r[u_dut.done.slot]);
+      a_mark :
+      assert (!u_dut.o_table_bad_valid || u_dut.u_upd.state_r != UPD_IDLE_S
+          && out_fail_r[u_dut.u_upd.slot_r] && end_walked_r[u_dut.u_upd.slot_r]
+          && !marked_r[u_dut.u_upd.slot_r]
+          && u_dut.o_table_bad_table == job_ctx[u_dut.u_upd.slot_r].table_id);
+      a_mark_first :
+      assert (!(u_dut.done_valid && update_slot_r[u_dut.done.slot]
+          && start_walked_r[u_dut.done.slot] && out_fail_r[u_dut.done.slot])
+          || marked_r[u_dut.done.slot]);
       a_pf_fields :
       assert (!(track_start && pf_cmd_valid) || pf_cmd.queue == track_queue_r
           && pf_cmd.tag == job_ctx[track_slot_r].tag
@@ -695,7 +720,7 @@ module nh_fv_disp
     c_update_sent : cover (i_rst_n && track_start && track_handed_r);
     c_update_done :
     cover (i_rst_n && u_dut.done_valid && end_walked_r[u_dut.done.slot]
-        && update_slot_r[u_dut.done.slot]);
+        && update_slot_r[u_dut.done.slot] && marked_r[u_dut.done.slot]);
   end
 `else
   logic reset_seen;
@@ -781,6 +806,22 @@ module nh_fv_disp
       u_dut.done_valid && update_slot_r[u_dut.done.slot] && start_walked_r[u_dut.done.slot]
       |-> end_walked_r[u_dut.done.slot])
   else $error("nh_fv_disp: UPDATE of slot %0d done before its end walk", u_dut.done.slot);
+
+  // A failed row write marks the UPDATE's table once, after the end walk and
+  // before the done reaches the completion unit
+  a_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      u_dut.o_table_bad_valid |-> u_dut.u_upd.state_r != UPD_IDLE_S
+      && out_fail_r[u_dut.u_upd.slot_r] && end_walked_r[u_dut.u_upd.slot_r]
+      && !marked_r[u_dut.u_upd.slot_r]
+      && u_dut.o_table_bad_table == job_ctx[u_dut.u_upd.slot_r].table_id)
+  else $error("nh_fv_disp: table marked bad without a failed row write of its UPDATE");
+
+  a_mark_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      u_dut.done_valid && update_slot_r[u_dut.done.slot] && start_walked_r[u_dut.done.slot]
+      && out_fail_r[u_dut.done.slot] |-> marked_r[u_dut.done.slot])
+  else $error("nh_fv_disp: UPDATE of slot %0d done before its table was marked", u_dut.done.slot);
 
   a_pf_fields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)

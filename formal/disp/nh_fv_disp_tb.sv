@@ -28,6 +28,7 @@ module nh_fv_disp_tb;
   logic                                       done_offer = 1'b0;
   logic         [ JOB_SLOT_W-1:0]             done_slot = '0;
   logic         [      BAG_W-1:0]             done_bag = '0;
+  logic                                       done_fail = 1'b0;
   logic                                       inv_ready = 1'b0;
   logic                                       inv_done_offer = 1'b0;
   logic                                       err_ready = 1'b0;
@@ -72,6 +73,7 @@ module nh_fv_disp_tb;
   int                                         pf_done = 0;
   int                                         updates_sent = 0;
   int                                         updates_done = 0;
+  int                                         marks = 0;
 
   always #1 clk = !clk;
 
@@ -89,6 +91,7 @@ module nh_fv_disp_tb;
       .i_done_offer     (done_offer),
       .i_done_slot      (done_slot),
       .i_done_bag       (done_bag),
+      .i_done_fail      (done_fail),
       .i_inv_ready      (inv_ready),
       .i_inv_done_offer (inv_done_offer),
       .i_err_ready      (err_ready),
@@ -223,6 +226,7 @@ module nh_fv_disp_tb;
       done_offer <= chance(30);
       done_slot <= JOB_SLOT_W'($urandom);
       done_bag <= BAG_W'($urandom);
+      done_fail <= chance(20);
       inv_ready <= chance(60) && !u_fv.inv_out_r;
       inv_done_offer <= chance(40);
       err_ready <= chance(80);
@@ -334,22 +338,25 @@ module nh_fv_disp_tb;
           && u_fv.update_slot_r[u_fv.u_dut.done.slot]) begin
         updates_done <= updates_done + 1;
       end
+      if (u_fv.u_dut.o_table_bad_valid) begin
+        marks <= marks + 1;
+      end
     end
   end
 
   final begin
     if (sent_jobs == 0 || ring_rejects == 0 || track_aborts == 0 || stopped_releases == 0
         || resumes == 0 || drains == 0 || pf_sent_unready == 0 || pf_rejects == 0
-        || pf_done == 0 || updates_sent == 0 || updates_done == 0) begin
+        || pf_done == 0 || updates_sent == 0 || updates_done == 0 || marks == 0) begin
       $error(
-          "nh_fv_disp_tb: a trigger was never hit: %0d sent, %0d ring rejections, %0d aborts, %0d released, %0d resumed, %0d drains, %0d PREFETCH tracked past an unready nh_csr, %0d PREFETCH rejected, %0d tracked PREFETCH done, %0d tracked UPDATEs sent after their start walk, %0d UPDATEs done after their end walk",
+          "nh_fv_disp_tb: a trigger was never hit: %0d sent, %0d ring rejections, %0d aborts, %0d released, %0d resumed, %0d drains, %0d PREFETCH tracked past an unready nh_csr, %0d PREFETCH rejected, %0d tracked PREFETCH done, %0d tracked UPDATEs sent after their start walk, %0d UPDATEs done after their end walk, %0d tables marked bad",
           sent_jobs, ring_rejects, track_aborts, stopped_releases, resumes, drains,
-          pf_sent_unready, pf_rejects, pf_done, updates_sent, updates_done);
+          pf_sent_unready, pf_rejects, pf_done, updates_sent, updates_done, marks);
     end else begin
       $display(
-          "nh_fv_disp_tb: finished %0d cycles, %0d tracked jobs sent, %0d ring rejections, %0d aborts, %0d slots freed while stopped, %0d resumes, %0d queue resets drained, %0d PREFETCH handed off (%0d tracked past an unready nh_csr), %0d PREFETCH rejected, %0d tracked PREFETCH done, %0d tracked UPDATEs sent after their start walk, %0d UPDATEs done after their end walk",
+          "nh_fv_disp_tb: finished %0d cycles, %0d tracked jobs sent, %0d ring rejections, %0d aborts, %0d slots freed while stopped, %0d resumes, %0d queue resets drained, %0d PREFETCH handed off (%0d tracked past an unready nh_csr), %0d PREFETCH rejected, %0d tracked PREFETCH done, %0d tracked UPDATEs sent after their start walk, %0d UPDATEs done after their end walk, %0d tables marked bad",
           CYCLES, sent_jobs, ring_rejects, track_aborts, stopped_releases, resumes, drains,
-          pf_sent, pf_sent_unready, pf_rejects, pf_done, updates_sent, updates_done);
+          pf_sent, pf_sent_unready, pf_rejects, pf_done, updates_sent, updates_done, marks);
     end
   end
 

@@ -447,7 +447,8 @@ module nh_qmgr_disp
 
   a_pf_rejected_to_csr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
-      disp_state_r == DISP_SEND && dispatch_r.reject |-> !pf_send_r && o_dispatch_valid)
+      disp_state_r == DISP_SEND && dispatch_r.reject |-> !pf_send_r && !upd_send_r
+      && (o_dispatch_valid || !i_send_allow))
   else $error("nh_qmgr_disp: rejected PREFETCH kept from nh_csr");
 
   a_pf_snapshot :
