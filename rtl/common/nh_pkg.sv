@@ -72,7 +72,7 @@ package nh_pkg;
   localparam int OUT_GEN_W = 8;
   localparam int OUT_TXN_W = 5;
   localparam int OUT_ID_W = OUT_GEN_W + OUT_TXN_W;
-  localparam int OUT_BEAT_W = 5;
+  localparam int OUT_BEAT_W = 6;
   localparam int TUSER_W = 3 + JOB_TAG_W + BAG_W + 1;
 
   // Watchdogs
@@ -359,8 +359,8 @@ package nh_pkg;
     rd_err_e err;
   } rob_write_t;
 
-  // One reducer beat of up to 32 FP32 lanes. A row bag's beats carry the
-  // row's momentum word in weight.
+  // One reducer beat of up to 32 FP32 lanes. The last beat of a row bag's row
+  // carries the row's momentum word in weight.
   typedef struct packed {
     logic [LANES-1:0][FP_W-1:0] data;
     logic [LANES-1:0] lane_valid;
