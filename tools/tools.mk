@@ -88,6 +88,5 @@ synth:
 	$(PYTHON) tools/synth_report.py --json $$out/summary.json $$out
 
 include tools/pnr.mk
-include tools/split_proof.mk
 include tools/gates.mk
 include tools/rtl_eq.mk
