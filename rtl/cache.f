@@ -9,4 +9,5 @@ rtl/cache/nh_cache_bank.sv
 rtl/cache/nh_cache.sv
 rtl/cache/nh_mshr_port.sv
 rtl/cache/nh_mshr_candidates.sv
+rtl/cache/nh_mshr_hint.sv
 rtl/cache/nh_mshr.sv

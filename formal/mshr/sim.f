@@ -9,6 +9,7 @@ rtl/common/nh_fifo.sv
 rtl/common/nh_skid.sv
 rtl/cache/nh_mshr_port.sv
 rtl/cache/nh_mshr_candidates.sv
+rtl/cache/nh_mshr_hint.sv
 rtl/cache/nh_mshr.sv
 formal/mshr/nh_fv_mshr.sv
 formal/mshr/nh_fv_mshr_tb.sv

@@ -201,27 +201,6 @@ module nh_mshr
   assign o_alloc_ok  = cand_valid;
   assign o_alloc_idx = cand_idx;
 
-  // Free MSHRs for the hint reserve, registered
-  logic [MSHR_W:0] free_count;
-  logic [MSHR_W:0] free_count_r;
-
-  nh_popcount #(
-      .N(NUM_MSHRS)
-  ) u_free_count (
-      .i_vec  (free_vec),
-      .o_count(free_count)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_count_r <= '0;
-    end else begin
-      free_count_r <= free_count;
-    end
-  end
-
-  assign o_free_count = free_count_r;
-
   // Port choice: fewer reads outstanding, ties to port 0, and two allocations
   // in one cycle take one port each. While one port alone is marked blocked,
   // every new read goes to the other.
@@ -508,87 +487,14 @@ module nh_mshr
     end
   end
 
-  // Error port: late responses (counted only) and hint read records, each
-  // kind with its ports in turn. Late events all look the same, but records
-  // differ, so a record offered and not taken is held until it is taken.
-  logic       late_turn_r;
-  logic       late_pick;
-  logic       rec_turn_r;
-  logic       rec_pick;
-  logic       rec_hold_r;
-  logic       rec_hold_port_r;
-  logic       rec_port;
-  logic       show_rec;
-  err_event_t rec_event;
-  logic       unused_pf_ctx;
-
-  assign unused_pf_ctx = ^{i_pf_ctx.tdesc, i_pf_ctx.cache_ways};
-
-  assign late_pick = rx_late[1] && (!rx_late[0] || late_turn_r);
-  assign rec_pick = rec_want[1] && (!rec_want[0] || rec_turn_r);
-  assign rec_port = rec_hold_r ? rec_hold_port_r : rec_pick;
-  assign show_rec = rec_hold_r || (!(|rx_late) && |rec_want);
-  assign o_err_valid = |rx_late || |rec_want;
-
-  always_comb begin
-    rec_event = '0;
-    unique case (head_err[rec_port])
-      RD_SLVERR: rec_event.reason = ERR_ROW_SLVERR;
-      RD_DECERR: rec_event.reason = ERR_ROW_DECERR;
-      default:   rec_event.reason = ERR_ROW_TIMEOUT;
-    endcase
-    rec_event.queue = i_pf_ctx.queue;
-    rec_event.job_tag = i_pf_ctx.tag;
-    rec_event.table_id = i_pf_ctx.table_id;
-    rec_event.index = rec_index[rec_port];
-  end
-
-  always_comb begin
-    late_grant = '0;
-    rec_grant  = '0;
-    if (show_rec) begin
-      o_err_event = rec_event;
-      rec_grant[rec_port] = i_err_ready;
-    end else begin
-      o_err_event = '0;
-      o_err_event.reason = ERR_LATE_RESPONSE;
-      if (|rx_late && i_err_ready) begin
-        late_grant[late_pick] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      late_turn_r <= 1'b0;
-      rec_turn_r <= 1'b0;
-      rec_hold_r <= 1'b0;
-      rec_hold_port_r <= 1'b0;
-    end else begin
-      if (!show_rec && |rx_late && i_err_ready) begin
-        late_turn_r <= !late_pick;
-      end
-      if (show_rec && i_err_ready && &rec_want) begin
-        rec_turn_r <= !rec_port;
-      end
-      rec_hold_r <= show_rec && !i_err_ready;
-      rec_hold_port_r <= rec_port;
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Hint MSHRs freed: straight from their replay, or when the fill lands
-  // after it. Up to six can free in a cycle and the notice carries three, so
-  // the rest wait in a count. The notice is registered, a cycle after the free.
-  localparam int FREE_LANES = PORTS + CACHE_BANKS * HALVES;
-  localparam int LANE_COUNT_W = $clog2(FREE_LANES + 1);
+  // Hint side: free count, end notices and the error port
 
-  logic [  FREE_LANES-1:0] hint_free;
-  logic [LANE_COUNT_W-1:0] hint_free_count;
-  logic [        MSHR_W:0] end_total;
-  logic [        MSHR_W:0] end_backlog_r;
-  logic [    PF_END_W-1:0] end_send;
-  logic [    PF_END_W-1:0] hint_end_r;
+  // Hint MSHRs freed: straight from their replay, or when the fill lands
+  // after it
+  localparam int FREE_LANES = PORTS + CACHE_BANKS * HALVES;
+
+  logic [FREE_LANES-1:0] hint_free;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
@@ -600,27 +506,28 @@ module nh_mshr
     end
   end
 
-  nh_popcount #(
-      .N(FREE_LANES)
-  ) u_hint_free (
-      .i_vec  (hint_free),
-      .o_count(hint_free_count)
+  nh_mshr_hint #(
+      .NUM_MSHRS (NUM_MSHRS),
+      .MSHR_W    (MSHR_W),
+      .FREE_LANES(FREE_LANES)
+  ) u_hint (
+      .i_clk,
+      .i_rst_n,
+      .i_free      (free_vec),
+      .o_free_count,
+      .i_hint_free (hint_free),
+      .o_hint_end,
+      .i_late      (rx_late),
+      .o_late_grant(late_grant),
+      .i_rec_want  (rec_want),
+      .o_rec_grant (rec_grant),
+      .i_rec_err   (head_err),
+      .i_rec_index (rec_index),
+      .i_pf_ctx,
+      .o_err_valid,
+      .i_err_ready,
+      .o_err_event
   );
-
-  assign end_total = end_backlog_r + (MSHR_W + 1)'(hint_free_count);
-  assign end_send = (int'(end_total) > PF_HINT_ENDS) ? PF_END_W'(PF_HINT_ENDS) : PF_END_W'(end_total);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      end_backlog_r <= '0;
-      hint_end_r <= '0;
-    end else begin
-      end_backlog_r <= end_total - (MSHR_W + 1)'(end_send);
-      hint_end_r <= end_send;
-    end
-  end
-
-  assign o_hint_end = hint_end_r;
 
   // ---------------------------------------------------------------------------
   // Next state of every MSHR
@@ -843,28 +750,17 @@ module nh_mshr
       && count_r[i_merge[1].mshr] <= WAITER_COUNT_W'(MAX_WAITERS))
   else $error("nh_mshr: more than 16 waiters");
 
-  a_late_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && !i_err_ready |=> o_err_valid)
-  else $error("nh_mshr: late-response event withdrawn");
-
-  a_err_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid && !i_err_ready |=> $stable(
-      o_err_event
-  ))
-  else $error("nh_mshr: error event changed while waiting");
-
   // Hint MSHRs. A demand miss decided in the cycle of a hint may take the
   // reserve, so its allocation counts as free in the reserve check.
-  logic [LANE_COUNT_W-1:0] sva_hint_frees;
-  int                      sva_hint_live;
-  int                      sva_hint_allocs;
-  int                      sva_demand_allocs;
+  int sva_hint_frees;
+  int sva_hint_live;
+  int sva_hint_allocs;
+  int sva_demand_allocs;
 
   always_comb begin
-    sva_hint_frees = '0;
+    sva_hint_frees = 0;
     for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
-      sva_hint_frees = sva_hint_frees + LANE_COUNT_W'(hint_r[mshr] && state_r[mshr] != M_FREE
-          && state_nxt[mshr] == M_FREE);
+      sva_hint_frees += int'(hint_r[mshr] && state_r[mshr] != M_FREE && state_nxt[mshr] == M_FREE);
     end
     sva_hint_allocs   = 0;
     sva_demand_allocs = 0;
@@ -885,22 +781,19 @@ module nh_mshr
   end
 
   a_hint_free_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_hint_frees == hint_free_count)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_hint_frees == $countones(hint_free))
   else $error("nh_mshr: hint MSHR freed without its end notice, or counted twice");
 
   a_hint_end_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_hint_live >= int'(o_hint_end))
   else $error("nh_mshr: more hint end notices than hint MSHRs");
 
-  a_hint_backlog :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(end_total) <= NUM_MSHRS)
-  else $error("nh_mshr: hint end backlog overflow");
-
   for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_hint_checks
     a_hint_alloc_reserve :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_alloc_valid[bank] && i_alloc[bank].hint |-> int'(free_count) + sva_demand_allocs
-        >= PF_RESERVE)
+        i_alloc_valid[bank] && i_alloc[bank].hint |-> $countones(
+        free_vec
+    ) + sva_demand_allocs >= PF_RESERVE)
     else $error("nh_mshr: hint allocation left fewer than PF_RESERVE MSHRs free");
 
     a_hint_merge_waiting :
