@@ -5,6 +5,7 @@ rtl/cache/nh_cache_decide.sv
 rtl/cache/nh_cache_data.sv
 rtl/cache/nh_cache_scrub.sv
 rtl/cache/nh_cache_hit.sv
+rtl/cache/nh_cache_write.sv
 rtl/cache/nh_cache_bank.sv
 rtl/cache/nh_cache.sv
 rtl/cache/nh_mshr_port.sv

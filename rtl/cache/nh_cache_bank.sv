@@ -1,5 +1,6 @@
 // One cache bank: 256 sets of 8 ways, a tag and LRU pipeline of read, decode,
-// decide and write, and the hit side with the data RAM (nh_cache_hit).
+// decide (nh_cache_decide) and write (nh_cache_write), and the hit side with
+// the data RAM (nh_cache_hit).
 // Tags are read three cycles before they are decided on, so the decide stage
 // takes the newest of the last four decisions to the same set in place of the
 // RAM words. A lookup that cannot proceed goes around again through the replay
@@ -83,14 +84,6 @@ module nh_cache_bank
   localparam int REPLAY_GATE = 8;
   localparam int EVENT_DEPTH = 8;
   localparam int LOOKUP_STAGES = 4;
-
-  typedef struct packed {
-    logic [SECTOR_ADDR_W-1:0] sector;
-    logic [ROB_SLOT_W-1:0] rob_slot;
-    logic retry;
-    logic [QUEUE_W-1:0] queue;
-    logic [CACHE_WAYS-1:0] ways;
-  } replay_t;
 
   // ---------------------------------------------------------------------------
   // Reset walk: every tag word invalid, every LRU word the reset order
@@ -224,7 +217,7 @@ module nh_cache_bank
   logic       s2_valid_r;
   op_t        s3_op_r;
   logic       s3_valid_r;
-  logic       s4_lookup_r;
+  logic       write_lookup;
   logic [2:0] lookups_in_flight;
   logic       take_tagop;
   logic       take_scrub;
@@ -237,7 +230,7 @@ module nh_cache_bank
 
   assign lookups_in_flight = 3'(s1_valid_r && s1_op_r.kind == OP_LOOKUP)
       + 3'(s2_valid_r && s2_op_r.kind == OP_LOOKUP) + 3'(s3_valid_r && s3_op_r.kind == OP_LOOKUP)
-      + 3'(s4_lookup_r);
+      + 3'(write_lookup);
 
   // A new request needs room in the replay FIFO for itself and every lookup
   // ahead of it, and in the event FIFOs for every op still to report. Retries
@@ -492,207 +485,85 @@ module nh_cache_bank
   // ---------------------------------------------------------------------------
   // Write stage
 
-  typedef struct packed {
-    dec_kind_e kind;
-    logic [BANK_SET_W-1:0] set;
-    logic [WAY_W-1:0] way;
-    logic [SECTOR_ADDR_W-1:0] sector;
-    logic [ROB_SLOT_W-1:0] rob_slot;
-    logic [MSHR_W-1:0] mshr;
-    logic write_tag;
-    logic write_lru;
-    logic tag_double;
-    logic lru_double;
-    logic tag_single;
-    logic lru_single;
-    logic retry;
-    logic last;
-    logic [QUEUE_W-1:0] queue;
-    logic [CACHE_WAYS-1:0] ways;
-  } dec_t;
-
-  dec_t s4_r;
-  logic s4_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s4_valid_r  <= 1'b0;
-      s4_lookup_r <= 1'b0;
-    end else begin
-      s4_valid_r  <= dec_kind != DEC_NONE;
-      s4_lookup_r <= s3_valid_r && s3_op_r.kind == OP_LOOKUP;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s4_r.kind <= dec_kind;
-    s4_r.set <= s3_op_r.set;
-    s4_r.way <= dec_way;
-    s4_r.sector <= s3_op_r.sector;
-    s4_r.rob_slot <= s3_op_r.rob_slot;
-    s4_r.mshr <= dec_mshr;
-    s4_r.write_tag <= dec_write_tag;
-    s4_r.write_lru <= dec_write_lru;
-    s4_r.tag_double <= tag_double;
-    s4_r.lru_double <= lru_double;
-    s4_r.tag_single <= tag_single;
-    s4_r.lru_single <= lru_single;
-    s4_r.retry <= s3_op_r.retry;
-    s4_r.last <= s3_op_r.last;
-    s4_r.queue <= s3_op_r.queue;
-    s4_r.ways <= s3_op_r.ways;
-  end
-
-  // Encode the forwarded words the write stage commits
-  logic [ TAG_RAM_W-1:0] s4_tag_code;
-  logic [LRU_CODE_W-1:0] s4_lru_code;
-
-  for (genvar way = 0; way < CACHE_WAYS; way++) begin : g_tag_enc
-    nh_secded_enc #(
-        .DATA_W(TAG_ENTRY_W)
-    ) u_enc (
-        .i_data(write_tags[way]),
-        .o_code(s4_tag_code[way*TAG_CODE_W+:TAG_CODE_W])
-    );
-  end
-
-  nh_secded_enc #(
-      .DATA_W(LRU_W)
-  ) u_lru_enc (
-      .i_data(write_ages),
-      .o_code(s4_lru_code)
-  );
-
-  // Reset words: all ways invalid, ages in the reset order
-  logic [ TAG_RAM_W-1:0] init_tag_code;
-  logic [LRU_CODE_W-1:0] init_lru_code;
-
-  for (genvar way = 0; way < CACHE_WAYS; way++) begin : g_init_enc
-    nh_secded_enc #(
-        .DATA_W(TAG_ENTRY_W)
-    ) u_enc (
-        .i_data('0),
-        .o_code(init_tag_code[way*TAG_CODE_W+:TAG_CODE_W])
-    );
-  end
-
-  nh_secded_enc #(
-      .DATA_W(LRU_W)
-  ) u_init_lru_enc (
-      .i_data('0),
-      .o_code(init_lru_code)
-  );
-
-  assign tag_we = init_active_r || (s4_valid_r && s4_r.write_tag);
-  assign tag_waddr = init_active_r ? init_set_r : s4_r.set;
-  assign tag_wdata = (init_active_r ? init_tag_code : s4_tag_code) ^ i_tag_flip;
-  assign lru_we = init_active_r || (s4_valid_r && s4_r.write_lru);
-  assign lru_waddr = init_active_r ? init_set_r : s4_r.set;
-  assign lru_wdata = (init_active_r ? init_lru_code : s4_lru_code) ^ i_lru_flip;
-  assign o_tag_we = tag_we;
-  assign o_lru_we = lru_we;
-
-  // MSHR messages. A refetch takes its candidate and allocates it in the same
-  // cycle, in one where neither the decide stage nor the write stage uses the
-  // candidate port.
-  logic                     s4_alloc;
   logic [SECTOR_ADDR_W-1:0] refetch_sector;
   logic [   ROB_SLOT_W-1:0] refetch_slot;
+  logic                     s4_alloc;
+  logic                     hit_in_s4;
+  logic [   BANK_SET_W-1:0] hit_set;
+  logic [        WAY_W-1:0] hit_way;
+  logic [SECTOR_ADDR_W-1:0] hit_sector;
+  logic [   ROB_SLOT_W-1:0] hit_slot;
+  logic [              1:0] tag_lru_single;
+  logic [              1:0] tag_lru_double;
 
-  assign s4_alloc = s4_valid_r && s4_r.kind inside {DEC_ALLOC, DEC_BYPASS, DEC_FETCH};
-  assign o_alloc_take = decide_take || refetch_take;
-  assign o_alloc_valid = s4_alloc || refetch_take;
+  nh_cache_write #(
+      .BANK(BANK)
+  ) u_write (
+      .i_clk,
+      .i_rst_n,
+      .i_valid         (s3_valid_r),
+      .i_op            (s3_op_r),
+      .i_kind          (dec_kind),
+      .i_way           (dec_way),
+      .i_mshr          (dec_mshr),
+      .i_write_tags    (write_tags),
+      .i_write_ages    (write_ages),
+      .i_write_tag     (dec_write_tag),
+      .i_write_lru     (dec_write_lru),
+      .i_tag_single    (tag_single),
+      .i_tag_double    (tag_double),
+      .i_lru_single    (lru_single),
+      .i_lru_double    (lru_double),
+      .i_init_active   (init_active_r),
+      .i_init_set      (init_set_r),
+      .o_tag_we        (tag_we),
+      .o_tag_waddr     (tag_waddr),
+      .o_tag_wdata     (tag_wdata),
+      .i_tag_flip,
+      .o_lru_we        (lru_we),
+      .o_lru_waddr     (lru_waddr),
+      .o_lru_wdata     (lru_wdata),
+      .i_lru_flip,
+      .i_alloc_idx,
+      .i_decide_take   (decide_take),
+      .i_refetch_take  (refetch_take),
+      .i_refetch_sector(refetch_sector),
+      .i_refetch_slot  (refetch_slot),
+      .o_alloc_take,
+      .o_alloc_valid,
+      .o_alloc,
+      .o_write_alloc   (s4_alloc),
+      .o_merge_valid,
+      .o_merge,
+      .i_merge_ok,
+      .o_tagop_done,
+      .o_tagop_done_mshr,
+      .o_inv_done,
+      .o_lookup        (write_lookup),
+      .o_replay_valid  (replay_push),
+      .o_replay        (replay_push_data),
+      .o_read_valid    (hit_in_s4),
+      .o_read_set      (hit_set),
+      .o_read_way      (hit_way),
+      .o_read_sector   (hit_sector),
+      .o_read_slot     (hit_slot),
+      .o_lookup_count,
+      .o_hint_outcome_valid,
+      .o_hint_outcome,
+      .o_event_valid   (tag_event_push),
+      .o_event         (tag_event_data),
+      .o_ecc_single    (tag_lru_single),
+      .o_ecc_double    (tag_lru_double)
+  );
 
-  always_comb begin
-    if (refetch_take) begin
-      o_alloc.mshr = i_alloc_idx;
-      o_alloc.sector = refetch_sector;
-      o_alloc.way = '0;
-      o_alloc.bypass = 1'b1;
-      o_alloc.refetch = 1'b1;
-      o_alloc.hint = 1'b0;
-      o_alloc.rob_slot = refetch_slot;
-    end else begin
-      o_alloc.mshr = s4_r.mshr;
-      o_alloc.sector = s4_r.sector;
-      o_alloc.way = s4_r.way;
-      o_alloc.bypass = s4_r.kind == DEC_BYPASS;
-      o_alloc.refetch = 1'b0;
-      o_alloc.hint = s4_r.kind == DEC_FETCH;
-      o_alloc.rob_slot = s4_r.rob_slot;
-    end
-  end
-
-  assign o_merge_valid = s4_valid_r && s4_r.kind == DEC_MERGE;
-  assign o_merge.mshr = s4_r.mshr;
-  assign o_merge.set = s4_r.set;
-  assign o_merge.way = s4_r.way;
-  assign o_merge.rob_slot = s4_r.rob_slot;
-
-  assign o_tagop_done = s4_valid_r && s4_r.kind == DEC_TAG;
-  assign o_tagop_done_mshr = s4_r.mshr;
-
-  assign o_inv_done = s4_valid_r && s4_r.kind == DEC_INV && s4_r.last;
-
-  // Lookups that go around again
-  assign replay_push = s4_valid_r && (s4_r.kind == DEC_REPLAY
-      || (s4_r.kind == DEC_MERGE && !i_merge_ok));
-  assign replay_push_data.sector = s4_r.sector;
-  assign replay_push_data.rob_slot = s4_r.rob_slot;
-  assign replay_push_data.retry = s4_r.retry;
-  assign replay_push_data.queue = s4_r.queue;
-  assign replay_push_data.ways = s4_r.ways;
-
-  // Hit and miss counts. A lookup is counted once its outcome is final, so a
-  // merge that nh_mshr refuses waits for its next pass, and the second read
-  // after a data double error is not counted at all.
-  logic          count_lookup;
-  lookup_count_t lookup_count_nxt;
-  lookup_count_t lookup_count_r;
-
-  assign count_lookup = s4_lookup_r && !s4_r.retry;
-
-  always_comb begin
-    lookup_count_nxt.hit = count_lookup && s4_r.kind == DEC_HIT;
-    lookup_count_nxt.miss = count_lookup && (s4_r.kind == DEC_ALLOC || s4_r.kind == DEC_BYPASS
-        || (s4_r.kind == DEC_MERGE && i_merge_ok));
-    lookup_count_nxt.queue = s4_r.queue;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lookup_count_r <= '0;
-    end else begin
-      lookup_count_r <= lookup_count_nxt;
-    end
-  end
-
-  assign o_lookup_count = lookup_count_r;
+  assign o_tag_we = tag_we;
+  assign o_lru_we = lru_we;
 
   // A hint in the decide stage, for the reserve of the other bank
   assign o_hint_deciding = s3_valid_r && s3_op_r.kind == OP_HINT;
 
-  // Hint outcomes, one per hint, from the write stage
-  assign o_hint_outcome_valid = s4_valid_r && s4_r.kind inside {DEC_PRESENT, DEC_FETCH, DEC_DROP};
-  assign o_hint_outcome.present = s4_valid_r && s4_r.kind == DEC_PRESENT;
-  assign o_hint_outcome.fetched = s4_valid_r && s4_r.kind == DEC_FETCH;
-  assign o_hint_outcome.dropped = s4_valid_r && s4_r.kind == DEC_DROP;
-
-  // Tag and LRU error events carry the sector of the lookup. A walk or tag op
-  // has a zero sector, which gives the set's lowest sector.
-  assign tag_event_push = s4_valid_r && (s4_r.tag_double || s4_r.lru_double);
-  always_comb begin
-    tag_event_data = '0;
-    tag_event_data.reason = s4_r.tag_double ? ERR_CACHE_TAG_ECC : ERR_LRU_ECC;
-    tag_event_data.index = INDEX_W'({s4_r.sector[SECTOR_ADDR_W-1:SET_W], s4_r.set, 1'(BANK)});
-  end
-
   // ---------------------------------------------------------------------------
   // Hit side
-
-  logic hit_in_s4;
-
-  assign hit_in_s4 = s4_valid_r && s4_r.kind == DEC_HIT;
 
   nh_cache_hit #(
       .EVENT_DEPTH(EVENT_DEPTH)
@@ -711,10 +582,10 @@ module nh_cache_bank
       .i_tagop_way      (s3_op_r.way),
       .o_filling        (filling),
       .i_read_valid     (hit_in_s4),
-      .i_read_set       (s4_r.set),
-      .i_read_way       (s4_r.way),
-      .i_read_sector    (s4_r.sector),
-      .i_read_slot      (s4_r.rob_slot),
+      .i_read_set       (hit_set),
+      .i_read_way       (hit_way),
+      .i_read_sector    (hit_sector),
+      .i_read_slot      (hit_slot),
       .o_hit_credit     (hit_credit),
       .o_hit_valid      (o_hit_valid),
       .i_hit_ready      (i_hit_ready),
@@ -743,8 +614,8 @@ module nh_cache_bank
   );
 
   // ECC counts of this cycle
-  assign o_ecc_single = {data_single, s4_valid_r && s4_r.lru_single, s4_valid_r && s4_r.tag_single};
-  assign o_ecc_double = {data_double, s4_valid_r && s4_r.lru_double, s4_valid_r && s4_r.tag_double};
+  assign o_ecc_single = {data_single, tag_lru_single};
+  assign o_ecc_double = {data_double, tag_lru_double};
 
 `ifndef SYNTHESIS
   a_req_bank :
@@ -777,21 +648,6 @@ module nh_cache_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(refetch_take && decide_take))
   else $error("nh_cache_bank: refetch and decide stage took one candidate");
 
-  a_count_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(o_lookup_count.hit && o_lookup_count.miss))
-  else $error("nh_cache_bank: lookup counted as hit and miss");
-
-  a_count_final :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      replay_push |-> !lookup_count_nxt.hit && !lookup_count_nxt.miss)
-  else $error("nh_cache_bank: lookup counted and sent round again");
-
-  a_count_lookup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s4_lookup_r && !s4_r.retry && !replay_push |-> lookup_count_nxt.hit || lookup_count_nxt.miss)
-  else $error("nh_cache_bank: final lookup outcome not counted");
-
   a_hint_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_hint_valid |-> i_hint.sector[0] == 1'(BANK))
@@ -820,15 +676,8 @@ module nh_cache_bank
   ))
   else $error("nh_cache_bank: hint outcome not one-hot");
 
-  a_hint_no_replay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s4_valid_r && s4_r.kind inside {DEC_PRESENT, DEC_FETCH, DEC_DROP}
-      |-> !replay_push && !hit_in_s4 && !o_merge_valid)
-  else $error("nh_cache_bank: hint went round again, read data or merged");
-
   a_no_lookup_during_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      init_active_r |-> !in_valid && !s4_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_active_r |-> !in_valid)
   else $error("nh_cache_bank: pipeline busy during the reset walk");
 `endif
 

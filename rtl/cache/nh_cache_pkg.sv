@@ -60,6 +60,15 @@ package nh_cache_pkg;
     logic [CACHE_WAYS-1:0] ways;  // ways the lookup may allocate
   } op_t;
 
+  // A lookup that goes around the bank pipeline again
+  typedef struct packed {
+    logic [SECTOR_ADDR_W-1:0] sector;
+    logic [ROB_SLOT_W-1:0] rob_slot;
+    logic retry;
+    logic [QUEUE_W-1:0] queue;
+    logic [CACHE_WAYS-1:0] ways;
+  } replay_t;
+
   // The three hint outcomes follow the demand kinds, so the demand encodings
   // keep their values
   typedef enum logic [3:0] {
