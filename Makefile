@@ -85,7 +85,7 @@ help:
 	@echo "make coverage      line, branch and cover point coverage (needs lcov)"
 	@echo "make pnr           layout of every unit at two corners, with equivalence (outside CI)"
 	@echo "make pnr-equivalence-aig PNR_UNIT=U  open equivalence proof of a laid-out unit (Yosys, ABC)"
-	@echo "make rtl-equivalence RTL_EQ_UNIT=U RTL_EQ_TREE=DIR  the unit's RTL proved equal to an earlier checkout"
+	@echo "make rtl-equivalence RTL_EQ_UNIT=U RTL_EQ_BASE=C  the unit's RTL proved equal to its RTL at commit C (outside CI)"
 	@echo "make gates         the nh_top netlist through reset from x and one top test (outside CI)"
 	@echo "CI runs: make -j\$$(nproc) test-models && make -j\$$(nproc) --output-sync=target lint elab test coverage formal mutants"
 
