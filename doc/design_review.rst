@@ -358,8 +358,8 @@ The partition cases below held up in the review. Each is kept as a test.
    * - A tag or data word with a double error in a line of ways 4 to 7.
      - The line is dropped and the sector read again as a bypass, whatever
        the mask.
-     - top ``test_partition_double_error`` (the data word costs 204 cycles
-       against a 202-cycle round trip in it, a known issue)
+     - top ``test_partition_double_error`` (the data word costs 202 cycles
+       against a 202-cycle round trip in it, ``make test``)
 
 Training path
 -------------

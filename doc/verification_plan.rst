@@ -1091,9 +1091,7 @@ per row).
      - test_double_error_round_trip on a queue with 0xF0, so that the line
        with the tag or data double error is in ways 4 to 7. The bag must take
        at most one round trip longer than clean, read that one sector again,
-       give one record and one ECC_DOUBLE count, and keep its output. It
-       fails on the data word (204 cycles added against a 202-cycle round
-       trip) and is listed in the known issues.
+       give one record and one ECC_DOUBLE count, and keep its output.
      - T4, E3
      -
    * - test_partition_registers
@@ -1476,22 +1474,20 @@ to 94.7% (33,789 cycles), and with 8-bit delta codes to 94.7% (33,793
 cycles). On the tree with cache partitions wired, with every way open, the two
 came to the same 94.7% (33,788 cycles) and 60.5% (26,453 cycles). The cache
 double-error target is measured by the same ``make test`` in
-test_double_error_round_trip, which passes. At 200 cycles of memory
-latency a double error in a cached data word added 203 cycles to its bag,
-exactly the 203-cycle round trip measured in the same test, and a tag word
-added 201. A cycle trace of that test and of test_partition_double_error
-(which fails, 204 against 202) shows the same refetch timing in both, with
-the line in way 0 or in ways 4 to 7. With T the write stage of the hit, the
-data word's double error is known at T + 2, the refetch takes its MSHR at
-T + 3 (it waits one cycle in a register, which layout needed,
-``syn/README.rst``) and its read is on AR at T + 4, where a miss has its
-read on AR at T + 2. The refetch therefore adds two cycles more than a
-round trip, and test_double_error_round_trip passes only because a cycle of
-jitter after the gather buffer (37 or 38 cycles from the last row to the
-completion of a one-row bag) raised its round trip to 203. The data RAM
-misses T4 by two cycles, which is a known issue. The refetched sector is
-also not kept in the cache, so the next bag that reads it misses once
-more.
+test_double_error_round_trip and test_partition_double_error, which both
+pass. At 200 cycles of memory latency a double error in a cached data word
+added 201 cycles to its bag against a round trip of 203 measured in the
+first test, and 202 against 202 in the second, the same as a tag word in
+each. With T the write stage of the hit, the data word leaves the data RAM
+at T + 1, where its double error is checked before the decode. The refetch
+takes the bank's MSHR candidate in that cycle and its read is on AR at
+T + 2, in the cycle in which a miss has its read on AR. Before that check
+the error was known only at the decode (T + 2), the refetch waited a cycle
+in a register and reached AR at T + 4, and the data word added 204 cycles
+against 202 in test_partition_double_error. When the write or decide stage
+takes the candidate at T + 1, the refetch still takes that slower path, and
+no test measures that case. The refetched sector is also not kept in the
+cache, so the next bag that reads it misses once more.
 
 The short-bag target was measured with ``make -C dv/tests/top
 COCOTB_TEST_FILTER=test_perf_short_bags`` on the tree before the index

@@ -596,6 +596,7 @@ module nh_cache_bank
       .i_retry_taken    (take_retry),
       .i_alloc_ok       (i_alloc_ok),
       .i_write_alloc    (s4_alloc),
+      .i_decide_take    (decide_take),
       .o_decide_alloc_ok(decide_alloc_ok),
       .o_refetch_take   (refetch_take),
       .o_refetch_sector (refetch_sector),

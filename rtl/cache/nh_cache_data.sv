@@ -32,6 +32,13 @@ module nh_cache_data
     output logic [SECTOR_ADDR_W-1:0] o_read_sector,
     output logic [   ROB_SLOT_W-1:0] o_read_slot,
 
+    // Double error of the hit read's word as it leaves the RAM, a cycle
+    // before its decode
+    output logic                     o_early_valid,
+    output logic                     o_early_double,
+    output logic [SECTOR_ADDR_W-1:0] o_early_sector,
+    output logic [   ROB_SLOT_W-1:0] o_early_slot,
+
     // Error injection
     output logic                   o_data_we,
     input  logic [DATA_CODE_W-1:0] i_data_flip
@@ -166,6 +173,7 @@ module nh_cache_data
   logic                     read_half_r;
   logic [SECTOR_ADDR_W-1:0] read_sector_r;
   logic [   ROB_SLOT_W-1:0] read_slot_r;
+  logic [  DATA_CODE_W-1:0] read_code;
   logic                     code_valid_r;
   logic [  DATA_CODE_W-1:0] code_r;
 
@@ -184,7 +192,7 @@ module nh_cache_data
     read_sector_r <= i_read_sector;
     read_slot_r   <= i_read_slot;
     if (read_valid_r) begin
-      code_r <= half_rdata[read_half_r];
+      code_r <= read_code;
     end
     o_read_sector <= read_sector_r;
     o_read_slot   <= read_slot_r;
@@ -203,6 +211,27 @@ module nh_cache_data
 
   assign o_read_valid = code_valid_r;
 
+  // Double error check on the word as it leaves the RAM. It repeats the
+  // decode's check a cycle early, so that a refetch can be on AR as soon as
+  // a miss of the same lookup would be. Only the syndromes and parities are
+  // kept in synthesis.
+  assign read_code = half_rdata[read_half_r];
+
+  nh_secded_dec_wide #(
+      .DATA_W   (SECTOR_W),
+      .GRANULE_W(DATA_GRANULE_W)
+  ) u_early_dec (
+      .i_code        (read_code),
+      .o_data        (),
+      .o_single      (),
+      .o_double      (o_early_double),
+      .o_single_count()
+  );
+
+  assign o_early_valid  = read_valid_r;
+  assign o_early_sector = read_sector_r;
+  assign o_early_slot   = read_slot_r;
+
 `ifndef SYNTHESIS
   for (genvar half = 0; half < HALVES; half++) begin : g_checks
     a_fill_push_room :
@@ -214,6 +243,13 @@ module nh_cache_data
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hit_read[half] && fill_write[half]))
     else $error("nh_cache_data: hit read and fill write in one cycle");
   end
+
+  a_early_double_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_early_valid |=> o_read_valid && o_read_double == $past(
+      o_early_double
+  ))
+  else $error("nh_cache_data: RAM output and decode disagree on a double error");
 
   a_fill_ready_one_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,7 +2,7 @@
 // toward the ROB, the refetch of a data word with a double error, the scrub
 // of words with errors and the data error events. A hit read from the write
 // stage comes out of the decode three cycles later and goes to the hit FIFO,
-// to the refetch register, or back round the pipeline as a retry.
+// is answered by a refetch, or goes back round the pipeline as a retry.
 module nh_cache_hit
   import nh_pkg::*;
   import nh_cache_pkg::*;
@@ -47,6 +47,7 @@ module nh_cache_hit
     // Refetch on the bank's MSHR candidate
     input  logic                     i_alloc_ok,
     input  logic                     i_write_alloc,
+    input  logic                     i_decide_take,
     output logic                     o_decide_alloc_ok,
     output logic                     o_refetch_take,
     output logic [SECTOR_ADDR_W-1:0] o_refetch_sector,
@@ -149,6 +150,10 @@ module nh_cache_hit
   logic                                     read_double;
   logic [SECTOR_ADDR_W-1:0]                 read_sector;
   logic [   ROB_SLOT_W-1:0]                 read_slot;
+  logic                                     early_valid;
+  logic                                     early_double;
+  logic [SECTOR_ADDR_W-1:0]                 early_sector;
+  logic [   ROB_SLOT_W-1:0]                 early_slot;
   logic                                     hit_in_s5_r;
 
   nh_cache_data u_data (
@@ -173,6 +178,10 @@ module nh_cache_hit
       .o_read_double (read_double),
       .o_read_sector (read_sector),
       .o_read_slot   (read_slot),
+      .o_early_valid (early_valid),
+      .o_early_double(early_double),
+      .o_early_sector(early_sector),
+      .o_early_slot  (early_slot),
       .o_data_we     (o_data_we),
       .i_data_flip   (i_data_flip)
   );
@@ -211,42 +220,55 @@ module nh_cache_hit
 
   assign o_filling = filling_r[i_decide_set];
 
-  // Refetch of a data word with a double error. The decode result is held in
-  // a register, and from the next cycle it allocates the bank's MSHR candidate
-  // as a bypass read that the MSHR loads into a free AR register in the same
-  // cycle. The scrub drops the line. While the register is full the decide
-  // stage gets no candidate, and a double error that finds it full and not
-  // leaving goes round the pipeline as a bypass miss instead.
+  // Refetch of a data word with a double error. The check on the RAM output
+  // finds the error a cycle before the decode, and the refetch then takes the
+  // bank's MSHR candidate as a bypass read, which nh_mshr puts straight into
+  // a free AR register. The read is on AR in the cycle in which a miss of the
+  // same lookup would be.
   //
-  // The register costs a cycle but keeps the ECC decode off o_alloc. Without
-  // it the decode and the select of o_alloc missed the clock by 232 ps at
-  // the slow corner after layout, as the outputs of a large die lose the
-  // clock tree's latency against their port budget.
-  logic refetch_pend_r;
-  logic refetch_accept;
+  // The write and decide stages go first on the candidate. When either takes
+  // it, the decoded error waits in a register and allocates from the next
+  // cycle, and a double error that finds that register full goes round the
+  // pipeline as a bypass miss. The fields of o_alloc come from registers only,
+  // because the take already has the RAM output and the check in its path.
+  logic                     early_take;
+  logic                     early_taken_r;
+  logic                     pend_take;
+  logic                     refetch_pend_r;
+  logic                     refetch_accept;
+  logic [SECTOR_ADDR_W-1:0] refetch_sector_r;
+  logic [   ROB_SLOT_W-1:0] refetch_slot_r;
 
+  assign early_take = early_valid && early_double && i_alloc_ok && !refetch_pend_r
+      && !i_write_alloc && !i_decide_take;
+  assign pend_take = refetch_pend_r && i_alloc_ok && !i_write_alloc;
   assign o_decide_alloc_ok = i_alloc_ok && !refetch_pend_r;
-  assign o_refetch_take = refetch_pend_r && i_alloc_ok && !i_write_alloc;
-  assign refetch_accept = read_valid && read_double && (!refetch_pend_r || o_refetch_take);
+  assign o_refetch_take = early_take || pend_take;
+  assign o_refetch_sector = refetch_pend_r ? refetch_sector_r : early_sector;
+  assign o_refetch_slot = refetch_pend_r ? refetch_slot_r : early_slot;
+  assign refetch_accept = read_valid && read_double && !early_taken_r
+      && (!refetch_pend_r || pend_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      early_taken_r  <= 1'b0;
       refetch_pend_r <= 1'b0;
     end else begin
-      refetch_pend_r <= refetch_accept || (refetch_pend_r && !o_refetch_take);
+      early_taken_r  <= early_take;
+      refetch_pend_r <= refetch_accept || (refetch_pend_r && !pend_take);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (refetch_accept) begin
-      o_refetch_sector <= read_sector;
-      o_refetch_slot   <= read_slot;
+      refetch_sector_r <= read_sector;
+      refetch_slot_r   <= read_slot;
     end
   end
 
   // A double error is answered by its refetch, or goes round again as a
   // bypass miss
-  assign hit_push = read_valid && !refetch_accept;
+  assign hit_push = read_valid && !refetch_accept && !early_taken_r;
   assign hit_push_data.data = read_data;
   assign hit_push_data.sector = read_sector;
   assign hit_push_data.rob_slot = read_slot;
@@ -313,6 +335,13 @@ module nh_cache_hit
         o_landed_valid[half] |-> filling_r[landed_set[half]][landed_way[half]])
     else $error("nh_cache_hit: a fill landed on a line that was not filling");
   end
+
+  a_early_refetch_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      early_take |=> read_valid && read_double && read_sector == $past(
+      early_sector
+  ))
+  else $error("nh_cache_hit: early refetch without a double error in the decode");
 
   a_refetch_not_with_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_refetch_take && i_write_alloc))
