@@ -1659,12 +1659,13 @@ An uncorrectable cache word costs the lookup that finds it one memory read.
 A tag word with a double error is found when the lookup is decided, and the
 lookup then reads its sector as a bypass miss while the set is written back
 with that way invalid. A data word with a double error is found two cycles
-later, as the hit's data leaves the data RAM. The sector then normally takes
-the bank's next free MSHR in the same cycle, and its read is placed on a read
-port in the next, when the read of a miss decided with the lookup would be
-placed there. When another lookup of the bank takes that MSHR in the same
-cycle, the sector takes the next one from the cycle after its data is
-decoded. It does not go round the lookup pipeline again, and the line
+later, as the hit's data leaves the data RAM, a cycle before it is decoded.
+Its read is then normally placed on a read port in the next cycle, when the
+read of a miss decided with the lookup would be placed there, and the sector
+takes the bank's next free MSHR in that cycle. When another lookup of the
+bank takes that MSHR first, or no read port can take the read at once, the
+read follows one or more cycles later. It does not go round the lookup
+pipeline again, and the line
 is invalidated by an operation that follows through the pipeline. In both cases the sector is
 read as a bypass miss and is not kept, so the next lookup of it misses once
 more and fills the line. Hits of the sector decided before the line is

@@ -52,6 +52,8 @@ module nh_cache_hit
     output logic                     o_refetch_take,
     output logic [SECTOR_ADDR_W-1:0] o_refetch_sector,
     output logic [   ROB_SLOT_W-1:0] o_refetch_slot,
+    output logic                     o_refetch_ahead,
+    output logic [SECTOR_ADDR_W-1:0] o_refetch_ahead_sector,
 
     // Scrub ops into the lookup pipeline
     output logic                     o_scrub_valid,
@@ -221,54 +223,58 @@ module nh_cache_hit
   assign o_filling = filling_r[i_decide_set];
 
   // Refetch of a data word with a double error. The check on the RAM output
-  // finds the error a cycle before the decode, and the refetch then takes the
-  // bank's MSHR candidate as a bypass read, which nh_mshr puts straight into
-  // a free AR register. The read is on AR in the cycle in which a miss of the
-  // same lookup would be.
+  // finds the error a cycle before the decode, and from the next cycle the
+  // refetch allocates the bank's MSHR candidate as a bypass read, which
+  // nh_mshr loads into a free AR register in the same cycle. The scrub drops
+  // the line after the decode. While the refetch waits for the candidate the
+  // decide stage gets none, and a double error that finds the register full
+  // and not leaving goes round the pipeline as a bypass miss instead.
   //
-  // The write and decide stages go first on the candidate. When either takes
-  // it, the decoded error waits in a register and allocates from the next
-  // cycle, and a double error that finds that register full goes round the
-  // pipeline as a bypass miss. The fields of o_alloc come from registers only,
-  // because the take already has the RAM output and the check in its path.
-  logic                     early_take;
-  logic                     early_taken_r;
-  logic                     pend_take;
+  // The register keeps the RAM output and the check off o_alloc. Taken
+  // straight to nh_mshr, they ran from the RAM's row select into the waiter
+  // links of nh_mshr and missed the clock of nh_top by 87 ps in synthesis.
+  //
+  // To put the read on AR as early as a miss of the same lookup, the check
+  // also tells nh_mshr to load the sector into a free AR register at once
+  // (o_refetch_ahead), under the bank's candidate. We do that only when the
+  // refetch will surely allocate that candidate in the next cycle: the
+  // register is empty, and neither the write stage nor the decide stage
+  // takes the candidate now, so none will take it then either.
   logic                     refetch_pend_r;
   logic                     refetch_accept;
+  logic                     early_taken_r;
   logic [SECTOR_ADDR_W-1:0] refetch_sector_r;
   logic [   ROB_SLOT_W-1:0] refetch_slot_r;
 
-  assign early_take = early_valid && early_double && i_alloc_ok && !refetch_pend_r
-      && !i_write_alloc && !i_decide_take;
-  assign pend_take = refetch_pend_r && i_alloc_ok && !i_write_alloc;
   assign o_decide_alloc_ok = i_alloc_ok && !refetch_pend_r;
-  assign o_refetch_take = early_take || pend_take;
-  assign o_refetch_sector = refetch_pend_r ? refetch_sector_r : early_sector;
-  assign o_refetch_slot = refetch_pend_r ? refetch_slot_r : early_slot;
-  assign refetch_accept = read_valid && read_double && !early_taken_r
-      && (!refetch_pend_r || pend_take);
+  assign o_refetch_take = refetch_pend_r && i_alloc_ok && !i_write_alloc;
+  assign o_refetch_sector = refetch_sector_r;
+  assign o_refetch_slot = refetch_slot_r;
+  assign refetch_accept = early_valid && early_double && (!refetch_pend_r || o_refetch_take);
+  assign o_refetch_ahead = early_valid && early_double && !refetch_pend_r && i_alloc_ok
+      && !i_write_alloc && !i_decide_take;
+  assign o_refetch_ahead_sector = early_sector;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      early_taken_r  <= 1'b0;
       refetch_pend_r <= 1'b0;
+      early_taken_r  <= 1'b0;
     end else begin
-      early_taken_r  <= early_take;
-      refetch_pend_r <= refetch_accept || (refetch_pend_r && !pend_take);
+      refetch_pend_r <= refetch_accept || (refetch_pend_r && !o_refetch_take);
+      early_taken_r  <= refetch_accept;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (refetch_accept) begin
-      refetch_sector_r <= read_sector;
-      refetch_slot_r   <= read_slot;
+      refetch_sector_r <= early_sector;
+      refetch_slot_r   <= early_slot;
     end
   end
 
   // A double error is answered by its refetch, or goes round again as a
   // bypass miss
-  assign hit_push = read_valid && !refetch_accept && !early_taken_r;
+  assign hit_push = read_valid && !early_taken_r;
   assign hit_push_data.data = read_data;
   assign hit_push_data.sector = read_sector;
   assign hit_push_data.rob_slot = read_slot;
@@ -336,12 +342,19 @@ module nh_cache_hit
     else $error("nh_cache_hit: a fill landed on a line that was not filling");
   end
 
-  a_early_refetch_answered :
+  a_refetch_accept_decoded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      early_take |=> read_valid && read_double && read_sector == $past(
+      refetch_accept |=> read_valid && read_double && read_sector == $past(
       early_sector
   ))
-  else $error("nh_cache_hit: early refetch without a double error in the decode");
+  else $error("nh_cache_hit: refetch accepted without a double error in the decode");
+
+  a_ahead_then_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_refetch_ahead |=> o_refetch_take && o_refetch_sector == $past(
+      o_refetch_ahead_sector
+  ))
+  else $error("nh_cache_hit: refetch put on AR ahead and not allocated in the next cycle");
 
   a_refetch_not_with_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_refetch_take && i_write_alloc))

@@ -189,16 +189,14 @@ module nh_cache_write
   // ---------------------------------------------------------------------------
   // MSHR messages. A refetch takes its candidate and allocates it in the same
   // cycle, in one where neither the decide stage nor the write stage uses the
-  // candidate port. Its take comes late, from the data RAM's output, so the
-  // port shows the refetch's fields whenever the write stage allocates
-  // nothing, and the take only validates them.
+  // candidate port.
 
   assign o_write_alloc = s4_valid_r && s4_r.kind inside {DEC_ALLOC, DEC_BYPASS, DEC_FETCH};
   assign o_alloc_take = i_decide_take || i_refetch_take;
   assign o_alloc_valid = o_write_alloc || i_refetch_take;
 
   always_comb begin
-    if (!o_write_alloc) begin
+    if (i_refetch_take) begin
       o_alloc.mshr = i_alloc_idx;
       o_alloc.sector = i_refetch_sector;
       o_alloc.way = '0;

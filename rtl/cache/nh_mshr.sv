@@ -51,6 +51,11 @@ module nh_mshr
     input  logic        [CACHE_BANKS-1:0]             i_alloc_valid,
     input  mshr_alloc_t [CACHE_BANKS-1:0]             i_alloc,
 
+    // Refetches to put on AR under the bank's candidate, a cycle before their
+    // allocation
+    input logic [CACHE_BANKS-1:0]                    i_refetch_ahead,
+    input logic [CACHE_BANKS-1:0][SECTOR_ADDR_W-1:0] i_refetch_ahead_sector,
+
     // Merges
     input  logic        [CACHE_BANKS-1:0] i_merge_valid,
     input  mshr_merge_t [CACHE_BANKS-1:0] i_merge,
@@ -216,20 +221,52 @@ module nh_mshr
 
   // A refetch goes into its port's AR register in its allocation cycle when
   // the register is free, bank 0 first. Otherwise it issues as any other read.
+  //
+  // A bank can also put its refetch on AR a cycle ahead, under its candidate,
+  // when a register is free then. Its allocation in the next cycle then finds
+  // it on AR, on the port it went to. The ahead signal comes late, from the
+  // data RAM's check in nh_cache, so it only picks among loads whose fields
+  // come from registers.
+  logic [CACHE_BANKS-1:0] ahead_go;
+  logic [CACHE_BANKS-1:0] ahead_on_ar_r;
+  logic [CACHE_BANKS-1:0] ahead_port_r;
+
   always_comb begin
     direct_valid  = '0;
     direct_mshr   = '0;
     direct_sector = '0;
     direct_go     = '0;
+    ahead_go      = '0;
     for (int bank = 0; bank < CACHE_BANKS; bank++) begin
-      if (i_alloc_valid[bank] && i_alloc[bank].refetch && ar_free[alloc_port[bank]]
-          && !direct_valid[alloc_port[bank]]) begin
+      if (i_alloc_valid[bank] && i_alloc[bank].refetch && !ahead_on_ar_r[bank]
+          && ar_free[alloc_port[bank]] && !direct_valid[alloc_port[bank]]) begin
         direct_go[bank] = 1'b1;
         direct_valid[alloc_port[bank]] = 1'b1;
         direct_mshr[alloc_port[bank]] = i_alloc[bank].mshr;
         direct_sector[alloc_port[bank]] = i_alloc[bank].sector;
       end
     end
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      if (i_refetch_ahead[bank] && ar_free[alloc_port[bank]] && !direct_valid[alloc_port[bank]])
+          begin
+        ahead_go[bank] = 1'b1;
+        direct_valid[alloc_port[bank]] = 1'b1;
+        direct_mshr[alloc_port[bank]] = cand_idx[bank];
+        direct_sector[alloc_port[bank]] = i_refetch_ahead_sector[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_on_ar_r <= '0;
+    end else begin
+      ahead_on_ar_r <= ahead_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ahead_port_r <= alloc_port;
   end
 
   // ---------------------------------------------------------------------------
@@ -578,13 +615,13 @@ module nh_mshr
       if (i_alloc_valid[bank]) begin
         state_nxt[i_alloc[bank].mshr] = M_WAIT;
         age_nxt[i_alloc[bank].mshr] = '0;
-        port_nxt[i_alloc[bank].mshr] = alloc_port[bank];
+        port_nxt[i_alloc[bank].mshr] = ahead_on_ar_r[bank] ? ahead_port_r[bank] : alloc_port[bank];
         bypass_nxt[i_alloc[bank].mshr] = i_alloc[bank].bypass;
         sector_nxt[i_alloc[bank].mshr] = i_alloc[bank].sector;
         way_nxt[i_alloc[bank].mshr] = i_alloc[bank].way;
         err_nxt[i_alloc[bank].mshr] = RD_OK;
-        issue_nxt[i_alloc[bank].mshr] = !direct_go[bank];
-        on_ar_nxt[i_alloc[bank].mshr] = direct_go[bank];
+        issue_nxt[i_alloc[bank].mshr] = !direct_go[bank] && !ahead_on_ar_r[bank];
+        on_ar_nxt[i_alloc[bank].mshr] = direct_go[bank] || ahead_on_ar_r[bank];
         landed_nxt[i_alloc[bank].mshr] = 1'b0;
         tag_done_nxt[i_alloc[bank].mshr] = 1'b0;
         reserved_nxt[i_alloc[bank].mshr] = 1'b0;
@@ -592,6 +629,14 @@ module nh_mshr
         head_nxt[i_alloc[bank].mshr] = i_alloc[bank].rob_slot;
         tail_nxt[i_alloc[bank].mshr] = i_alloc[bank].rob_slot;
         count_nxt[i_alloc[bank].mshr] = i_alloc[bank].hint ? '0 : WAITER_COUNT_W'(1);
+      end
+    end
+
+    // A refetch put on AR ahead keeps its MSHR off the free vector until the
+    // allocation
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      if (ahead_go[bank]) begin
+        on_ar_nxt[cand_idx[bank]] = 1'b1;
       end
     end
 
@@ -737,6 +782,19 @@ module nh_mshr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_alloc_valid[bank] && steer |-> !ar_blocked[alloc_port[bank]])
     else $error("nh_mshr: new read given to a read port marked blocked");
+
+    a_ahead_then_alloc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ahead_go[bank] |=> i_alloc_valid[bank] && i_alloc[bank].refetch && i_alloc_take[bank]
+        && i_alloc[bank].mshr == $past(
+        cand_idx[bank]
+    ))
+    else $error("nh_mshr: refetch put on AR ahead and not allocated in the next cycle");
+
+    a_ahead_candidate :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_refetch_ahead[bank] |-> cand_valid[bank] && !i_alloc_take[bank])
+    else $error("nh_mshr: refetch put on AR ahead without a candidate to hold");
 
     a_landed_from_land :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

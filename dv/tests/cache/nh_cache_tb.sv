@@ -183,6 +183,8 @@ module nh_cache_tb
   logic          [       CACHE_BANKS-1:0]             alloc_take;
   logic          [       CACHE_BANKS-1:0]             alloc_valid;
   mshr_alloc_t   [       CACHE_BANKS-1:0]             alloc;
+  logic          [       CACHE_BANKS-1:0]                    refetch_ahead;
+  logic          [       CACHE_BANKS-1:0][SECTOR_ADDR_W-1:0] refetch_ahead_sector;
   logic          [       CACHE_BANKS-1:0]             merge_valid;
   mshr_merge_t   [       CACHE_BANKS-1:0]             merge;
   logic          [       CACHE_BANKS-1:0]             merge_ok;
@@ -237,6 +239,8 @@ module nh_cache_tb
       .o_alloc_take        (alloc_take),
       .o_alloc_valid       (alloc_valid),
       .o_alloc             (alloc),
+      .o_refetch_ahead     (refetch_ahead),
+      .o_refetch_ahead_sector(refetch_ahead_sector),
       .o_merge_valid       (merge_valid),
       .o_merge             (merge),
       .i_merge_ok          (merge_ok),
@@ -283,6 +287,8 @@ module nh_cache_tb
       .i_alloc_take     (alloc_take),
       .i_alloc_valid    (alloc_valid),
       .i_alloc          (alloc),
+      .i_refetch_ahead  (refetch_ahead),
+      .i_refetch_ahead_sector(refetch_ahead_sector),
       .i_merge_valid    (merge_valid),
       .i_merge          (merge),
       .o_merge_ok       (merge_ok),
