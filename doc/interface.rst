@@ -1659,7 +1659,7 @@ An uncorrectable cache word costs the lookup that finds it one memory read.
 A tag word with a double error is found when the lookup is decided, and the
 lookup then reads its sector as a bypass miss while the set is written back
 with that way invalid. A data word with a double error is found two cycles
-later, as the hit's data leaves the data RAM, a cycle before it is decoded.
+later, as the hit's data leaves the data RAM and is decoded.
 Its read is then normally placed on a read port in the next cycle, when the
 read of a miss decided with the lookup would be placed there, and the sector
 takes the bank's next free MSHR in that cycle. When another lookup of the

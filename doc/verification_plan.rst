@@ -1479,19 +1479,19 @@ pass. At 200 cycles of memory latency a double error in a cached data word
 added 201 cycles to its bag against a round trip of 203 measured in the
 first test, and 202 against 202 in the second, the same as a tag word in
 each. With T the write stage of the hit, the data word leaves the data RAM
-at T + 1, where its double error is checked before the decode. In that
+at T + 1 and is now decoded in that cycle, a cycle earlier than before. In that
 cycle nh_cache tells nh_mshr to put the read on AR under the bank's MSHR
 candidate, and the refetch allocates that MSHR at T + 2, when its read is
 on AR. A miss has its read on AR at T + 2 too. Before that check the error
 was known only at the decode (T + 2), the refetch waited a cycle in a
 register and reached AR at T + 4, and the data word added 204 cycles
 against 202 in test_partition_double_error. A version that allocated the
-MSHR straight from the check met the figure as well, but its path ran from
+MSHR straight from the decode met the figure as well, but its path ran from
 the data RAM's row select into the waiter links of nh_mshr and missed the
 clock of nh_top by 87 ps in synthesis. When the write or decide stage
-takes the candidate at T + 1, the refetch allocates from its register and
-reaches AR at T + 3, a cycle after a miss, and no test measures that
-case. The refetched sector is also not kept in the
+takes the candidate at T + 1, or no read port can take the read then, the
+refetch allocates from its register and reaches AR at T + 3 at the
+earliest, a cycle after a miss, and no test measures that case. The refetched sector is also not kept in the
 cache, so the next bag that reads it misses once more.
 
 The short-bag target was measured with ``make -C dv/tests/top

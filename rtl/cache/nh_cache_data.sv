@@ -33,7 +33,7 @@ module nh_cache_data
     output logic [   ROB_SLOT_W-1:0] o_read_slot,
 
     // Double error of the hit read's word as it leaves the RAM, a cycle
-    // before its decode
+    // before the decoded word
     output logic                     o_early_valid,
     output logic                     o_early_double,
     output logic [SECTOR_ADDR_W-1:0] o_early_sector,
@@ -168,22 +168,39 @@ module nh_cache_data
     end
   end
 
-  // RAM output, then decode
+  // RAM output, decoded in its own cycle and then registered. The double
+  // error flag leaves at once as well, so that a refetch can be on AR as soon
+  // as a miss of the same lookup would be.
   logic                     read_valid_r;
   logic                     read_half_r;
   logic [SECTOR_ADDR_W-1:0] read_sector_r;
   logic [   ROB_SLOT_W-1:0] read_slot_r;
-  logic [  DATA_CODE_W-1:0] read_code;
-  logic                     code_valid_r;
-  logic [  DATA_CODE_W-1:0] code_r;
+  logic [     SECTOR_W-1:0] read_data;
+  logic                     read_single;
+  logic                     read_double;
+  logic                     decoded_valid_r;
+  logic [     SECTOR_W-1:0] data_r;
+  logic                     single_r;
+  logic                     double_r;
+
+  nh_secded_dec_wide #(
+      .DATA_W   (SECTOR_W),
+      .GRANULE_W(DATA_GRANULE_W)
+  ) u_dec (
+      .i_code        (half_rdata[read_half_r]),
+      .o_data        (read_data),
+      .o_single      (read_single),
+      .o_double      (read_double),
+      .o_single_count()
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
-      code_valid_r <= 1'b0;
+      decoded_valid_r <= 1'b0;
     end else begin
       read_valid_r <= i_read_valid;
-      code_valid_r <= read_valid_r;
+      decoded_valid_r <= read_valid_r;
     end
   end
 
@@ -192,43 +209,21 @@ module nh_cache_data
     read_sector_r <= i_read_sector;
     read_slot_r   <= i_read_slot;
     if (read_valid_r) begin
-      code_r <= read_code;
+      data_r   <= read_data;
+      single_r <= read_single;
+      double_r <= read_double;
     end
     o_read_sector <= read_sector_r;
     o_read_slot   <= read_slot_r;
   end
 
-  nh_secded_dec_wide #(
-      .DATA_W   (SECTOR_W),
-      .GRANULE_W(DATA_GRANULE_W)
-  ) u_dec (
-      .i_code        (code_r),
-      .o_data        (o_read_data),
-      .o_single      (o_read_single),
-      .o_double      (o_read_double),
-      .o_single_count()
-  );
-
-  assign o_read_valid = code_valid_r;
-
-  // Double error check on the word as it leaves the RAM. It repeats the
-  // decode's check a cycle early, so that a refetch can be on AR as soon as
-  // a miss of the same lookup would be. Only the syndromes and parities are
-  // kept in synthesis.
-  assign read_code = half_rdata[read_half_r];
-
-  nh_secded_dec_wide #(
-      .DATA_W   (SECTOR_W),
-      .GRANULE_W(DATA_GRANULE_W)
-  ) u_early_dec (
-      .i_code        (read_code),
-      .o_data        (),
-      .o_single      (),
-      .o_double      (o_early_double),
-      .o_single_count()
-  );
+  assign o_read_valid   = decoded_valid_r;
+  assign o_read_data    = data_r;
+  assign o_read_single  = single_r;
+  assign o_read_double  = double_r;
 
   assign o_early_valid  = read_valid_r;
+  assign o_early_double = read_double;
   assign o_early_sector = read_sector_r;
   assign o_early_slot   = read_slot_r;
 
@@ -243,13 +238,6 @@ module nh_cache_data
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hit_read[half] && fill_write[half]))
     else $error("nh_cache_data: hit read and fill write in one cycle");
   end
-
-  a_early_double_same :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_early_valid |=> o_read_valid && o_read_double == $past(
-      o_early_double
-  ))
-  else $error("nh_cache_data: RAM output and decode disagree on a double error");
 
   a_fill_ready_one_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -222,19 +222,20 @@ module nh_cache_hit
 
   assign o_filling = filling_r[i_decide_set];
 
-  // Refetch of a data word with a double error. The check on the RAM output
-  // finds the error a cycle before the decode, and from the next cycle the
-  // refetch allocates the bank's MSHR candidate as a bypass read, which
-  // nh_mshr loads into a free AR register in the same cycle. The scrub drops
-  // the line after the decode. While the refetch waits for the candidate the
-  // decide stage gets none, and a double error that finds the register full
-  // and not leaving goes round the pipeline as a bypass miss instead.
+  // Refetch of a data word with a double error. The data RAM's output is
+  // decoded in its own cycle, so the error is seen a cycle before the decoded
+  // word arrives here. From the next cycle the refetch allocates the bank's
+  // MSHR candidate as a bypass read, which nh_mshr loads into a free AR
+  // register in the same cycle, and the scrub drops the line. While the
+  // refetch waits for the candidate the decide stage gets none, and a double
+  // error that finds the register full and not leaving goes round the
+  // pipeline as a bypass miss instead.
   //
-  // The register keeps the RAM output and the check off o_alloc. Taken
+  // The register keeps the RAM output and its decode off o_alloc. Taken
   // straight to nh_mshr, they ran from the RAM's row select into the waiter
   // links of nh_mshr and missed the clock of nh_top by 87 ps in synthesis.
   //
-  // To put the read on AR as early as a miss of the same lookup, the check
+  // To put the read on AR as early as a miss of the same lookup, the flag
   // also tells nh_mshr to load the sector into a free AR register at once
   // (o_refetch_ahead), under the bank's candidate. We do that only when the
   // refetch will surely allocate that candidate in the next cycle: the

@@ -225,7 +225,7 @@ module nh_mshr
   // A bank can also put its refetch on AR a cycle ahead, under its candidate,
   // when a register is free then. Its allocation in the next cycle then finds
   // it on AR, on the port it went to. The ahead signal comes late, from the
-  // data RAM's check in nh_cache, so it only picks among loads whose fields
+  // data RAM's decode in nh_cache, so it only picks among loads whose fields
   // come from registers.
   logic [CACHE_BANKS-1:0] ahead_go;
   logic [CACHE_BANKS-1:0] ahead_on_ar_r;
