@@ -11,4 +11,5 @@ rtl/cache/nh_cache.sv
 rtl/cache/nh_mshr_port.sv
 rtl/cache/nh_mshr_candidates.sv
 rtl/cache/nh_mshr_hint.sv
+rtl/cache/nh_mshr_direct.sv
 rtl/cache/nh_mshr.sv

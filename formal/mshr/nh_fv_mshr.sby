@@ -33,12 +33,12 @@ timeout 1800
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -G MSHRS=16 -G WAITERS=4 -G ROB_ENTRIES=32 -D FORMAL -D SYNTHESIS --top nh_fv_mshr nh_pkg.sv nh_secded_pkg.sv nh_cache_pkg.sv nh_find_first.sv nh_find_first2.sv nh_popcount.sv nh_fifo.sv nh_skid.sv nh_mshr_port.sv nh_mshr_candidates.sv nh_mshr_hint.sv nh_mshr.sv nh_fv_mshr.sv
-bmc_lines: read_slang -D FORMAL -D SYNTHESIS --top nh_fv_mshr nh_pkg.sv nh_secded_pkg.sv nh_cache_pkg.sv nh_find_first.sv nh_find_first2.sv nh_popcount.sv nh_fifo.sv nh_skid.sv nh_mshr_port.sv nh_mshr_candidates.sv nh_mshr_hint.sv nh_mshr.sv nh_fv_mshr.sv
-bmc_replay: read_slang -D FORMAL -D SYNTHESIS --top nh_fv_mshr nh_pkg.sv nh_secded_pkg.sv nh_cache_pkg.sv nh_find_first.sv nh_find_first2.sv nh_popcount.sv nh_fifo.sv nh_skid.sv nh_mshr_port.sv nh_mshr_candidates.sv nh_mshr_hint.sv nh_mshr.sv nh_fv_mshr.sv
-bmc_answer: read_slang -G FREE_R_PORT=1 -D FORMAL -D SYNTHESIS --top nh_fv_mshr nh_pkg.sv nh_secded_pkg.sv nh_cache_pkg.sv nh_find_first.sv nh_find_first2.sv nh_popcount.sv nh_fifo.sv nh_skid.sv nh_mshr_port.sv nh_mshr_candidates.sv nh_mshr_hint.sv nh_mshr.sv nh_fv_mshr.sv
-cover: read_slang -D FORMAL -D SYNTHESIS --top nh_fv_mshr nh_pkg.sv nh_secded_pkg.sv nh_cache_pkg.sv nh_find_first.sv nh_find_first2.sv nh_popcount.sv nh_fifo.sv nh_skid.sv nh_mshr_port.sv nh_mshr_candidates.sv nh_mshr_hint.sv nh_mshr.sv nh_fv_mshr.sv
-cover_answer: read_slang -G FREE_R_PORT=1 -D FORMAL -D SYNTHESIS --top nh_fv_mshr nh_pkg.sv nh_secded_pkg.sv nh_cache_pkg.sv nh_find_first.sv nh_find_first2.sv nh_popcount.sv nh_fifo.sv nh_skid.sv nh_mshr_port.sv nh_mshr_candidates.sv nh_mshr_hint.sv nh_mshr.sv nh_fv_mshr.sv
+prove: read_slang -G MSHRS=16 -G WAITERS=4 -G ROB_ENTRIES=32 -D FORMAL -D SYNTHESIS --top nh_fv_mshr nh_pkg.sv nh_secded_pkg.sv nh_cache_pkg.sv nh_find_first.sv nh_find_first2.sv nh_popcount.sv nh_fifo.sv nh_skid.sv nh_mshr_port.sv nh_mshr_candidates.sv nh_mshr_hint.sv nh_mshr_direct.sv nh_mshr.sv nh_fv_mshr.sv
+bmc_lines: read_slang -D FORMAL -D SYNTHESIS --top nh_fv_mshr nh_pkg.sv nh_secded_pkg.sv nh_cache_pkg.sv nh_find_first.sv nh_find_first2.sv nh_popcount.sv nh_fifo.sv nh_skid.sv nh_mshr_port.sv nh_mshr_candidates.sv nh_mshr_hint.sv nh_mshr_direct.sv nh_mshr.sv nh_fv_mshr.sv
+bmc_replay: read_slang -D FORMAL -D SYNTHESIS --top nh_fv_mshr nh_pkg.sv nh_secded_pkg.sv nh_cache_pkg.sv nh_find_first.sv nh_find_first2.sv nh_popcount.sv nh_fifo.sv nh_skid.sv nh_mshr_port.sv nh_mshr_candidates.sv nh_mshr_hint.sv nh_mshr_direct.sv nh_mshr.sv nh_fv_mshr.sv
+bmc_answer: read_slang -G FREE_R_PORT=1 -D FORMAL -D SYNTHESIS --top nh_fv_mshr nh_pkg.sv nh_secded_pkg.sv nh_cache_pkg.sv nh_find_first.sv nh_find_first2.sv nh_popcount.sv nh_fifo.sv nh_skid.sv nh_mshr_port.sv nh_mshr_candidates.sv nh_mshr_hint.sv nh_mshr_direct.sv nh_mshr.sv nh_fv_mshr.sv
+cover: read_slang -D FORMAL -D SYNTHESIS --top nh_fv_mshr nh_pkg.sv nh_secded_pkg.sv nh_cache_pkg.sv nh_find_first.sv nh_find_first2.sv nh_popcount.sv nh_fifo.sv nh_skid.sv nh_mshr_port.sv nh_mshr_candidates.sv nh_mshr_hint.sv nh_mshr_direct.sv nh_mshr.sv nh_fv_mshr.sv
+cover_answer: read_slang -G FREE_R_PORT=1 -D FORMAL -D SYNTHESIS --top nh_fv_mshr nh_pkg.sv nh_secded_pkg.sv nh_cache_pkg.sv nh_find_first.sv nh_find_first2.sv nh_popcount.sv nh_fifo.sv nh_skid.sv nh_mshr_port.sv nh_mshr_candidates.sv nh_mshr_hint.sv nh_mshr_direct.sv nh_mshr.sv nh_fv_mshr.sv
 prep -top nh_fv_mshr
 prove: chformal -remove nh_fv_mshr/*a_replay_once nh_fv_mshr/*a_free_no_waiter nh_fv_mshr/*a_id_free nh_fv_mshr/*a_owner_live nh_fv_mshr/*a_free_after_tag nh_fv_mshr/*a_one_answer
 bmc_lines: chformal -remove nh_fv_mshr/*a_replay_once nh_fv_mshr/*a_free_no_waiter nh_fv_mshr/a_link_free nh_fv_mshr/*a_wait_bound nh_fv_mshr/h_* nh_fv_mshr/*a_one_answer
@@ -59,5 +59,6 @@ cover_answer: chformal -remove nh_fv_mshr/c_replay_data nh_fv_mshr/c_replay_time
 ../../rtl/cache/nh_mshr_port.sv
 ../../rtl/cache/nh_mshr_candidates.sv
 ../../rtl/cache/nh_mshr_hint.sv
+../../rtl/cache/nh_mshr_direct.sv
 ../../rtl/cache/nh_mshr.sv
 nh_fv_mshr.sv

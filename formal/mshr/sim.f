@@ -10,6 +10,7 @@ rtl/common/nh_skid.sv
 rtl/cache/nh_mshr_port.sv
 rtl/cache/nh_mshr_candidates.sv
 rtl/cache/nh_mshr_hint.sv
+rtl/cache/nh_mshr_direct.sv
 rtl/cache/nh_mshr.sv
 formal/mshr/nh_fv_mshr.sv
 formal/mshr/nh_fv_mshr_tb.sv

@@ -219,55 +219,32 @@ module nh_mshr
   assign alloc_port[0] = steer ? ar_blocked[0] : fewer_port;
   assign alloc_port[1] = steer ? ar_blocked[0] : (i_alloc_valid[0] ? !fewer_port : fewer_port);
 
-  // A refetch goes into its port's AR register in its allocation cycle when
-  // the register is free, bank 0 first. Otherwise it issues as any other read.
-  //
-  // A bank can also put its refetch on AR a cycle ahead, under its candidate,
-  // when a register is free then. Its allocation in the next cycle then finds
-  // it on AR, on the port it went to. The ahead signal comes late, from the
-  // data RAM's decode in nh_cache, so it only picks among loads whose fields
-  // come from registers.
+  // Refetches loaded straight into AR, in their allocation cycle or a cycle
+  // ahead of it
   logic [CACHE_BANKS-1:0] ahead_go;
-  logic [CACHE_BANKS-1:0] ahead_on_ar_r;
-  logic [CACHE_BANKS-1:0] ahead_port_r;
+  logic [CACHE_BANKS-1:0] ahead_on_ar;
+  logic [CACHE_BANKS-1:0] ahead_port;
 
-  always_comb begin
-    direct_valid  = '0;
-    direct_mshr   = '0;
-    direct_sector = '0;
-    direct_go     = '0;
-    ahead_go      = '0;
-    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
-      if (i_alloc_valid[bank] && i_alloc[bank].refetch && !ahead_on_ar_r[bank]
-          && ar_free[alloc_port[bank]] && !direct_valid[alloc_port[bank]]) begin
-        direct_go[bank] = 1'b1;
-        direct_valid[alloc_port[bank]] = 1'b1;
-        direct_mshr[alloc_port[bank]] = i_alloc[bank].mshr;
-        direct_sector[alloc_port[bank]] = i_alloc[bank].sector;
-      end
-    end
-    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
-      if (i_refetch_ahead[bank] && ar_free[alloc_port[bank]] && !direct_valid[alloc_port[bank]])
-          begin
-        ahead_go[bank] = 1'b1;
-        direct_valid[alloc_port[bank]] = 1'b1;
-        direct_mshr[alloc_port[bank]] = cand_idx[bank];
-        direct_sector[alloc_port[bank]] = i_refetch_ahead_sector[bank];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ahead_on_ar_r <= '0;
-    end else begin
-      ahead_on_ar_r <= ahead_go;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ahead_port_r <= alloc_port;
-  end
+  nh_mshr_direct #(
+      .MSHR_W(MSHR_W)
+  ) u_direct (
+      .i_clk,
+      .i_rst_n,
+      .i_alloc_valid         (i_alloc_valid),
+      .i_alloc               (i_alloc),
+      .i_refetch_ahead       (i_refetch_ahead),
+      .i_refetch_ahead_sector(i_refetch_ahead_sector),
+      .i_cand_idx            (cand_idx),
+      .i_alloc_port          (alloc_port),
+      .i_ar_free             (ar_free),
+      .o_direct_valid        (direct_valid),
+      .o_direct_mshr         (direct_mshr),
+      .o_direct_sector       (direct_sector),
+      .o_direct_go           (direct_go),
+      .o_ahead_go            (ahead_go),
+      .o_ahead_on_ar         (ahead_on_ar),
+      .o_ahead_port          (ahead_port)
+  );
 
   // ---------------------------------------------------------------------------
   // Merges: accepted while the MSHR still waits for, or holds, its data and
@@ -615,13 +592,13 @@ module nh_mshr
       if (i_alloc_valid[bank]) begin
         state_nxt[i_alloc[bank].mshr] = M_WAIT;
         age_nxt[i_alloc[bank].mshr] = '0;
-        port_nxt[i_alloc[bank].mshr] = ahead_on_ar_r[bank] ? ahead_port_r[bank] : alloc_port[bank];
+        port_nxt[i_alloc[bank].mshr] = ahead_on_ar[bank] ? ahead_port[bank] : alloc_port[bank];
         bypass_nxt[i_alloc[bank].mshr] = i_alloc[bank].bypass;
         sector_nxt[i_alloc[bank].mshr] = i_alloc[bank].sector;
         way_nxt[i_alloc[bank].mshr] = i_alloc[bank].way;
         err_nxt[i_alloc[bank].mshr] = RD_OK;
-        issue_nxt[i_alloc[bank].mshr] = !direct_go[bank] && !ahead_on_ar_r[bank];
-        on_ar_nxt[i_alloc[bank].mshr] = direct_go[bank] || ahead_on_ar_r[bank];
+        issue_nxt[i_alloc[bank].mshr] = !direct_go[bank] && !ahead_on_ar[bank];
+        on_ar_nxt[i_alloc[bank].mshr] = direct_go[bank] || ahead_on_ar[bank];
         landed_nxt[i_alloc[bank].mshr] = 1'b0;
         tag_done_nxt[i_alloc[bank].mshr] = 1'b0;
         reserved_nxt[i_alloc[bank].mshr] = 1'b0;
