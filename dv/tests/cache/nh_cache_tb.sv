@@ -617,4 +617,83 @@ module nh_cache_tb
     ));
   end
 
+
+  // Refetches put on AR ahead of their allocation. In the next cycle the read
+  // must be on its port's AR under the MSHR and sector that the allocation
+  // then takes, and no other read of that MSHR may be loaded onto AR in
+  // either cycle or marked to issue after.
+  logic [   CACHE_BANKS-1:0]                    ahead_r;
+  logic [   CACHE_BANKS-1:0][       MSHR_W-1:0] ahead_mshr_r;
+  logic [   CACHE_BANKS-1:0][SECTOR_ADDR_W-1:0] ahead_sector_r;
+  logic [   CACHE_BANKS-1:0]                    ahead_port_r;
+  logic [NUM_READ_PORTS-1:0]                    ar_load_any;
+  logic [NUM_READ_PORTS-1:0][       MSHR_W-1:0] ar_load_mshr;
+  logic [NUM_READ_PORTS-1:0][    READ_ID_W-1:0] arid_of;
+  logic [NUM_READ_PORTS-1:0][       ADDR_W-1:0] araddr_of;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r <= '0;
+    end else begin
+      ahead_r <= u_mshr.ahead_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ahead_mshr_r   <= u_mshr.cand_idx;
+    ahead_sector_r <= refetch_ahead_sector;
+    ahead_port_r   <= u_mshr.alloc_port;
+  end
+
+  // Every load into an AR register, picked or direct
+  always_comb begin
+    for (int port = 0; port < NUM_READ_PORTS; port++) begin
+      ar_load_any[port] = u_mshr.ar_load[port] || u_mshr.direct_valid[port];
+      ar_load_mshr[port] = u_mshr.direct_valid[port] ? u_mshr.direct_mshr[port]
+          : u_mshr.ar_pick[port];
+    end
+  end
+
+  assign arid_of   = {arid1, arid0};
+  assign araddr_of = {araddr1, araddr0};
+
+  function automatic int loads_of(logic [MSHR_W-1:0] mshr);
+    int count;
+    count = 0;
+    for (int port = 0; port < NUM_READ_PORTS; port++) begin
+      count += int'(ar_load_any[port] && ar_load_mshr[port] == mshr);
+    end
+    return count;
+  endfunction
+
+  for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_ahead_checks
+    a_ahead_one_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_mshr.ahead_go[bank] |-> loads_of(u_mshr.cand_idx[bank]) == 1)
+    else $error("nh_cache_tb: refetch put ahead beside another read of its MSHR");
+
+    a_ahead_on_ar :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ahead_r[bank] |-> arvalid[ahead_port_r[bank]]
+        && arid_of[ahead_port_r[bank]][MSHR_W-1:0] == ahead_mshr_r[bank]
+        && araddr_of[ahead_port_r[bank]] == {ahead_sector_r[bank], SECTOR_OFFSET_W'(0)})
+    else $error("nh_cache_tb: refetch put ahead is not on its port's AR");
+
+    a_ahead_allocated :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ahead_r[bank] |-> alloc_valid[bank] && alloc[bank].refetch
+        && alloc[bank].mshr == ahead_mshr_r[bank] && alloc[bank].sector == ahead_sector_r[bank])
+    else $error("nh_cache_tb: refetch put ahead and allocated under another MSHR or sector");
+
+    a_ahead_no_second_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ahead_r[bank] |-> loads_of(ahead_mshr_r[bank]) == 0 ##1 !u_mshr.issue_r[$past(
+        ahead_mshr_r[bank]
+    )])
+    else $error("nh_cache_tb: second read of an MSHR whose refetch went ahead");
+
+    cp_cache_refetch_ahead :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) ahead_r[bank]);
+  end
+
 endmodule
