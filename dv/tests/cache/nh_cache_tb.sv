@@ -626,6 +626,8 @@ module nh_cache_tb
   logic [   CACHE_BANKS-1:0][       MSHR_W-1:0] ahead_mshr_r;
   logic [   CACHE_BANKS-1:0][SECTOR_ADDR_W-1:0] ahead_sector_r;
   logic [   CACHE_BANKS-1:0]                    ahead_port_r;
+  logic [   CACHE_BANKS-1:0]                    allocated_r;
+  logic [   CACHE_BANKS-1:0][       MSHR_W-1:0] allocated_mshr_r;
   logic [NUM_READ_PORTS-1:0]                    ar_load_any;
   logic [NUM_READ_PORTS-1:0][       MSHR_W-1:0] ar_load_mshr;
   logic [NUM_READ_PORTS-1:0][    READ_ID_W-1:0] arid_of;
@@ -633,16 +635,19 @@ module nh_cache_tb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ahead_r <= '0;
+      ahead_r     <= '0;
+      allocated_r <= '0;
     end else begin
       ahead_r <= u_mshr.ahead_go;
+      allocated_r <= ahead_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    ahead_mshr_r   <= u_mshr.cand_idx;
+    ahead_mshr_r <= u_mshr.cand_idx;
     ahead_sector_r <= refetch_ahead_sector;
-    ahead_port_r   <= u_mshr.alloc_port;
+    ahead_port_r <= u_mshr.alloc_port;
+    allocated_mshr_r <= ahead_mshr_r;
   end
 
   // Every load into an AR register, picked or direct
@@ -668,8 +673,9 @@ module nh_cache_tb
 
   for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_ahead_checks
     a_ahead_one_load :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        u_mshr.ahead_go[bank] |-> loads_of(u_mshr.cand_idx[bank]) == 1)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) u_mshr.ahead_go[bank] |-> loads_of(
+        u_mshr.cand_idx[bank]
+    ) == 1)
     else $error("nh_cache_tb: refetch put ahead beside another read of its MSHR");
 
     a_ahead_on_ar :
@@ -685,12 +691,16 @@ module nh_cache_tb
         && alloc[bank].mshr == ahead_mshr_r[bank] && alloc[bank].sector == ahead_sector_r[bank])
     else $error("nh_cache_tb: refetch put ahead and allocated under another MSHR or sector");
 
-    a_ahead_no_second_read :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ahead_r[bank] |-> loads_of(ahead_mshr_r[bank]) == 0 ##1 !u_mshr.issue_r[$past(
+    a_ahead_no_second_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ahead_r[bank] |-> loads_of(
         ahead_mshr_r[bank]
-    )])
+    ) == 0)
     else $error("nh_cache_tb: second read of an MSHR whose refetch went ahead");
+
+    a_ahead_not_issued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        allocated_r[bank] |-> !u_mshr.issue_r[allocated_mshr_r[bank]])
+    else $error("nh_cache_tb: MSHR whose refetch went ahead marked to issue again");
 
     cp_cache_refetch_ahead :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) ahead_r[bank]);
