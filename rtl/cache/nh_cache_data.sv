@@ -32,6 +32,13 @@ module nh_cache_data
     output logic [SECTOR_ADDR_W-1:0] o_read_sector,
     output logic [   ROB_SLOT_W-1:0] o_read_slot,
 
+    // Double error of the hit read's word as it leaves the RAM, a cycle
+    // before the decoded word
+    output logic                     o_early_valid,
+    output logic                     o_early_double,
+    output logic [SECTOR_ADDR_W-1:0] o_early_sector,
+    output logic [   ROB_SLOT_W-1:0] o_early_slot,
+
     // Error injection
     output logic                   o_data_we,
     input  logic [DATA_CODE_W-1:0] i_data_flip
@@ -161,21 +168,39 @@ module nh_cache_data
     end
   end
 
-  // RAM output, then decode
+  // RAM output, decoded in its own cycle and then registered. The double
+  // error flag leaves at once as well, so that a refetch can be on AR as soon
+  // as a miss of the same lookup would be.
   logic                     read_valid_r;
   logic                     read_half_r;
   logic [SECTOR_ADDR_W-1:0] read_sector_r;
   logic [   ROB_SLOT_W-1:0] read_slot_r;
-  logic                     code_valid_r;
-  logic [  DATA_CODE_W-1:0] code_r;
+  logic [     SECTOR_W-1:0] read_data;
+  logic                     read_single;
+  logic                     read_double;
+  logic                     decoded_valid_r;
+  logic [     SECTOR_W-1:0] data_r;
+  logic                     single_r;
+  logic                     double_r;
+
+  nh_secded_dec_wide #(
+      .DATA_W   (SECTOR_W),
+      .GRANULE_W(DATA_GRANULE_W)
+  ) u_dec (
+      .i_code        (half_rdata[read_half_r]),
+      .o_data        (read_data),
+      .o_single      (read_single),
+      .o_double      (read_double),
+      .o_single_count()
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
-      code_valid_r <= 1'b0;
+      decoded_valid_r <= 1'b0;
     end else begin
       read_valid_r <= i_read_valid;
-      code_valid_r <= read_valid_r;
+      decoded_valid_r <= read_valid_r;
     end
   end
 
@@ -184,24 +209,23 @@ module nh_cache_data
     read_sector_r <= i_read_sector;
     read_slot_r   <= i_read_slot;
     if (read_valid_r) begin
-      code_r <= half_rdata[read_half_r];
+      data_r   <= read_data;
+      single_r <= read_single;
+      double_r <= read_double;
     end
     o_read_sector <= read_sector_r;
     o_read_slot   <= read_slot_r;
   end
 
-  nh_secded_dec_wide #(
-      .DATA_W   (SECTOR_W),
-      .GRANULE_W(DATA_GRANULE_W)
-  ) u_dec (
-      .i_code        (code_r),
-      .o_data        (o_read_data),
-      .o_single      (o_read_single),
-      .o_double      (o_read_double),
-      .o_single_count()
-  );
+  assign o_read_valid   = decoded_valid_r;
+  assign o_read_data    = data_r;
+  assign o_read_single  = single_r;
+  assign o_read_double  = double_r;
 
-  assign o_read_valid = code_valid_r;
+  assign o_early_valid  = read_valid_r;
+  assign o_early_double = read_double;
+  assign o_early_sector = read_sector_r;
+  assign o_early_slot   = read_slot_r;
 
 `ifndef SYNTHESIS
   for (genvar half = 0; half < HALVES; half++) begin : g_checks
