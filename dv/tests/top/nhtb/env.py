@@ -489,6 +489,8 @@ class Env:
             await self.consume_records()
             waiting = self.scoreboard.waiting()
             if not waiting:
+                # The last record can land while CPL_HEAD is being written
+                await self.consume_records()
                 return
             if self.cycle - start > max_cycles:
                 self.fail(f"no completion record after {max_cycles} cycles for {len(waiting)} jobs: "
