@@ -2041,10 +2041,14 @@ in that group's order.
 An uncorrectable cache word costs the lookup that finds it one memory read.
 A tag word with a double error is found when the lookup is decided, and the
 lookup then reads its sector as a bypass miss while the set is written back
-with that way invalid. A data word with a double error is found three cycles
-later, when the hit's data is decoded. The sector then takes the bank's next
-free MSHR, normally in the cycle after, and its read is placed on a read port
-in the cycle after that. It does not go round the lookup pipeline again, and the line
+with that way invalid. A data word with a double error is found two cycles
+later, as the hit's data leaves the data RAM and is decoded.
+Its read is then normally placed on a read port in the next cycle, when the
+read of a miss decided with the lookup would be placed there, and the sector
+takes the bank's next free MSHR in that cycle. When another lookup of the
+bank takes that MSHR first, or no read port can take the read at once, the
+read follows one or more cycles later. It does not go round the lookup
+pipeline again, and the line
 is invalidated by an operation that follows through the pipeline. In both cases the sector is
 read as a bypass miss and is not kept, so the next lookup of it misses once
 more and fills the line. Hits of the sector decided before the line is

@@ -126,8 +126,9 @@ Benches
      - commit checks, lookups, ECC counts, a double error clearing the valid
        bit once, a lookup of the old word asked for from three cycles before
        a commit of its table to eight after, the prefetch counters,
-       STATUS.PF_BUSY, the CACHE_WAYS and TD_COMMIT pulses, and every kind of
-       32-bit counter across its top
+       STATUS.PF_BUSY, the CACHE_WAYS and TD_COMMIT pulses, every kind of
+       32-bit counter across its top, and the marks of tables made bad by a
+       failed row write
    * - pf
      - ``nh_fv_pf_tb``: ``nh_pf`` inside its proof harness (SystemVerilog on
        Verilator)
@@ -1100,9 +1101,7 @@ per row).
      - test_double_error_round_trip on a queue with 0xF0, so that the line
        with the tag or data double error is in ways 4 to 7. The bag must take
        at most one round trip longer than clean, read that one sector again,
-       give one record and one ECC_DOUBLE count, and keep its output. It
-       fails on the data word (204 cycles added against a 202-cycle round
-       trip) and is listed in the known issues.
+       give one record and one ECC_DOUBLE count, and keep its output.
      - T4, E3
      -
    * - test_partition_registers
@@ -1605,22 +1604,25 @@ to 94.7% (33,789 cycles), and with 8-bit delta codes to 94.7% (33,793
 cycles). On the tree with cache partitions wired, with every way open, the two
 came to the same 94.7% (33,788 cycles) and 60.5% (26,453 cycles). The cache
 double-error target is measured by the same ``make test`` in
-test_double_error_round_trip, which passes. At 200 cycles of memory
-latency a double error in a cached data word added 203 cycles to its bag,
-exactly the 203-cycle round trip measured in the same test, and a tag word
-added 201. A cycle trace of that test and of test_partition_double_error
-(which fails, 204 against 202) shows the same refetch timing in both, with
-the line in way 0 or in ways 4 to 7. With T the write stage of the hit, the
-data word's double error is known at T + 2, the refetch takes its MSHR at
-T + 3 (it waits one cycle in a register, which layout needed,
-``syn/README.rst``) and its read is on AR at T + 4, where a miss has its
-read on AR at T + 2. The refetch therefore adds two cycles more than a
-round trip, and test_double_error_round_trip passes only because a cycle of
-jitter after the gather buffer (37 or 38 cycles from the last row to the
-completion of a one-row bag) raised its round trip to 203. The data RAM
-misses T4 by two cycles, which is a known issue. The refetched sector is
-also not kept in the cache, so the next bag that reads it misses once
-more.
+test_double_error_round_trip and test_partition_double_error, which both
+pass. At 200 cycles of memory latency a double error in a cached data word
+added 201 cycles to its bag against a round trip of 203 measured in the
+first test, and 202 against 202 in the second, the same as a tag word in
+each. With T the write stage of the hit, the data word leaves the data RAM
+at T + 1 and is now decoded in that cycle, a cycle earlier than before. In that
+cycle nh_cache tells nh_mshr to put the read on AR under the bank's MSHR
+candidate, and the refetch allocates that MSHR at T + 2, when its read is
+on AR. A miss has its read on AR at T + 2 too. Before that check the error
+was known only at the decode (T + 2), the refetch waited a cycle in a
+register and reached AR at T + 4, and the data word added 204 cycles
+against 202 in test_partition_double_error. A version that allocated the
+MSHR straight from the decode met the figure as well, but its path ran from
+the data RAM's row select into the waiter links of nh_mshr and missed the
+clock of nh_top by 87 ps in synthesis. When the write or decide stage
+takes the candidate at T + 1, or no read port can take the read then, the
+refetch allocates from its register and reaches AR at T + 3 at the
+earliest, a cycle after a miss, and no test measures that case. The refetched sector is also not kept in the
+cache, so the next bag that reads it misses once more.
 
 The short-bag target was measured with ``make -C dv/tests/top
 COCOTB_TEST_FILTER=test_perf_short_bags`` on the tree before the index
@@ -1766,8 +1768,9 @@ Unit test cases
    * - regs
      - commits_and_lookups, ecc_counts, lookup_meets_commit,
        prefetch_counters, counter_wrap, status_pf_busy, ways_write_pulse,
-       commit_pulse, error_counters_wrap, overflow_counter_wraps,
-       ecc_counters_wrap, cache_counters_wrap, prefetch_counter_clear_at_top
+       commit_pulse, table_bad_marks, update_fields, bad_marks, end_at_limit,
+       error_counters_wrap, overflow_counter_wraps, ecc_counters_wrap,
+       cache_counters_wrap, prefetch_counter_clear_at_top
      - each commit check on its own, a table ending exactly at 2^48, DISABLE,
        unwritten tables, a single error counted on every lookup until the
        next commit, a double error counted once and then TABLE_INVALID, no
@@ -1789,7 +1792,14 @@ Unit test cases
        PF_ROWS_DROPPED gets to the top through its port. The others would
        need up to 2^31 cycles, so the test loads the counter register from
        the testbench in an idle cycle, with the design's assertions off for
-       three cycles around the load
+       three cycles around the load. A table marked bad answers TABLE_BAD
+       after TABLE_INVALID and TABLE_ECC, TD_BAD_LO and TD_BAD_HI show the
+       marks of both halves and ignore writes, and a valid, an invalid and a
+       DISABLE commit each clear their own table's mark, while a mark that
+       meets the commit's write stays. The lookup flags a table whose last
+       row ends at 2^48. VERSION reads 0x00010300, ELOG_HEAD1 shows ROW_BAG
+       in bit 22, ROWS_BAD and TABLE_BAD count in ERR_COUNT, and RAM 9
+       counts in ECC_SINGLE and ECC_DOUBLE and is armed by ECC_INJECT
      - E2, E5
    * - upd
      - the eight tests of `Update arithmetic bench`_
