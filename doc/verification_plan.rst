@@ -2244,9 +2244,9 @@ taken for 20,000 cycles or an expected beat has not come out after 50,000.
        only. All four words are counted
    * - unit_chain_rate
      - 64 back-to-back entries of D = 4. The first 16 must enter the scalar
-       chain exactly two cycles apart. They did, and the 64 entries took 375
-       cycles in all (``make test BENCHES=upd``), because at most 16
-       entries are held at once
+       chain exactly two cycles apart. They did, and all 64 entered it within
+       375 cycles (``make test BENCHES=upd``), because at most 16 entries
+       are held at once
    * - unit_random_stalls
      - D = 4, 36, 256 and 512 with forward beats, 30% input gaps, output
        ready half the time and the record output ready 30% of the time
