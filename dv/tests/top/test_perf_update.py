@@ -5,7 +5,7 @@ import cocotb
 from nhtb import perf
 from nhtb.common import tag_counter
 from nhtb.env import Env
-from nhtb.prefetch import reads_in, region_sectors
+from nhtb.prefetch import reads_in
 from nhtb.update import Trainer
 
 ENTRIES = 4096
@@ -43,7 +43,9 @@ async def update_rate(dut, seed, dim, max_cycles, name, target=None):
     await env.wait_jobs(max_cycles=max_cycles - 20_000, poll=256)
     end = perf.Snapshot(env)
     cycles = job.record_cycle - doorbell
-    table_reads = len(reads_in(env, region_sectors(table), first))
+    # Every sector of the rows' D + 1 words
+    region = range(table.base // 64, (table.row_address(table.last_row) + 4 * dim + 4 + 63) // 64)
+    table_reads = len(reads_in(env, set(region), first))
     rate = cycles / ENTRIES
     goal = f"target {target}" if target else "reported"
     dut._log.info(f"PERF {name} {rate:.2f} cycles per row {goal} ({cycles} cycles for {ENTRIES} rows of D = {dim}, "
