@@ -1519,6 +1519,13 @@ the new row.
        commit the table is used again.
      -
      -
+   * - test_update_row_read_errors
+     - SLVERR on a trained row and DECERR on a gradient row that two entries
+       read: those entries write no row, only the trained row's record sets
+       ROW_BAG, and the first error is the trained row's (INDEX r, ROW_BAG
+       set).
+     -
+     -
    * - test_update_worked_examples
      - The worked examples of the update step, one UPDATE each, with the
        rows written also compared with the examples' values.
@@ -2841,7 +2848,7 @@ Not verified yet
   divider is tested on about 260,000 chosen and random pairs and the square
   root on every significand at two exponents only (see `Update arithmetic
   bench`_).
-* No top test of UPDATE injects a row read error, a retired row write, an
+* No top test of UPDATE injects a row read timeout, a retired row write, an
   uncorrectable accumulator or update buffer word, or ends an UPDATE early
   (abort, queue reset or a failed control read). The model takes row read
   faults, failed writes and the update buffer's words by entry, but has no

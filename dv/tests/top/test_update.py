@@ -6,6 +6,7 @@ from nh_model import Fmt, Reason, TableDesc
 from nhtb import regs
 from nhtb.common import tag_counter, wait_until
 from nhtb.env import Env
+from nhtb.hbm import DECERR, SLVERR
 from nhtb.prefetch import make_prefetch
 from nhtb.update import Trainer
 
@@ -365,4 +366,28 @@ async def test_update_worked_examples(dut):
         job = await trainer.submit(0, desc)
         if job.results[0].writes != [(table.row_address(2), f32_words(*written))]:
             env.fail(f"the model's row for example {number} differs from the example's values")
+    await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_update_row_read_errors(dut):
+    """SLVERR on a trained row and DECERR on a gradient row: those entries write no row, their records carry
+    ROW_BAG for the trained row only, and the first error is the lowest such entry's."""
+    env, trainer = await start(dut, 316)
+    table = await trainer.table(24, 32, 8, stride=64)
+    grad = trainer.gradients(6, 8, stride=64)
+    tags = tag_counter(0x1000)
+    rows = [1, 3, 4, 8, 9, 12, 20, 31]
+    lists = [[0], [1, 4], [2], [3], [5, 0], [2], [], [3, 3]]
+    trained = table.row_address(3) // 64
+    gradient = (grad[0] + 2 * grad[1]) // 64
+    env.hbm.errors[trained] = SLVERR
+    env.model.row_faults[trained] = Reason.ROW_SLVERR
+    env.hbm.errors[gradient] = DECERR
+    env.model.row_faults[gradient] = Reason.ROW_DECERR
+    job = await trainer.submit(0, trainer.make_update(24, rows, lists, (*grad, 6), next(tags)))
+    await trainer.submit(0, trainer.make_update(24, [5, 6], [[0], [1]], (*grad, 6), next(tags)))
+    await env.check()
+    record = job.results[0].completion
+    dut._log.info(f"first error {Reason(record.reason).name} entry {record.bag} ROW_BAG {record.row_bag}")
     await finish(env, trainer)
