@@ -1526,6 +1526,13 @@ the new row.
        set).
      -
      -
+   * - test_update_gradients_read_anew
+     - Gradient rows cached by a forward job (the matrix committed as a
+       table) and by an UPDATE are rewritten with no invalidate. The next
+       UPDATE and a forward job behind it must read the new ones, and an
+       UPDATE with B = 2^32 - 1 reads rows far past the matrix.
+     -
+     -
    * - test_update_worked_examples
      - The worked examples of the update step, one UPDATE each, with the
        rows written also compared with the examples' values.

@@ -391,3 +391,29 @@ async def test_update_row_read_errors(dut):
     record = job.results[0].completion
     dut._log.info(f"first error {Reason(record.reason).name} entry {record.bag} ROW_BAG {record.row_bag}")
     await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_update_gradients_read_anew(dut):
+    """Gradients cached by a forward job and an UPDATE are rewritten by the host with no invalidate: the next UPDATE
+    and a forward job after it read the new ones, then an UPDATE with B = 2^32 - 1 reads rows far past the
+    matrix."""
+    env, trainer = await start(dut, 317)
+    table = await trainer.table(25, 20, 16, stride=128)
+    grad = trainer.gradients(8, 16, stride=64)
+    # The gradient matrix is also a table that forward jobs read
+    await env.write_table(26, TableDesc(base=grad[0], last_row=7, stride=64, dim=16, fmt=Fmt.FP32))
+    tags = tag_counter(0x1100)
+    await env.submit(0, env.make_job(26, [[r] for r in range(8)], next(tags), dest=1))
+    await trainer.submit(0, trainer.make_update(25, some_rows(env, table, 6), contributions(env, 6, 8), (*grad, 8),
+                                                next(tags)))
+    await env.check()
+
+    env.mem.write(grad[0], b"".join(env.random_row(Fmt.FP32, 16) for _ in range(8)))
+    await trainer.submit(0, trainer.make_update(25, some_rows(env, table, 6), contributions(env, 6, 8), (*grad, 8),
+                                                next(tags)))
+    await env.submit(0, env.make_job(26, [[r] for r in range(8)], next(tags), dest=1))
+    far = [1 << 31, (1 << 32) - 2, 7]
+    await trainer.submit(0, trainer.make_update(25, [0, 19], [far, [3, 1 << 20]], (grad[0], 64, (1 << 32) - 1),
+                                                next(tags), idx64=1))
+    await finish(env, trainer)
