@@ -162,11 +162,14 @@ async def test_update_forward_jobs_same_queue(dut):
     bags = [[r] for r in range(30)] + [rows[:5], rows[5:]]
     before = env.make_job(4, bags, next(tags), dest=1)
     await env.submit(0, before, ring=False)
-    await trainer.submit(0, trainer.make_update(4, rows, contributions(env, 14, 6), (*grad, 6), next(tags)),
-                         ring=False)
+    update = await trainer.submit(0, trainer.make_update(4, rows, contributions(env, 14, 6), (*grad, 6),
+                                                         next(tags)), ring=False)
     after = env.make_job(4, bags, next(tags))
-    await env.submit(0, after, ring=False)
+    after_job = await env.submit(0, after, ring=False)
     await env.ring_doorbells()
+    await env.wait_jobs()
+    if after_job.writes and min(t for t, _, _ in after_job.writes) < update.record_time:
+        env.fail("the job behind the UPDATE wrote an output row before the UPDATE's completion record")
     await finish(env, trainer)
 
 
