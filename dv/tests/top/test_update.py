@@ -42,6 +42,28 @@ async def finish(env, trainer):
     trainer.check_tables()
 
 
+def check_rejected_reads(env, jobs, sectors, arrays=True):
+    """A rejected UPDATE reads no row, and one rejected at dispatch nothing past its descriptor.
+
+    jobs run one after another in one queue, so a row read accepted between the record of the job before and a
+    rejected job's own record is that job's. With arrays, no control read may touch its OFFSETS, CONTRIB or ROWS.
+    """
+    previous = 0
+    for job in jobs:
+        if job.results[0].rejected:
+            rows = [read for read in env.hbm.log if previous < read.accepted <= job.record_cycle
+                    and read.address // 64 in sectors]
+            if rows:
+                env.fail(f"{job.label}, rejected, read the row sector at {rows[0].address:#x}")
+            desc = job.desc
+            size = desc.elem_bytes
+            spans = [(desc.offsets, size * (desc.entries + 1)), (desc.contrib, 16 * size), (desc.rows, size * 3)]
+            for _, _, address, beats in env.ctrl_reads if arrays else []:
+                if any(address < start + length and start < address + 32 * beats for start, length in spans):
+                    env.fail(f"{job.label}, rejected at dispatch, read {beats} beats at {address:#x}")
+        previous = job.record_cycle
+
+
 async def run_shape(dut, seed, dim, stride, idx64, weights, rows=64, entries=12, grad_rows=16, offset=0, **fields):
     env, trainer = await start(dut, seed)
     table = await trainer.table(2, rows, dim, stride=stride, align=PAGE if offset else 64, offset=offset)
@@ -241,6 +263,7 @@ async def test_update_dispatch_rejections(dut):
     await env.write_table(10, top)
     await env.write_table(11, table, disable=True)
 
+    jobs = []
     cases = [
         dict(pool=2), dict(pool=3), dict(delta=1), dict(offsets_shift=2), dict(contrib_shift=4, idx64=1),
         dict(rows_shift=2), dict(weights=True, weights_shift=2), dict(grad_shift=2), dict(grad_stride=34),
@@ -264,13 +287,17 @@ async def test_update_dispatch_rejections(dut):
         job = await trainer.submit(0, desc)
         if not job.results[0].rejected:
             env.fail(f"the model does not reject the case {case} of table {number}")
+        jobs.append(job)
         # The next entry runs
-        await trainer.submit(0, trainer.make_update(7, some_rows(env, table, 3), [[0], [1], [2, 3]], (*grad, 4),
-                                                    next(tags)))
+        jobs.append(await trainer.submit(0, trainer.make_update(7, some_rows(env, table, 3), [[0], [1], [2, 3]],
+                                                                (*grad, 4), next(tags))))
     # GRAD + B x GRAD_STRIDE exactly at 2^48 passes
     desc = trainer.make_update(7, [2], [[]], ((1 << 48) - 2 * 32, 32, 2), next(tags))
     await trainer.submit(0, desc)
     await finish(env, trainer)
+    sectors = set(range(table.base // 64, (table.base + 20 * 36 + 63) // 64))
+    sectors |= set(range(grad[0] // 64, (grad[0] + 4 * grad[1] + 63) // 64))
+    check_rejected_reads(env, jobs, sectors)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -282,6 +309,7 @@ async def test_update_malformed_rows(dut):
     grad = trainer.gradients(4, 4)
     tags = tag_counter(0xD00)
     lists = [[0], [1], [2], [3], [0, 1]]
+    jobs = []
     cases = [
         ([3, 3, 5, 7, 9], None), ([3, 5, 4, 7, 9], None), ([3, 5, 7, 9, 40], None), ([-1, 5, 7, 9, 11], None),
         ([3, 5, 7, 9, -(1 << 31)], None), ([3, 5, 7, 9, 1 << 32], None),
@@ -296,9 +324,13 @@ async def test_update_malformed_rows(dut):
             job = await trainer.submit(0, desc)
             record = job.results[0].completion
             dut._log.info(f"ROWS {rows} offsets {offsets}: {Reason(record.reason).name} at {record.index}")
-            await trainer.submit(0, trainer.make_update(12, some_rows(env, table, 5), lists, (*grad, 4),
-                                                        next(tags), idx64=idx64))
+            jobs.append(job)
+            jobs.append(await trainer.submit(0, trainer.make_update(12, some_rows(env, table, 5), lists, (*grad, 4),
+                                                                    next(tags), idx64=idx64)))
     await finish(env, trainer)
+    sectors = set(range(table.base // 64, (table.base + 40 * 20 + 63) // 64))
+    sectors |= set(range(grad[0] // 64, (grad[0] + 4 * grad[1] + 63) // 64))
+    check_rejected_reads(env, jobs, sectors, arrays=False)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
