@@ -1533,6 +1533,16 @@ the new row.
        UPDATE with B = 2^32 - 1 reads rows far past the matrix.
      -
      -
+   * - test_update_abort
+     - ABORT after 5 and after 60 row writes of an UPDATE of 200 entries.
+       The written rows must be a prefix of the full run's, whole and equal
+       to the model's (entries 0 to j-1), ENTRIES_OUT k must allow
+       k - j <= 9 with j below U, ROWS_NOT_WRITTEN must be k less the rows
+       written, SKIPPED within the counts of entries below j and below k,
+       and every write answered before the record. The queue then resumes
+       and a forward job reads the rows as written.
+     -
+     -
    * - test_update_worked_examples
      - The worked examples of the update step, one UPDATE each, with the
        rows written also compared with the examples' values.
@@ -2855,11 +2865,11 @@ Not verified yet
   divider is tested on about 260,000 chosen and random pairs and the square
   root on every significand at two exponents only (see `Update arithmetic
   bench`_).
-* No top test of UPDATE injects a row read timeout, a retired row write, an
-  uncorrectable accumulator or update buffer word, or ends an UPDATE early
-  (abort, queue reset or a failed control read). The model takes row read
-  faults, failed writes and the update buffer's words by entry, but has no
-  early end of an UPDATE.
+* No top test of UPDATE injects a row read timeout, a retired row write or
+  an uncorrectable accumulator or update buffer word, or ends an UPDATE
+  early by a queue reset or a failed control read (only by ABORT). The
+  model takes row read faults, failed writes and the update buffer's words
+  by entry, and the bounds of an early end are checked by the scoreboard.
 * A forward job that reads trained rows while an UPDATE writes them is
   checked only on rows of one sector, so a row read as a mix of old and new
   sectors is not aimed at.

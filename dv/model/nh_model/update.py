@@ -123,6 +123,15 @@ class EntryResult:
     def written(self):
         return not self.causes
 
+    @property
+    def bag(self):
+        """The entry number, which records carry in BAG."""
+        return self.entry
+
+    @property
+    def skipped(self):
+        return self.grad_bag.skipped if self.grad_bag is not None else 0
+
 
 @dataclass
 class UpdateResult:
@@ -136,7 +145,7 @@ class UpdateResult:
     rows: list = field(default_factory=list)
     # (address, bytes) of every row write, in entry order
     writes: list = field(default_factory=list)
-    # An UPDATE outputs no bag; code shared with jobs finds none
+    # The entries, where code shared with jobs looks for bags
     bags: list = field(default_factory=list)
     prefetch: object = None
     out_row_bytes: int = 0
@@ -281,11 +290,12 @@ def run_update(job_model, desc, queue, table, table_reason=Reason.TABLE_INVALID,
             result.writes.append((address, b"".join(w.to_bytes(4, "little") for w in entry.step.words)))
         result.entries.append(entry)
         result.errors += entry.errors
+    result.bags = result.entries
 
     unwritten = [entry for entry in result.entries if not entry.written]
     completion.bags_out = desc.entries
     completion.bags_poisoned = len(unwritten)
-    completion.skipped = sum(entry.grad_bag.skipped for entry in result.entries)
+    completion.skipped = sum(entry.skipped for entry in result.entries)
     if unwritten:
         completion.status = Status.ERROR
         completion.reason, completion.index, completion.row_bag = unwritten[0].causes[0]

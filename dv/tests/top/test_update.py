@@ -2,7 +2,7 @@
 
 import cocotb
 
-from nh_model import Fmt, Reason, TableDesc
+from nh_model import Fmt, Reason, Status, TableDesc
 from nhtb import regs
 from nhtb.common import tag_counter, wait_until
 from nhtb.env import Env
@@ -27,13 +27,14 @@ def some_rows(env, table, entries):
     return sorted(env.rng.sample(range(table.last_row + 1), entries))
 
 
-async def start(dut, seed, queues=(0,), max_cycles=200_000):
-    """A bench with the queues set up. CACHE_HIT + CACHE_MISS of every queue is checked against the sectors of
-    G(u) and W(u) from here on."""
+async def start(dut, seed, queues=(0,), max_cycles=200_000, lookups=True):
+    """A bench with the queues set up. With lookups, CACHE_HIT + CACHE_MISS of every queue is checked against the
+    sectors of G(u) and W(u) from here on (not known for an UPDATE ended early)."""
     env = await Env.create(dut, seed=seed, max_cycles=max_cycles)
     for queue in queues:
         await env.setup_queue(queue)
-    await env.count_lookups()
+    if lookups:
+        await env.count_lookups()
     return env, Trainer(env)
 
 
@@ -451,4 +452,32 @@ async def test_update_gradients_read_anew(dut):
     far = [1 << 31, (1 << 32) - 2, 7]
     await trainer.submit(0, trainer.make_update(25, [0, 19], [far, [3, 1 << 20]], (grad[0], 64, (1 << 32) - 1),
                                                 next(tags), idx64=1))
+    await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_update_abort(dut):
+    """ABORT while an UPDATE writes its rows: it ends on an entry boundary, entries 0 to j-1 as in a full run and
+    j to k-1 with no row, k - j <= 9, every write answered before the record. The queue resumes and a forward job
+    reads the rows as written."""
+    env, trainer = await start(dut, 318, lookups=False)
+    table = await trainer.table(27, 400, 16, stride=68)
+    grad = trainer.gradients(16, 16)
+    tags = tag_counter(0x1200)
+    env.hbm.set_latency(100, 200)
+    for round_number, writes in enumerate((5, 60)):
+        rows = some_rows(env, table, 200)
+        lists = [[env.rng.choice([16, 17] + list(range(16))) for _ in range(env.rng.randint(0, 3))] for _ in rows]
+        job = await trainer.submit(0, trainer.make_update(27, rows, lists, (*grad, 16), next(tags), skip=1),
+                                   early=(Status.ABORTED, Reason.ABORTED))
+        await wait_until(env, lambda: len(job.writes) >= writes, 100_000, f"{writes} row writes", poll=2)
+        await env.qwrite(0, regs.QCTRL, regs.QCTRL_ENABLE | regs.QCTRL_ABORT)
+        await env.check()
+        record = job.record
+        dut._log.info(f"round {round_number}: abort after {writes} row writes, ENTRIES_OUT {record.bags_out}, "
+                      f"ROWS_NOT_WRITTEN {record.bags_poisoned}, status {Status(record.status).name}")
+        trainer.resync()
+        await env.qwrite(0, regs.QCTRL, regs.QCTRL_ENABLE)
+        await env.submit(0, env.make_job(27, [[r] for r in rows[:50]], next(tags), dest=1))
+        await env.check()
     await finish(env, trainer)

@@ -312,6 +312,9 @@ class Scoreboard:
         writes, once each, in entry order, all answered before the record."""
         result = job.results[0]
         record = job.record
+        early = job.early
+        if early and (record.status, record.reason) == (early.status, early.reason):
+            return self._check_update_early(job, result, record)
         problems = [f"record {d}" for d in result.completion.diff(record)]
         if result.writes or job.writes:
             start, end = result.region()
@@ -353,6 +356,70 @@ class Scoreboard:
         times = [t for t, _, _ in job.writes] + job.bresp_times
         if times and job.record_time < max(times):
             problems.append("completion record written before the last row write or its response")
+        if not problems:
+            job.matched = result
+        return problems
+
+    def _check_update_early(self, job, result, record):
+        """An UPDATE ended early: entries 0 to j-1 as in the full run and j to k-1 writing no row, with
+        0 <= j <= k <= U, k - j <= 9 and, for an abort, j < U."""
+        problems = []
+        job.ended_early = True
+        early = job.early
+        entries = result.desc.entries
+        expected = result.completion
+        for name in ("opcode", "queue", "tag"):
+            if getattr(record, name) != getattr(expected, name):
+                problems.append(f"record {name} {getattr(record, name):#x}, expected {getattr(expected, name):#x}")
+        if record.index or record.bag or record.row_bag:
+            problems.append(f"record INDEX {record.index:#x}, BAG {record.bag}, ROW_BAG {record.row_bag} after an "
+                            f"early end")
+
+        # Which full-run rows were written, whole and as the model has them
+        written = set()
+        rows = {address: (u, data) for u, (address, data) in
+                zip([e.entry for e in result.entries if e.written], result.writes)}
+        seen = {}
+        for _, address, data in job.writes:
+            for k, value in enumerate(data):
+                count, _ = seen.get(address + k, (0, 0))
+                seen[address + k] = (count + 1, value)
+        for address, (u, data) in rows.items():
+            bytes_seen = [seen.pop(address + k, (0, 0)) for k in range(len(data))]
+            if not any(count for count, _ in bytes_seen):
+                continue
+            if [count for count, _ in bytes_seen] != [1] * len(data):
+                problems.append(f"entry {u}: its row was written in part or more than once")
+            elif bytes(value for _, value in bytes_seen) != data:
+                problems.append(f"entry {u}: its row differs from the model")
+            written.add(u)
+        if seen:
+            problems.append(f"{len(seen)} bytes written outside the rows of the full run, first at {min(seen):#x}")
+
+        # j lies between the entry after the last row written and the next entry that would have written one
+        low = max(written) + 1 if written else 0
+        full = [entry.written for entry in result.entries]
+        missing = [u for u in range(low) if full[u] and u not in written]
+        if missing:
+            problems.append(f"entry {missing[0]} wrote no row, but entry {low - 1} after it did")
+        high = next((u for u in range(low, entries) if full[u]), entries)
+        if early.cause == "abort":
+            high = min(high, entries - 1)
+        count = record.bags_out
+        least = max(low, count - 9)
+        if not (least <= min(high, count) and count <= entries):
+            problems.append(f"ENTRIES_OUT {count} fits no first open entry j from {low} to {high} (k - j <= 9)")
+        if record.bags_poisoned != count - len(written):
+            problems.append(f"ROWS_NOT_WRITTEN {record.bags_poisoned}, but {count} entries output and "
+                            f"{len(written)} rows written")
+        fewest = sum(entry.skipped for entry in result.entries[:least])
+        most = sum(entry.skipped for entry in result.entries[:count])
+        if not fewest <= record.skipped <= most:
+            problems.append(f"SKIPPED {record.skipped}, expected {fewest} to {most}")
+        times = [t for t, _, _ in job.writes] + job.bresp_times
+        if times and job.record_time < max(times):
+            problems.append("completion record written before the last row write or its response")
+        job.first_open = least
         if not problems:
             job.matched = result
         return problems

@@ -137,11 +137,19 @@ class Trainer:
         result.apply(self.memory)
         return result
 
-    async def submit(self, queue, desc, write_failures=None, ring=True):
+    async def submit(self, queue, desc, write_failures=None, ring=True, early=None):
         result = self.expect(queue, desc, write_failures)
-        job = await self.env.submit(queue, desc, results=[result], ring=ring)
+        job = await self.env.submit(queue, desc, results=[result], early=early, ring=ring)
         self.updates.append(job)
         return job
+
+    def resync(self):
+        """Take the bench memory as it is, once an UPDATE that ended early has been checked, since the rows it
+        did not write are laid over memory as if it had. Every UPDATE submitted must have completed."""
+        self.memory = OverlayMemory(self.env.mem)
+        self.env.model.memory = self.memory
+        for table in self.trained.values():
+            self.env.model.invalidate_range(table.base, table.base + (table.last_row + 1) * table.stride)
 
     def old_and_new(self, queue, desc):
         """Results of a forward job that reads trained rows while an UPDATE runs: from the rows before every
