@@ -1540,7 +1540,9 @@ the new row.
        k - j <= 9 with j below U, ROWS_NOT_WRITTEN must be k less the rows
        written, SKIPPED within the counts of entries below j and below k,
        and every write answered before the record. The queue then resumes
-       and a forward job reads the rows as written.
+       and a forward job reads the rows as written. A queue reset after 20
+       row writes of a third UPDATE must end it the same way, and QSTATUS
+       RESETTING must not clear before its record.
      -
      -
    * - test_update_worked_examples
@@ -2867,7 +2869,7 @@ Not verified yet
   bench`_).
 * No top test of UPDATE injects a row read timeout, a retired row write or
   an uncorrectable accumulator or update buffer word, or ends an UPDATE
-  early by a queue reset or a failed control read (only by ABORT). The
+  early by a failed control read (only by ABORT and a queue reset). The
   model takes row read faults, failed writes and the update buffer's words
   by entry, and the bounds of an early end are checked by the scoreboard.
 * A forward job that reads trained rows while an UPDATE writes them is

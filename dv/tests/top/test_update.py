@@ -459,7 +459,7 @@ async def test_update_gradients_read_anew(dut):
 async def test_update_abort(dut):
     """ABORT while an UPDATE writes its rows: it ends on an entry boundary, entries 0 to j-1 as in a full run and
     j to k-1 with no row, k - j <= 9, every write answered before the record. The queue resumes and a forward job
-    reads the rows as written."""
+    reads the rows as written. Then a queue reset in mid-UPDATE, which must write the record before it ends."""
     env, trainer = await start(dut, 318, lookups=False)
     table = await trainer.table(27, 400, 16, stride=68)
     grad = trainer.gradients(16, 16)
@@ -480,4 +480,23 @@ async def test_update_abort(dut):
         await env.qwrite(0, regs.QCTRL, regs.QCTRL_ENABLE)
         await env.submit(0, env.make_job(27, [[r] for r in rows[:50]], next(tags), dest=1))
         await env.check()
+
+    # A queue reset ends the UPDATE the same way and completes only after its record
+    rows = some_rows(env, table, 200)
+    job = await trainer.submit(0, trainer.make_update(27, rows, contributions(env, 200, 16), (*grad, 16), next(tags)),
+                               early=(Status.ABORTED, Reason.ABORTED))
+    await wait_until(env, lambda: len(job.writes) >= 20, 100_000, "20 row writes", poll=2)
+    await env.qwrite(0, regs.QCTRL, regs.QCTRL_ENABLE | regs.QCTRL_RESET)
+    for _ in range(5_000):
+        if not await env.qread(0, regs.QSTATUS) & regs.QSTATUS_RESETTING:
+            break
+    else:
+        env.fail("queue 0 still RESETTING after 5,000 reads of QSTATUS")
+    if job.record is None:
+        env.fail("the queue reset ended before the UPDATE's completion record was written")
+    env.scoreboard.drop_waiting(0)
+    env.queues[0].update(tail=0, consumed=0)
+    await env.check()
+    trainer.resync()
+    await env.submit(0, env.make_job(27, [[r] for r in rows[:50]], next(tags), dest=1))
     await finish(env, trainer)
