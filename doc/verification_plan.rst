@@ -1545,6 +1545,13 @@ the new row.
        RESETTING must not clear before its record.
      -
      -
+   * - test_update_retired_write_marks_table_bad
+     - A row write's response held past WDOG_OUT (64): ERROR with
+       OUT_TIMEOUT and ROW_BAG, TD_BAD_LO set, the next UPDATE on the table
+       rejected with TABLE_BAD, and the response released afterwards
+       counted as LATE_RESPONSE.
+     -
+     -
    * - test_update_worked_examples
      - The worked examples of the update step, one UPDATE each, with the
        rows written also compared with the examples' values.
@@ -2867,8 +2874,8 @@ Not verified yet
   divider is tested on about 260,000 chosen and random pairs and the square
   root on every significand at two exponents only (see `Update arithmetic
   bench`_).
-* No top test of UPDATE injects a row read timeout, a retired row write or
-  an uncorrectable accumulator or update buffer word, or ends an UPDATE
+* No top test of UPDATE injects a row read timeout or an uncorrectable
+  accumulator or update buffer word, or ends an UPDATE
   early by a failed control read (only by ABORT and a queue reset). The
   model takes row read faults, failed writes and the update buffer's words
   by entry, and the bounds of an early end are checked by the scoreboard.

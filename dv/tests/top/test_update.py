@@ -5,6 +5,7 @@ import cocotb
 from nh_model import Fmt, Reason, Status, TableDesc
 from nhtb import regs
 from nhtb.common import tag_counter, wait_until
+from nhtb.ctrl import Fault
 from nhtb.env import Env
 from nhtb.hbm import DECERR, SLVERR
 from nhtb.prefetch import make_prefetch
@@ -499,4 +500,30 @@ async def test_update_abort(dut):
     await env.check()
     trainer.resync()
     await env.submit(0, env.make_job(27, [[r] for r in rows[:50]], next(tags), dest=1))
+    await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_update_retired_write_marks_table_bad(dut):
+    """A row write whose response is held past the output watchdog: ERROR with OUT_TIMEOUT and ROW_BAG, the table
+    marked bad, and the response released afterwards counted as late."""
+    env, trainer = await start(dut, 319)
+    await env.write(regs.WDOG_OUT, 64)
+    table = await trainer.table(28, 16, 8, stride=64)
+    grad = trainer.gradients(4, 8)
+    tags = tag_counter(0x1300)
+    env.out_write.faults.append(Fault(table.row_address(9), table.row_address(9) + 36, hold=True))
+    await trainer.submit(0, trainer.make_update(28, [3, 9, 10], [[0], [1], [2]], (*grad, 4), next(tags)),
+                         write_failures={1: Reason.OUT_TIMEOUT})
+    await wait_until(env, lambda: len(env.out_write.faulted) == 1, 20_000, "the held row write")
+    env.scoreboard.retired_writes.add(env.out_write.faulted[0][0])
+    await env.wait_jobs()
+    bad = await env.read(regs.TD_BAD_LO)
+    if bad != 1 << 28:
+        env.fail(f"TD_BAD_LO reads {bad:#x} after the retired row write, expected {1 << 28:#x}")
+    if env.out_write.responder.release() != 1:
+        env.fail("the held row write response was not waiting")
+    await env.idle(100)
+    env.expected_late = (1, 1)
+    await trainer.submit(0, trainer.make_update(28, [4], [[3]], (*grad, 4), next(tags)))
     await finish(env, trainer)
