@@ -1552,6 +1552,14 @@ the new row.
        counted as LATE_RESPONSE.
      -
      -
+   * - test_update_buffer_ecc
+     - ECC_INJECT of RAM 9: a single-bit error is corrected and counted
+       once in ECC_SINGLE[9]. A double error in the first beat written to
+       the update buffer gives one ACC_ECC for entry 0 (ROW_BAG set if the
+       beat is of W(0), either is accepted), one count in ECC_DOUBLE[9], no
+       row for entry 0 and the other entries written.
+     -
+     -
    * - test_update_worked_examples
      - The worked examples of the update step, one UPDATE each, with the
        rows written also compared with the examples' values.
@@ -2875,7 +2883,7 @@ Not verified yet
   root on every significand at two exponents only (see `Update arithmetic
   bench`_).
 * No top test of UPDATE injects a row read timeout or an uncorrectable
-  accumulator or update buffer word, or ends an UPDATE
+  accumulator word, or an update buffer error past the first beat written, or ends an UPDATE
   early by a failed control read (only by ABORT and a queue reset). The
   model takes row read faults, failed writes and the update buffer's words
   by entry, and the bounds of an early end are checked by the scoreboard.

@@ -527,3 +527,30 @@ async def test_update_retired_write_marks_table_bad(dut):
     env.expected_late = (1, 1)
     await trainer.submit(0, trainer.make_update(28, [4], [[3]], (*grad, 4), next(tags)))
     await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_update_buffer_ecc(dut):
+    """A single-bit error in the update buffer is corrected and counted once. A double error in the first beat
+    written there, one of entry 0's, gives one ACC_ECC (ROW_BAG set when the beat is of W(0)), entry 0 writes no
+    row and the others run."""
+    env, trainer = await start(dut, 320)
+    table = await trainer.table(29, 16, 16, stride=68)
+    grad = trainer.gradients(4, 16)
+    tags = tag_counter(0x1400)
+    ram = 9
+    await env.write(regs.ECC_INJECT, ram | (6 << 16) | (1 << 31))
+    await trainer.submit(0, trainer.make_update(29, [1, 2, 3], [[0], [1, 2], [3]], (*grad, 4), next(tags)))
+    env.expected_ecc[ram] = (1, 0, 0)
+    env.exact_single.add(ram)
+    await env.check()
+
+    await env.write(regs.ECC_INJECT, ram | (1 << 8) | (6 << 16) | (1 << 31))
+    desc = trainer.make_update(29, [4, 7, 8], [[0], [1, 2], []], (*grad, 4), next(tags), weights=True)
+    job = await trainer.submit_either(0, desc, [{0: {"grad_buffer"}}, {0: {"row_buffer"}}])
+    env.expected_ecc[ram] = (1, 1, 1)
+    await env.check()
+    dut._log.info(f"the double error was found with ROW_BAG {job.record.row_bag}")
+    if await env.read(regs.ECC_INJECT) >> 31:
+        env.fail("ECC_INJECT is still armed after the UPDATE")
+    await finish(env, trainer)

@@ -308,9 +308,19 @@ class Scoreboard:
         return observed
 
     def _check_update(self, job):
+        """An UPDATE against each of its acceptable results in turn; the first that fits is the match."""
+        attempts = []
+        for result in job.results:
+            problems = self._check_update_result(job, result)
+            if not problems:
+                job.matched = result
+                return []
+            attempts.append(problems)
+        return attempts[0]
+
+    def _check_update_result(self, job, result):
         """An UPDATE's record, and its row writes byte for byte: exactly the D + 1 words of each row it
         writes, once each, in entry order, all answered before the record."""
-        result = job.results[0]
         record = job.record
         early = job.early
         if early and (record.status, record.reason) == (early.status, early.reason):
@@ -356,8 +366,6 @@ class Scoreboard:
         times = [t for t, _, _ in job.writes] + job.bresp_times
         if times and job.record_time < max(times):
             problems.append("completion record written before the last row write or its response")
-        if not problems:
-            job.matched = result
         return problems
 
     def _check_update_early(self, job, result, record):
@@ -420,8 +428,6 @@ class Scoreboard:
         if times and job.record_time < max(times):
             problems.append("completion record written before the last row write or its response")
         job.first_open = least
-        if not problems:
-            job.matched = result
         return problems
 
     def _compare(self, job, result, record, observed):

@@ -143,6 +143,22 @@ class Trainer:
         self.updates.append(job)
         return job
 
+    async def submit_either(self, queue, desc, faults):
+        """An UPDATE that may meet any one of several sets of uncorrectable words, each a map of entry to places as
+        JobModel.failed_entries takes it. Every choice must leave the same rows written."""
+        env = self.env
+        results = []
+        for failed in faults:
+            env.model.failed_entries = failed
+            results.append(env.model.run(desc, queue, env.tables.get(desc.table)))
+        env.model.failed_entries = {}
+        if any(result.writes != results[0].writes for result in results):
+            env.fail("the choices of uncorrectable words write different rows")
+        results[0].apply(self.memory)
+        job = await env.submit(queue, desc, results=results)
+        self.updates.append(job)
+        return job
+
     def resync(self):
         """Take the bench memory as it is, once an UPDATE that ended early has been checked, since the rows it
         did not write are laid over memory as if it had. Every UPDATE submitted must have completed."""
