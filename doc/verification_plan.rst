@@ -1500,6 +1500,13 @@ the new row.
        answered and must start from the first's rows.
      -
      -
+   * - test_update_three_queues_at_once
+     - Three UPDATEs rung together in three queues, two on disjoint rows of
+       one table and one on another table. Whatever the dispatch order,
+       none may write a row before the one before it has every row write
+       answered.
+     -
+     -
    * - test_update_dispatch_rejections
      - Each BAD_FIELD cause of the four checks, NO_WEIGHTS and
        TABLE_INVALID, each followed by an UPDATE that runs, and GRAD + B x

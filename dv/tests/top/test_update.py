@@ -554,3 +554,33 @@ async def test_update_buffer_ecc(dut):
     if await env.read(regs.ECC_INJECT) >> 31:
         env.fail("ECC_INJECT is still armed after the UPDATE")
     await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_update_three_queues_at_once(dut):
+    """Three UPDATEs rung together in three queues, two on disjoint rows of one table and one on another table:
+    whatever the dispatch order, they run one at a time, each writing nothing until the one before has every row
+    write answered."""
+    env, trainer = await start(dut, 321, queues=(0, 1, 2))
+    table = await trainer.table(30, 120, 8)
+    other = await trainer.table(31, 40, 32, stride=132)
+    grad = trainer.gradients(8, 32)
+    tags = tag_counter(0x1500)
+    env.out_write.latency = 60
+    rows = list(range(120))
+    env.rng.shuffle(rows)
+    jobs = []
+    for queue, number, chosen in ((0, 30, sorted(rows[:50])), (1, 30, sorted(rows[50:])),
+                                  (2, 31, some_rows(env, other, 30))):
+        desc = trainer.make_update(number, chosen, contributions(env, len(chosen), 8), (*grad, 8), next(tags))
+        jobs.append(await trainer.submit(queue, desc, ring=False))
+    await env.ring_doorbells()
+    await env.wait_jobs()
+    spans = sorted((min(t for t, _, _ in job.writes), max([t for t, _, _ in job.writes] + job.bresp_times), job.label)
+                   for job in jobs)
+    for (_, end, label), (start_next, _, label_next) in zip(spans, spans[1:]):
+        if start_next < end:
+            env.fail(f"{label_next} wrote a row at {start_next} ns before {label} had every row write answered "
+                     f"({end} ns)")
+    dut._log.info("UPDATEs in the order " + ", ".join(label for _, _, label in spans))
+    await finish(env, trainer)

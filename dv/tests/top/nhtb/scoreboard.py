@@ -5,6 +5,8 @@ from dataclasses import dataclass, field
 
 from cocotb.utils import get_time_from_sim_steps
 
+import bisect
+
 import numpy as np
 
 from nh_model import CompletionRecord, EarlyEnd, Opcode, Reason, check_early_end, poison_row, tuser_unpack
@@ -155,11 +157,17 @@ class Scoreboard:
         job.record_cycle = self.env.cycle
 
     def _update_of(self, address):
-        """The UPDATE that writes this address: the first on its table with no record yet, since one
-        UPDATE runs at a time and writes its record after every row write's response."""
+        """The UPDATE that writes this address: of those on its table with no record yet, the first whose
+        rows hold the address, else the first. One UPDATE runs at a time and writes its record after
+        every row write's response."""
         for start, end, jobs in self.update_regions:
             if start <= address < end:
                 waiting = [job for job in jobs if job.record is None and not job.dropped]
+                for job in waiting:
+                    writes = job.results[0].writes
+                    place = bisect.bisect_right(writes, (address, b"\xff" * 8192)) - 1
+                    if place >= 0 and writes[place][0] <= address < writes[place][0] + len(writes[place][1]):
+                        return job
                 return waiting[0] if waiting else jobs[-1]
         return None
 
