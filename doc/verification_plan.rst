@@ -1582,6 +1582,16 @@ the new row.
      -
      -
 
+On the tree with the training path wired, every test of ``test_update.py``
+passed with ``make -C dv/tests/top -j3 COCOTB_TEST_FILTER=test_update`` at
+``SEED`` 1. test_update_65535_entries simulated 488,323 cycles from the
+doorbell to the record (7.45 a row) and took 723 s of wall time on the
+machine at a load average of about 30, the others 5,000 to 66,000 ns of
+simulated time each. test_perf_update_rate came to 25.42 cycles per row
+against the target of 12 and is a known issue, and the two reported shapes
+to 10.32 (D = 4) and 97.42 (D = 512) cycles per row (Top-level testbench,
+section Throughput targets).
+
 Performance
 ~~~~~~~~~~~
 
