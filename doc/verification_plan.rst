@@ -1507,6 +1507,12 @@ the new row.
        answered.
      -
      -
+   * - test_update_backpressure
+     - UPDATEs of D = 4, 36 and 132 under random stalls on every channel
+       the bench drives (probability 0.3) and read latency of 10 to 150
+       cycles, each followed by a forward job of its rows in another queue.
+     -
+     -
    * - test_update_dispatch_rejections
      - Each BAD_FIELD cause of the four checks, NO_WEIGHTS and
        TABLE_INVALID, each followed by an UPDATE that runs, and GRAD + B x

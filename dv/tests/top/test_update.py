@@ -584,3 +584,24 @@ async def test_update_three_queues_at_once(dut):
                      f"({end} ns)")
     dut._log.info("UPDATEs in the order " + ", ".join(label for _, _, label in spans))
     await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_update_backpressure(dut):
+    """UPDATEs of D = 4, 36 and 132 with random stalls on every channel the bench drives and random read latency,
+    beside forward jobs of the same tables in another queue once each UPDATE has completed."""
+    env, trainer = await start(dut, 322, queues=(0, 1))
+    env.set_backpressure(0.3)
+    env.hbm.set_latency(10, 150)
+    tags = tag_counter(0x1600)
+    for number, dim, stride in ((32, 4, 20), (33, 36, 148), (34, 132, 532)):
+        table = await trainer.table(number, 48, dim, stride=stride)
+        grad = trainer.gradients(12, dim)
+        rows = some_rows(env, table, 30)
+        update = await trainer.submit(0, trainer.make_update(number, rows, contributions(env, 30, 12, empty=0.1),
+                                                             (*grad, 12), next(tags), weights=dim == 36,
+                                                             idx64=dim == 132))
+        await wait_until(env, lambda: update.record is not None, 100_000, "the UPDATE's completion record")
+        await env.submit(1, env.make_job(number, [rows[k:k + 3] for k in range(0, 30, 3)], next(tags),
+                                         dest=number % 2))
+    await finish(env, trainer)
