@@ -1513,6 +1513,13 @@ the new row.
        cycles, each followed by a forward job of its rows in another queue.
      -
      -
+   * - test_update_random
+     - Three rounds of random UPDATEs (D, STRIDE, widths, pooling, SKIP,
+       empty and out-of-range lists) and forward jobs on four tables, each
+       table's jobs in a queue of its own, all rung together. The draw
+       follows ``SEED``. Fails at ``SEED`` 2, 3 and 4 (see below).
+     -
+     -
    * - test_update_dispatch_rejections
      - Each BAD_FIELD cause of the four checks, NO_WEIGHTS and
        TABLE_INVALID, each followed by an UPDATE that runs, and GRAD + B x
@@ -1597,6 +1604,19 @@ simulated time each. test_perf_update_rate came to 25.42 cycles per row
 against the target of 12 and is a known issue, and the two reported shapes
 to 10.32 (D = 4) and 97.42 (D = 512) cycles per row (Top-level testbench,
 section Throughput targets).
+
+test_update_random passes at ``SEED`` 1 and fails at ``SEED`` 2, 3 and 4
+(``make -C dv/tests/top SEED=2 COCOTB_TEST_FILTER=test_update_random``). In
+each failing run one row write is split into two bursts at a 1 KiB or 4 KiB
+boundary, the first burst lands on the row and the second goes to an address
+whose bits 47:16 are wrong (0x1A4_0E5C_7C00 for 0x1000_7C00 at ``SEED`` 2,
+0x224_0DDD_1C00 for 0x1001_1C00 at 3, 0x118_0EE9_6000 for 0x1001_6000 at 4).
+The same draw of data passes at ``SEED`` 1, and the wrong bits change with
+the seed, which only changes the simulator's random initial state, so a
+register that reset does not clear takes part in the address of the second
+burst. The case does not fail alone: the same table and rows in an UPDATE of
+their own passed at ``SEED`` 4, and the failure needs the UPDATEs of the
+other queues before it (forward jobs are not needed).
 
 Performance
 ~~~~~~~~~~~

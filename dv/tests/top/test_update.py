@@ -605,3 +605,38 @@ async def test_update_backpressure(dut):
         await env.submit(1, env.make_job(number, [rows[k:k + 3] for k in range(0, 30, 3)], next(tags),
                                          dest=number % 2))
     await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_update_random(dut):
+    """Random UPDATEs and forward jobs on four tables, each table's jobs in a queue of its own so that their order
+    is fixed, rung together: random D, STRIDE, widths, pooling, SKIP, out-of-range and empty lists. SEED picks
+    the draw."""
+    env, trainer = await start(dut, 322 + cocotb.RANDOM_SEED, queues=(0, 1, 2, 3), max_cycles=400_000)
+    rng = env.rng
+    env.hbm.set_latency(20, 120)
+    tags = tag_counter(0x1700)
+    shapes = []
+    for queue in range(4):
+        dim = 4 * rng.randint(1, 40)
+        stride = 4 * dim + 4 + 4 * rng.choice([0, 0, 1, 7, 15])
+        rows = rng.randint(20, 120)
+        table = await trainer.table(40 + queue, rows, dim, stride=stride, offset=rng.choice([0, 4, 60]))
+        grad_rows = rng.randint(1, 24)
+        grad = trainer.gradients(grad_rows, dim, stride=4 * dim + 4 * rng.randint(0, 4))
+        shapes.append((queue, table, grad, grad_rows))
+    for _ in range(3):
+        for queue, table, grad, grad_rows in shapes:
+            number = 40 + queue
+            if rng.random() < 0.5:
+                bags = [[rng.randrange(table.last_row + 1) for _ in range(rng.randint(0, 4))] for _ in range(8)]
+                await env.submit(queue, env.make_job(number, bags, next(tags), dest=rng.randint(0, 1)), ring=False)
+            entries = rng.randint(0, min(40, table.last_row + 1))
+            lists = [[rng.randrange(-2, grad_rows + 2) for _ in range(rng.choice([0, 1, 1, 2, 5]))]
+                     for _ in range(entries)]
+            desc = trainer.make_update(number, some_rows(env, table, entries), lists, (*grad, grad_rows),
+                                       next(tags), weights=True if rng.random() < 0.5 else None,
+                                       idx64=rng.randint(0, 1), skip=rng.randint(0, 1))
+            await trainer.submit(queue, desc, ring=False)
+    await env.ring_doorbells()
+    await finish(env, trainer)
