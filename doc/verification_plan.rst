@@ -1517,7 +1517,7 @@ the new row.
      - Three rounds of random UPDATEs (D, STRIDE, widths, pooling, SKIP,
        empty and out-of-range lists) and forward jobs on four tables, each
        table's jobs in a queue of its own, all rung together. The draw
-       follows ``SEED``. Fails at ``SEED`` 2, 3 and 4 (see below).
+       follows ``SEED``. Fails (see below).
      -
      -
    * - test_update_dispatch_rejections
@@ -1596,27 +1596,28 @@ the new row.
      -
 
 On the tree with the training path wired, every test of ``test_update.py``
-passed with ``make -C dv/tests/top -j3 COCOTB_TEST_FILTER=test_update`` at
-``SEED`` 1. test_update_65535_entries simulated 488,323 cycles from the
-doorbell to the record (7.45 a row) and took 723 s of wall time on the
-machine at a load average of about 30, the others 5,000 to 66,000 ns of
+but test_update_random passed with ``make -C dv/tests/top -j3
+COCOTB_TEST_FILTER='test_update|test_perf_update'`` at ``SEED`` 1.
+test_update_65535_entries simulated 488,323 cycles from the doorbell to the
+record (7.45 a row) and took 466 to 723 s of wall time on the machine at a
+load average of about 30, the others 5,000 to 66,000 ns of
 simulated time each. test_perf_update_rate came to 25.42 cycles per row
 against the target of 12 and is a known issue, and the two reported shapes
 to 10.32 (D = 4) and 97.42 (D = 512) cycles per row (Top-level testbench,
 section Throughput targets).
 
-test_update_random passes at ``SEED`` 1 and fails at ``SEED`` 2, 3 and 4
-(``make -C dv/tests/top SEED=2 COCOTB_TEST_FILTER=test_update_random``). In
-each failing run one row write is split into two bursts at a 1 KiB or 4 KiB
-boundary, the first burst lands on the row and the second goes to an address
-whose bits 47:16 are wrong (0x1A4_0E5C_7C00 for 0x1000_7C00 at ``SEED`` 2,
-0x224_0DDD_1C00 for 0x1001_1C00 at 3, 0x118_0EE9_6000 for 0x1001_6000 at 4).
-The same draw of data passes at ``SEED`` 1, and the wrong bits change with
-the seed, which only changes the simulator's random initial state, so a
-register that reset does not clear takes part in the address of the second
-burst. The case does not fail alone: the same table and rows in an UPDATE of
-their own passed at ``SEED`` 4, and the failure needs the UPDATEs of the
-other queues before it (forward jobs are not needed).
+test_update_random fails at ``SEED`` 1, 2, 3 and 4 (``make -C dv/tests/top
+SEED=2 COCOTB_TEST_FILTER=test_update_random``). In each run a row write is
+split into two bursts at a 1 KiB or 4 KiB boundary, the first burst lands on
+the row and the second goes to an address whose bits 47:16 are wrong
+(0x64_0F9D_E800 for 0x1001_E800 at ``SEED`` 1, 0x1A4_0E5C_7C00 for
+0x1000_7C00 at 2, 0x224_0DDD_1C00 for 0x1001_1C00 at 3, 0x118_0EE9_6000 for
+0x1001_6000 at 4). The wrong address follows the data drawn and not the
+simulator's initial state: run with the other seed's initial state, each
+draw gave the same address, and the draw of a fixed seed (323) passed under
+both. The table and rows of the ``SEED`` 4 case in an UPDATE of their own
+passed, so the fault needs the UPDATEs of other queues before it, and it
+shows without forward jobs.
 
 Performance
 ~~~~~~~~~~~

@@ -612,7 +612,10 @@ async def test_update_random(dut):
     """Random UPDATEs and forward jobs on four tables, each table's jobs in a queue of its own so that their order
     is fixed, rung together: random D, STRIDE, widths, pooling, SKIP, out-of-range and empty lists. SEED picks
     the draw."""
-    env, trainer = await start(dut, 322 + cocotb.RANDOM_SEED, queues=(0, 1, 2, 3), max_cycles=400_000)
+    # cocotb's seed of a running test follows SEED and the test's name
+    draw = 322 + cocotb.RANDOM_SEED
+    dut._log.info(f"random draw {draw}")
+    env, trainer = await start(dut, draw, queues=(0, 1, 2, 3), max_cycles=400_000)
     rng = env.rng
     env.hbm.set_latency(20, 120)
     tags = tag_counter(0x1700)
