@@ -2931,6 +2931,13 @@ Not verified yet
   early by a failed control read (only by ABORT and a queue reset). The
   model takes row read faults, failed writes and the update buffer's words
   by entry, and the bounds of an early end are checked by the scoreboard.
+* The UPDATE tests run at ``SEED`` 1 only. test_update_random was also run at
+  ``SEED`` 2 to 10: at 2, 3, 4 and 7 it meets the wrong burst address above,
+  and at 5, 6, 8, 9 and 10 it fails within the first 3 ns, before reset has
+  taken hold, on nh_rob's check of a released slot (5 and 6), on nh_upd's
+  a_buffer_bounded (10, at time 0) and on the bench's check of outputs in
+  reset (8 and 9). test_every_unit_short fails the same way at ``SEED`` 5, so
+  this is not particular to UPDATE, and it was not looked into further.
 * A forward job that reads trained rows while an UPDATE writes them is
   checked only on rows of one sector, so a row read as a mix of old and new
   sectors is not aimed at.
