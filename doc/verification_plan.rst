@@ -1499,6 +1499,26 @@ the new row.
        answered and must start from the first's rows.
      -
      -
+   * - test_update_three_queues_at_once
+     - Three UPDATEs rung together in three queues, two on disjoint rows of
+       one table and one on another table. Whatever the dispatch order,
+       none may write a row before the one before it has every row write
+       answered.
+     -
+     -
+   * - test_update_backpressure
+     - UPDATEs of D = 4, 36 and 132 under random stalls on every channel
+       the bench drives (probability 0.3) and read latency of 10 to 150
+       cycles, each followed by a forward job of its rows in another queue.
+     -
+     -
+   * - test_update_random
+     - Three rounds of random UPDATEs (D, STRIDE, widths, pooling, SKIP,
+       empty and out-of-range lists) and forward jobs on four tables, each
+       table's jobs in a queue of its own, all rung together. The draw
+       follows ``SEED``. Fails (see below).
+     -
+     -
    * - test_update_dispatch_rejections
      - Each BAD_FIELD cause of the four checks, NO_WEIGHTS and
        TABLE_INVALID, each followed by an UPDATE that runs, and GRAD + B x
@@ -1518,6 +1538,47 @@ the new row.
        commit the table is used again.
      -
      -
+   * - test_update_row_read_errors
+     - SLVERR on a trained row and DECERR on a gradient row that two entries
+       read: those entries write no row, only the trained row's record sets
+       ROW_BAG, and the first error is the trained row's (INDEX r, ROW_BAG
+       set).
+     -
+     -
+   * - test_update_gradients_read_anew
+     - Gradient rows cached by a forward job (the matrix committed as a
+       table) and by an UPDATE are rewritten with no invalidate. The next
+       UPDATE and a forward job behind it must read the new ones, and an
+       UPDATE with B = 2^32 - 1 reads rows far past the matrix.
+     -
+     -
+   * - test_update_abort
+     - ABORT after 5 and after 60 row writes of an UPDATE of 200 entries.
+       The written rows must be a prefix of the full run's, whole and equal
+       to the model's (entries 0 to j-1), ENTRIES_OUT k must allow
+       k - j <= 9 with j below U, ROWS_NOT_WRITTEN must be k less the rows
+       written, SKIPPED within the counts of entries below j and below k,
+       and every write answered before the record. The queue then resumes
+       and a forward job reads the rows as written. A queue reset after 20
+       row writes of a third UPDATE must end it the same way, and QSTATUS
+       RESETTING must not clear before its record.
+     -
+     -
+   * - test_update_retired_write_marks_table_bad
+     - A row write's response held past WDOG_OUT (64): ERROR with
+       OUT_TIMEOUT and ROW_BAG, TD_BAD_LO set, the next UPDATE on the table
+       rejected with TABLE_BAD, and the response released afterwards
+       counted as LATE_RESPONSE.
+     -
+     -
+   * - test_update_buffer_ecc
+     - ECC_INJECT of RAM 9: a single-bit error is corrected and counted
+       once in ECC_SINGLE[9]. A double error in the first beat written to
+       the update buffer gives one ACC_ECC for entry 0 (ROW_BAG set if the
+       beat is of W(0), either is accepted), one count in ECC_DOUBLE[9], no
+       row for entry 0 and the other entries written.
+     -
+     -
    * - test_update_worked_examples
      - The worked examples of the update step, one UPDATE each, with the
        rows written also compared with the examples' values.
@@ -1532,6 +1593,30 @@ the new row.
        same shape at D = 4 and D = 512.
      -
      -
+
+On the tree with the training path wired, every test of ``test_update.py``
+but test_update_random passed with ``make -C dv/tests/top -j3
+COCOTB_TEST_FILTER='test_update|test_perf_update'`` at ``SEED`` 1.
+test_update_65535_entries simulated 488,323 cycles from the doorbell to the
+record (7.45 a row) and took 466 to 723 s of wall time on the machine at a
+load average of about 30, the others 5,000 to 66,000 ns of
+simulated time each. test_perf_update_rate came to 25.42 cycles per row
+against the target of 12 and is a known issue, and the two reported shapes
+to 10.32 (D = 4) and 97.42 (D = 512) cycles per row (Top-level testbench,
+section Throughput targets).
+
+test_update_random fails at ``SEED`` 1, 2, 3 and 4 (``make -C dv/tests/top
+SEED=2 COCOTB_TEST_FILTER=test_update_random``). In each run a row write is
+split into two bursts at a 1 KiB or 4 KiB boundary, the first burst lands on
+the row and the second goes to an address whose bits 47:16 are wrong
+(0x64_0F9D_E800 for 0x1001_E800 at ``SEED`` 1, 0x1A4_0E5C_7C00 for
+0x1000_7C00 at 2, 0x224_0DDD_1C00 for 0x1001_1C00 at 3, 0x118_0EE9_6000 for
+0x1001_6000 at 4). The wrong address follows the data drawn and not the
+simulator's initial state: run with the other seed's initial state, each
+draw gave the same address, and the draw of a fixed seed (323) passed under
+both. The table and rows of the ``SEED`` 4 case in an UPDATE of their own
+passed, so the fault needs the UPDATEs of other queues before it, and it
+shows without forward jobs.
 
 Performance
 ~~~~~~~~~~~
@@ -2851,11 +2936,18 @@ Not verified yet
   divider is tested on about 260,000 chosen and random pairs and the square
   root on every significand at two exponents only (see `Update arithmetic
   bench`_).
-* No top test of UPDATE injects a row read error, a retired row write, an
-  uncorrectable accumulator or update buffer word, or ends an UPDATE early
-  (abort, queue reset or a failed control read). The model takes row read
-  faults, failed writes and the update buffer's words by entry, but has no
-  early end of an UPDATE.
+* No top test of UPDATE injects a row read timeout or an uncorrectable
+  accumulator word, or an update buffer error past the first beat written, or ends an UPDATE
+  early by a failed control read (only by ABORT and a queue reset). The
+  model takes row read faults, failed writes and the update buffer's words
+  by entry, and the bounds of an early end are checked by the scoreboard.
+* The UPDATE tests run at ``SEED`` 1 only. test_update_random was also run at
+  ``SEED`` 2 to 10: at 2, 3, 4 and 7 it meets the wrong burst address above,
+  and at 5, 6, 8, 9 and 10 it fails within the first 3 ns, before reset has
+  taken hold, on nh_rob's check of a released slot (5 and 6), on nh_upd's
+  a_buffer_bounded (10, at time 0) and on the bench's check of outputs in
+  reset (8 and 9). test_every_unit_short fails the same way at ``SEED`` 5, so
+  this is not particular to UPDATE, and it was not looked into further.
 * A forward job that reads trained rows while an UPDATE writes them is
   checked only on rows of one sector, so a row read as a mix of old and new
   sectors is not aimed at.
