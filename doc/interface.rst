@@ -1723,7 +1723,7 @@ Examples, FP32 values given as bits where they are not exact decimals:
      - S, g, m', d, e and mult are 0x7FC00000, and so is every w'[k]
    * - D = 4, every G[k] = 1, w = (+infinity, 1, -0, 3), m = 1, LR = 1,
        EPS = 0
-     - S = 4, g = 1, m' = 2, d = mult = 0x3FB504F3, w' = (+infinity,
+     - S = 4, g = 1, m' = 2, d = 0x3FB504F3, mult = 0x3F3504F3, w' = (+infinity,
        0x3E95F61A, 0xBF3504F3, 0x4012BEC3)
    * - D = 4, every G[k] = 2^-70, every w[k] = 2^-126, m = 0, LR = 2^-20,
        EPS = 0

@@ -107,6 +107,7 @@ module nh_out
   logic [31:0] product_lo_r;
   logic [31:0] product_hi_r;
   logic [ADDR_W-1:0] partial_r;
+  logic [31:0] partial_hi_r;
   logic [ADDR_W-1:0] row_addr_r;
   logic pipe_advance;
   logic head_take;
@@ -252,8 +253,9 @@ module nh_out
       product_hi_r <= factor_hi * slot_stride_hi[i_out.job_slot];
       pipe_r[1] <= pipe_r[0];
       partial_r <= slot_base[pipe_r[0].beat.job_slot] + ADDR_W'(product_lo_r);
+      partial_hi_r <= product_hi_r;
       pipe_r[2] <= pipe_r[1];
-      row_addr_r <= partial_r + (ADDR_W'(product_hi_r) << 16);
+      row_addr_r <= partial_r + (ADDR_W'(partial_hi_r) << 16);
     end
   end
 
