@@ -1534,6 +1534,117 @@ the new row.
      -
      -
 
+Update errors and recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``test_update_errors.py``, ``test_update_recovery.py``,
+``test_update_coherence.py`` and ``test_perf_update_int8.py`` drive UPDATEs
+into faults. Their helpers are in ``nhtb/update_faults.py``. An UPDATE that
+may end early is submitted with the early end its cause allows, and the
+scoreboard then checks it against the full run as the specification's
+section Early end of an update gives: the entries whose rows were written
+must be a prefix of the full run's, byte for byte, entries j to k-1 write
+no row, k - j is at most 9, and j and k keep the bound of the cause (j is
+below U for an abort, j <= F < k for a CONTRIB read, k <= p for a ROWS read,
+k <= max(p - 1, 0) for an offsets read). ROWS_NOT_WRITTEN must be k less
+the rows written, SKIPPED must lie between the skips of the entries that
+closed for certain and those of the k entries, and the records of entries
+that may have been open are optional. The rows of such an UPDATE are not
+laid over the model's memory, so the jobs that read them are submitted
+after its record. Its sector lookups are not known, so tests with an early
+end do not check CACHE_HIT and CACHE_MISS while it runs. The ports do not
+show which entries had opened their row bag, so that every entry that
+reached the output has both bags is seen only through ENTRIES_OUT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_update_grad_rows_zero_and_one
+     - B = 0 and B = 1, with and without SKIP, int32 and int64, with
+       contributions at B - 1, at B and negative (down to -2^63), one
+       weighted case.
+     -
+     -
+   * - test_update_failed_writes_table_bad
+     - SLVERR, DECERR and a retired row write whose response comes after
+       the record, on tables 13, 40 and 63. An UPDATE, a job and a PREFETCH
+       of the table behind it in queue 0 and in queue 1 are rejected with
+       TABLE_BAD, TD_BAD_LO or TD_BAD_HI shows exactly the table, and after
+       a commit the same six run. Queue 1 is rung once queue 0's UPDATE
+       writes, so its UPDATE is dispatched after that record.
+     -
+     -
+   * - test_update_row_read_errors
+     - SLVERR, DECERR and a retired read answered late, on a gradient row
+       and on a trained row, each alone and shared: two entries reading the
+       gradient row, or W(2) meeting the line of a forward job's slow read
+       of the trained row. The bench counts the reads of the sector.
+     -
+     -
+   * - test_update_ecc_matrix
+     - A single and a double error in the cache tag and data words that a
+       row bag hits, the gather buffer word of G(0) and of W(0), the
+       accumulator word of G(0) and of W(0), the update buffer word of G(0),
+       the first-pass offsets or ROWS word, and the second-pass CONTRIB and
+       weight words (their read held until the error is armed). Other rows
+       of the job come 300 cycles later, so the first word written is
+       entry 0's.
+     -
+     -
+   * - test_update_abort_and_reset_points
+     - ABORT at 12 points and RESET at 5 of an UPDATE of 64 entries with one
+       contribution each (cycles after the doorbell, or a count of the
+       job's row reads or row writes), queue 1's forward job rung behind
+       it, and the resource probes after each.
+     -
+     -
+   * - test_update_second_pass_read_faults
+     - SLVERR on ROWS, DECERR on the offsets (int64), SLVERR and a lost
+       read on CONTRIB and a lost read on ROWS, each at position 200 of 300
+       entries in the second pass. ROWS and the offsets are read once in
+       the first pass, so a pass-through fault takes that read and the
+       failing one comes second.
+     -
+     -
+   * - test_update_block_reset, test_update_queue_reset_first_doorbell
+     - A block reset while rows are written and a queue reset while
+       entries open. A read of ID and a doorbell (block reset), or a
+       doorbell in the cycle after a QSTATUS poll reads RESETTING clear
+       (queue reset), must be taken at once, and the UPDATE rung by it runs
+       from the rows memory holds.
+     -
+     -
+   * - test_update_new_gradients_unaligned
+     - Two shapes with GRAD, table base and table end at multiples of 4
+       that are not multiples of 64. A forward job caches the rows at both
+       ends and the gradients first. Two UPDATEs with new gradients
+       written between them, each followed by a forward job.
+     -
+     -
+   * - test_perf_lane_occupancy_update (``test_perf_update_int8.py``)
+     - The INT8 lane-occupancy case on queue 0 while queue 1 runs the
+       UPDATE of the update-rate case, reported with no target.
+     -
+     -
+
+Run through ``make -C dv/tests/top -j3 COCOTB_TEST_FILTER=...`` on the
+tree of the merged training path, every test above passed. The ABORT and
+RESET writes that came during the first pass ended the UPDATE with no
+entry out. Those that came while entries opened ended it with 19 to 56
+entries out, and in each k - j was 7, with exactly the rows of entries 0 to
+j-1 written. Those that came after the last row had been issued let it
+complete OK, as the specification allows. The second-pass faults ended it
+with 6 to 208 entries out and k - j of 7 or 8. The shared reads were each made once (one read
+of the sector for both lookups). The measured INT8 case kept 92.5% of the
+lanes busy (34,601 cycles for 32,000 beats, no INT8 sector read) while the
+UPDATE ran at 32.6 cycles a row over its whole run, which includes the
+INT8 job.
+
 Performance
 ~~~~~~~~~~~
 
@@ -2841,11 +2952,13 @@ Not verified yet
   divider is tested on about 260,000 chosen and random pairs and the square
   root on every significand at two exponents only (see `Update arithmetic
   bench`_).
-* No top test of UPDATE injects a row read error, a retired row write, an
-  uncorrectable accumulator or update buffer word, or ends an UPDATE early
-  (abort, queue reset or a failed control read). The model takes row read
-  faults, failed writes and the update buffer's words by entry, but has no
-  early end of an UPDATE.
+* The early end of an UPDATE is checked by the bench's bounds
+  (``nhtb/update_faults.py``), not by the model, which has none. The row
+  metadata RAM and the update buffer word of W(u) get no injected error in
+  an UPDATE. The first-pass buffer error may land in the offsets or in the
+  ROWS word, which the ports do not tell apart. A forward job's lookup
+  that comes after W(u)'s bypass read was never seen to share it, so that
+  direction of a merge is not exercised.
 * A forward job that reads trained rows while an UPDATE writes them is
   checked only on rows of one sector, so a row read as a mix of old and new
   sectors is not aimed at.
