@@ -1,4 +1,4 @@
-"""UPDATE jobs that meet errors: contributions at the edge of the gradient rows, failed row writes and failed row reads."""
+"""UPDATE jobs that meet errors: gradient row edges, failed row writes and reads, and ECC errors."""
 
 import cocotb
 

@@ -9,7 +9,6 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from nh_model import CompletionRecord, EarlyEnd, ErrorRecord, Reason, Status, bag_of_position
 
 from . import regs
-from .common import wait_until
 from .hbm import DECERR, SLVERR
 
 # Entries that can be open at an early end (k - j)
@@ -152,19 +151,6 @@ async def submit_early(env, trainer, queue, desc, early, ring=True, results=None
     job = await env.submit(queue, desc, results=results, early=early, ring=ring)
     trainer.updates.append(job)
     return job
-
-
-def first_read(env, start, end, after=0):
-    """(number, address, beats) of the first control read from number after on that overlaps [start, end)."""
-    for number, (_, _, address, beats) in enumerate(env.ctrl_reads[after:], after):
-        if address < end and start < address + 32 * beats:
-            return number, address, beats
-    return None
-
-
-async def wait_read(env, start, end, max_cycles, what, after=0):
-    await wait_until(env, lambda: first_read(env, start, end, after) is not None, max_cycles, what, poll=2)
-    return first_read(env, start, end, after)
 
 
 # Row read faults
