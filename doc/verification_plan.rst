@@ -1588,12 +1588,12 @@ reached the output has both bags is seen only through ENTRIES_OUT.
      -
    * - test_update_ecc_matrix
      - A single and a double error in the cache tag and data words that a
-       row bag hits, the gather buffer word of G(0) and of W(0), the
-       accumulator word of G(0) and of W(0), the update buffer word of G(0),
-       the first-pass offsets or ROWS word, and the second-pass CONTRIB and
-       weight words (their read held until the error is armed). Other rows
-       of the job come 300 cycles later, so the first word written is
-       entry 0's.
+       row bag hits, the gather buffer and accumulator words of G(0) and of
+       W(0), the row metadata word of G(0), the update buffer words of G(0)
+       and of W(0) (armed once G(0)'s beat is in), the first-pass offsets or
+       ROWS word, and the second-pass CONTRIB and weight words (their read
+       held until the error is armed). Other rows of the job come 300 or
+       600 cycles later, so the first word written is entry 0's.
      -
      -
    * - test_update_abort_and_reset_points
@@ -2954,8 +2954,8 @@ Not verified yet
   bench`_).
 * The early end of an UPDATE is checked by the bench's bounds
   (``nhtb/update_faults.py``), not by the model, which has none. The row
-  metadata RAM and the update buffer word of W(u) get no injected error in
-  an UPDATE. The first-pass buffer error may land in the offsets or in the
+  metadata word of W(u) gets no injected error in an UPDATE, and the
+  errors land in entry 0 only. The first-pass buffer error may land in the offsets or in the
   ROWS word, which the ports do not tell apart. A forward job's lookup
   that comes after W(u)'s bypass read was never seen to share it, so that
   direction of a merge is not exercised.

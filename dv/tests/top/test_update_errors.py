@@ -269,14 +269,15 @@ def expect_count(env, ram, double, exact=True):
 async def ecc_entry_case(env, trainer, tags, table, grad, ram, double, variant):
     """One error in the RAM, written by the first entry of an UPDATE of four and read back by it.
 
-    variant "grad" gives entry 0 one gradient row, so the first gather buffer, accumulator and update buffer
-    words are those of G(0); "row" gives it none, so they are those of W(0). The cache cases fill the trained
-    row's line by a forward job with the error armed, and W(0) hits it."""
+    variant "grad" gives entry 0 one gradient row, so the first gather buffer, accumulator, metadata and update
+    buffer words are those of G(0); "row" gives it none, so they are those of W(0). "row_late" arms the update
+    buffer once G(0)'s beat is in, with W(0)'s row 300 cycles late and the other entries' 600. The cache cases
+    fill the trained row's line by a forward job with the error armed, and W(0) hits it."""
     address, stride, grad_rows = grad
     rows = sorted(env.rng.sample(range(table.last_row + 1), 4))
     first = env.rng.randrange(grad_rows)
     others = [c for c in range(grad_rows) if c != first]
-    lists = [[first] if variant == "grad" else []] + [[env.rng.choice(others)] for _ in range(3)]
+    lists = [[] if variant == "row" else [first]] + [[env.rng.choice(others)] for _ in range(3)]
     desc = trainer.make_update(8, rows, lists, grad, next(tags))
     row_sector = table.row_address(rows[0]) // SECTOR
 
@@ -295,24 +296,34 @@ async def ecc_entry_case(env, trainer, tags, table, grad, ram, double, variant):
             env.expected_errors.append(ErrorRecord(CACHE_REASONS[ram], 0, 0, 0, 0, None))
         await trainer.submit(0, desc)
     else:
-        # Every other row of the job comes 300 cycles later, so the first word written is entry 0's
+        # Every other row of the job comes later, so the first word written is entry 0's
+        delay = 600 if variant == "row_late" else 300
         late = [table.row_address(row) // SECTOR for row in rows[1:]]
         late += [(address + stride * c) // SECTOR for lst in lists[1:] for c in lst]
-        if variant == "grad":
-            late.append(row_sector)
         for sector in late:
-            env.hbm.delays[sector] = 300
-        await arm(env, ram, double)
+            env.hbm.delays[sector] = delay
+        if variant != "row":
+            env.hbm.delays[row_sector] = 300
+        if variant != "row_late":
+            await arm(env, ram, double)
         expect_count(env, ram, double)
-        if double and ram == Ram.ROB:
+        if double and ram in (Ram.ROB, Ram.META):
+            reason = Reason.ROB_ECC if ram == Ram.ROB else Reason.META_ECC
             if variant == "grad":
-                env.model.failed_rows = {(0, first): Reason.ROB_ECC}
+                env.model.failed_rows = {(0, first): reason}
             else:
-                env.model.row_faults[row_sector] = Reason.ROB_ECC
+                env.model.row_faults[row_sector] = reason
         if double and ram in (Ram.ACC, Ram.UPD):
-            place = {Ram.ACC: variant, Ram.UPD: f"{variant}_buffer"}[ram]
-            env.model.failed_entries = {0: [place]}
+            place = {"grad": "grad", "row": "row", "row_late": "row"}[variant]
+            env.model.failed_entries = {0: [place if ram == Ram.ACC else f"{place}_buffer"]}
+        mark = len(env.hbm.log)
         await trainer.submit(0, desc)
+        if variant == "row_late":
+            sector = (address + stride * first) // SECTOR
+            await wait_until(env, lambda: reads_of(env, sector, mark), 20_000, "G(0)'s read", poll=1)
+            read = reads_of(env, sector, mark)[0]
+            await wait_until(env, lambda: env.cycle > read.due + 120, 1_000, "G(0)'s beat", poll=1)
+            await arm(env, ram, double)
         env.model.failed_rows = {}
         env.model.row_faults.clear()
         env.model.failed_entries = {}
@@ -359,7 +370,7 @@ async def ecc_csr_case(env, trainer, tags, table, grad, double, array):
 
 CACHE_REASONS = {Ram.TAG: Reason.CACHE_TAG_ECC, Ram.DATA: Reason.CACHE_DATA_ECC}
 ECC_CASES = [(Ram.TAG, "row"), (Ram.DATA, "row"), (Ram.ROB, "grad"), (Ram.ROB, "row"), (Ram.ACC, "grad"),
-             (Ram.ACC, "row"), (Ram.UPD, "grad")]
+             (Ram.ACC, "row"), (Ram.META, "grad"), (Ram.UPD, "grad"), (Ram.UPD, "row_late")]
 CSR_CASES = ["first", "contrib", "weights"]
 
 
