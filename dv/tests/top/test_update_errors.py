@@ -377,8 +377,8 @@ CSR_CASES = ["first", "contrib", "weights"]
 @cocotb.test(timeout_time=100, timeout_unit="ms")
 async def test_update_ecc_matrix(dut):
     """A single and a double error in each RAM a training entry passes through: the cache tag and data words a
-    row bag hits, the gather buffer, accumulator and update buffer words of G(0) and W(0), and the offset,
-    index and weight buffer words of both passes. Singles are corrected and counted, doubles give their
+    row bag hits, the gather buffer, accumulator and update buffer words of G(0) and W(0), the metadata word of
+    G(0), and the offset, index and weight buffer words of both passes. Singles are corrected and counted, doubles give their
     record and count, and the entry writes no row where the error poisons it."""
     env, trainer = await start(dut, 404, max_cycles=300_000)
     install(env)
@@ -386,7 +386,6 @@ async def test_update_ecc_matrix(dut):
     table = await trainer.table(8, 64, 12, stride=64)
     grad = (*trainer.gradients(16, 12, stride=64), 16)
     tags = tag_counter(0x4400)
-    failures = []
     cases = [(ram, variant, double) for ram, variant in ECC_CASES for double in (False, True)]
     cases += [(Ram.CSRBUF, array, double) for array in CSR_CASES for double in (False, True)]
     for ram, variant, double in cases:
@@ -400,19 +399,10 @@ async def test_update_ecc_matrix(dut):
                 await ecc_csr_case(env, trainer, tags, table, grad, double, variant)
             else:
                 await ecc_entry_case(env, trainer, tags, table, grad, ram, double, variant)
-            dut._log.info(f"{name}: passed")
         except AssertionError as error:
-            failures.append(f"{name}: {error}")
-            env.failures.clear()
-            env.model.failed_rows = {}
-            env.model.row_faults.clear()
-            env.model.failed_entries = {}
-            env.ctrl_faults.clear()
-            break
+            env.fail(f"{name}: {error}")
+        dut._log.info(f"{name}: passed")
         if early:
             await env.count_lookups()
-    if not failures:
-        await env.finish()
-        trainer.check_tables()
-    if failures:
-        env.fail(f"{len(failures)} ECC cases failed: " + "; ".join(failures))
+    await env.finish()
+    trainer.check_tables()

@@ -5,6 +5,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from nh_model import Fmt, Reason, Status
 from nhtb import regs
+from nhtb.common import tag_counter
 from nhtb.ctrl import Fault
 from nhtb.env import Env
 from nhtb.resources import check_idle_resources
@@ -12,7 +13,6 @@ from nhtb.scoreboard import Scoreboard
 from nhtb.update import Trainer
 from nhtb.update_faults import (aborted, install, rejected, submit_early, wait_cycles, wait_paused,
                                 wait_reset_done)
-from nhtb.common import tag_counter
 
 # Control reads are retired after this many cycles in the lost-read case
 CTRL_WATCHDOG = 300
@@ -173,12 +173,11 @@ async def second_pass_case(env, trainer, tags, table, grad, array, action, reaso
     if env.ctrl_faults.faults:
         env.fail(f"{array}: the fault on position {POSITION} was never met")
     reads = [read for read in env.ctrl_reads[mark:] if read[2] < address + size and address < read[2] + 32 * read[3]]
-    failed = reads[-1] if array == "contrib" else reads[1] if len(reads) > 1 else None
-    if array != "contrib" and len(reads) != 2:
-        env.fail(f"{array} position {POSITION} was read {len(reads)} times, expected once in each pass")
-    if array == "contrib" and len(reads) != 1:
-        env.fail(f"CONTRIB position {POSITION} was read {len(reads)} times, expected once")
-    early.first_position = (failed[2] - getattr(desc, array)) // size
+    passes = 1 if array == "contrib" else 2
+    if len(reads) != passes:
+        env.fail(f"{array} position {POSITION} was read {len(reads)} times, expected once in each of {passes} "
+                 f"passes")
+    early.first_position = (reads[-1][2] - getattr(desc, array)) // size
     await env.check()
     record = update.record
     dut._log.info(f"{array} {action}: read from position {early.first_position} failed, record "
@@ -201,17 +200,8 @@ async def test_update_second_pass_read_faults(dut):
     grad = (*trainer.gradients(16, 4), 16)
     await forward_table(env, 2)
     tags = tag_counter(0x5200)
-    failures = []
     for array, action, reason in SECOND_PASS_CASES:
-        try:
-            await second_pass_case(env, trainer, tags, table, grad, array, action, reason)
-        except AssertionError as error:
-            failures.append(f"{array} {action}: {error}")
-            env.failures.clear()
-            env.ctrl_faults.clear()
-            break
-    if failures:
-        env.fail("; ".join(failures))
+        await second_pass_case(env, trainer, tags, table, grad, array, action, reason)
     await env.finish()
     trainer.check_tables()
 
