@@ -1639,11 +1639,11 @@ entry out. Those that came while entries opened ended it with 19 to 56
 entries out, and in each k - j was 7, with exactly the rows of entries 0 to
 j-1 written. Those that came after the last row had been issued let it
 complete OK, as the specification allows. The second-pass faults ended it
-with 6 to 208 entries out and k - j of 7 or 8. The shared reads were each made once (one read
-of the sector for both lookups). The measured INT8 case kept 92.5% of the
-lanes busy (34,601 cycles for 32,000 beats, no INT8 sector read) while the
-UPDATE ran at 32.6 cycles a row over its whole run, which includes the
-INT8 job.
+with 6 to 208 entries out and k - j of 6 to 8. Each shared read was made
+once, for both lookups. The measured INT8 case kept 92.5% of the lanes busy
+(34,601 cycles for 32,000 beats, no INT8 sector read) while the UPDATE ran
+at 32.6 cycles a row over its whole run, which includes the INT8 job. The
+tests passed at ``SEED`` 1 and 2, the perf test at 1 only.
 
 Performance
 ~~~~~~~~~~~
