@@ -1,5 +1,5 @@
 Verification plan
-
+=================
 
 Everything Nuthatch-SLS does can be seen at its ports and registers: the
 sectors it reads, the rows it writes or streams, one completion record per job
