@@ -69,22 +69,30 @@ module nh_fv_check
     beat.uncorrectable = i_beat_double;
   end
 
+  // Forward jobs only. An UPDATE's row list is not modelled, so its inputs
+  // stay idle.
   nh_csr_check u_dut (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_start      (i_start),
-      .i_job        (i_job),
-      .i_idx64      (i_idx64),
-      .i_ending     (ending_r),
-      .o_idle       (idle),
-      .i_stream_busy(stream_busy_r),
-      .i_beat_valid (i_beat_valid),
-      .o_beat_ready (beat_ready),
-      .i_beat       (beat),
-      .o_end        (end_req),
-      .o_done_valid (done_valid),
-      .i_done_ready (i_done_ready),
-      .o_done_job   (done_job)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_start           (i_start),
+      .i_job             (i_job),
+      .i_idx64           (i_idx64),
+      .i_update          (1'b0),
+      .i_ending          (ending_r),
+      .o_idle            (idle),
+      .i_stream_busy     (stream_busy_r),
+      .i_beat_valid      (i_beat_valid),
+      .o_beat_ready      (beat_ready),
+      .i_beat            (beat),
+      .i_rows_all        (1'b0),
+      .i_rows_passed     ('0),
+      .i_rows_fail       (1'b0),
+      .i_rows_fail_reason(ERR_NONE),
+      .i_rows_fail_pos   ('0),
+      .o_end             (end_req),
+      .o_done_valid      (done_valid),
+      .i_done_ready      (i_done_ready),
+      .o_done_job        (done_job)
   );
 
   always_ff @(posedge i_clk) begin
@@ -264,6 +272,9 @@ module nh_fv_check
       assert (u_dut.state_r != CHECK_RUN || ending || ref_fail_r
           || u_dut.has_prev_r == (pos_r != '0) && (pos_r == '0 || u_dut.prev_r == ref_prev_r[31:0]
           && ref_prev_r[63:32] == '0));
+      h_forward :
+      assert (!u_dut.update_r && !u_dut.held_r
+          && (u_dut.state_r != CHECK_RUN || !u_dut.offsets_all_r));
       h_first_lane : assert (!stream_busy_r || !first_r || first_lane_r <= max_lane);
       h_count :
       assert (!stream_busy_r || {1'b0, pos_r} + {1'b0, left_r} == {1'b0, count_r}

@@ -19,6 +19,8 @@ rtl/common/nh_ram_read.sv
 rtl/common/nh_ram_1r1w.sv
 rtl/csr/nh_csr_stream.sv
 rtl/csr/nh_csr_check.sv
+rtl/csr/nh_csr_rows.sv
+rtl/csr/nh_csr_offbuf.sv
 rtl/csr/nh_csr_open.sv
 rtl/csr/nh_csr_decode.sv
 rtl/csr/nh_csr_token.sv

@@ -132,7 +132,18 @@ module nh_fv_open
       .o_item        (item)
   );
 
-  // Bases of a delta job are read beside its offsets, as nh_csr starts them
+  // Forward jobs only
+  logic [NUM_JOB_SLOTS-1:0] ctx_update;
+
+  always_comb begin
+    for (int job = 0; job < NUM_JOB_SLOTS; job++) begin
+      ctx_update[job] = ctx_r[job].update;
+    end
+  end
+
+  // Bases of a delta job are read beside its offsets, as nh_csr starts them.
+  // Forward jobs only: an UPDATE's row list, which can have 64-bit lanes, is
+  // not modelled.
   assign bases_start = stream_start && ctx_r[stream_job].delta;
 
   nh_csr_bases u_bases (
@@ -142,6 +153,7 @@ module nh_fv_open
       .i_job       (stream_job),
       .i_addr      (ctx_r[stream_job].bases_addr),
       .i_count     (ctx_r[stream_job].num_bags),
+      .i_idx64     (1'b0),
       .i_ending    (ending_r),
       .o_busy      (bases_busy),
       .o_req_valid (base_req_valid),
@@ -692,6 +704,8 @@ module nh_fv_open
               && (!u_bases.lane_started_r || u_bases.lane_r
                   == base_beat.lane_lo + LANE_W'(OFF_POS_W'(based_r) - base_beat.pos))
             : OFF_POS_W'(based_r) == bb_pos_r && !u_bases.lane_started_r));
+      h_base_int32 : assert (!u_bases.idx64_r);
+      h_forward : assert (ctx_update == '0);
       h_base_clean :
       assert (!u_bases.lane_started_r || base_beat_valid && !base_beat.uncorrectable);
       h_base_done :
@@ -703,6 +717,7 @@ module nh_fv_open
       h_out_bag :
       assert (!u_dut.out_valid_r || u_dut.out_r.eoj || u_dut.state_r != OPEN_IDLE
           && u_dut.out_r.bag.job == run_job_r && u_dut.out_r.bag.delta == ctx_r[run_job_r].delta
+          && !u_dut.out_r.bag.update
           && (!ctx_r[run_job_r].delta || ending
               || u_dut.out_r.bag.bag == based_r[BAG_W-1:0]));
       a_join_through : assert (join_through);
