@@ -12,7 +12,7 @@ SEED ?= 1
 # registered here that is missing fails the target.
 CHECK_BUILDS ?= rtl/nh.f:nh_top
 MACRO_LIST ?= rtl/macros.f
-BENCHES ?= common fp red fin regs cache pf upd model top
+BENCHES ?= common fp red fin regs cache pf upd csr model top
 SIM_BENCHES ?= fp top
 BENCH_DIR ?= dv/tests
 KNOWN_ISSUES ?= dv/known_issues.txt

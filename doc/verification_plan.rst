@@ -143,6 +143,14 @@ Benches
      - the square root and division of the planned training path, every
        significand of the root at two exponents, rate and latency (see
        `Update arithmetic bench`_)
+   * - csr
+     - ``tb_csr``: ``nh_csr`` with its job context and structs as plain
+       ports
+     - the tokens of each bag and the outcome worked out in the test from
+       the job's lists (``test_csr.py``)
+     - UPDATE jobs: gradient and row bags, the row-list checks of the first
+       pass, early ends on an entry boundary, and the rate of entries of one
+       contribution (see `nh_csr bench`_)
    * - cache
      - ``nh_cache_tb``: ``nh_cache`` and ``nh_mshr`` wired together
      - a memory that keeps a version of every sector (``cache_env.py``), a
@@ -2055,6 +2063,49 @@ other exponents behave the same is an argument, not a test, and only the
 random and edge operands try them. Subnormal operands are normalized first
 and are swept with a stride, not every code. The division has no walk over
 every significand. Its hard cases are those listed above.
+
+nh_csr bench
+~~~~~~~~~~~~
+
+An UPDATE can only run end to end once every unit of the training path is
+built, so ``dv/tests/csr`` runs nh_csr alone. Python plays the control
+memory, which takes every read at once and answers in order after a random
+or fixed latency, with SLVERR on chosen beats, and takes the tokens with
+random stalls. Open bags interleave their tokens, so the test compares each
+bag's tokens on their own with those the job's lists give, and requires the
+bags to close in order: G(u) then W(u) for each entry u, W(u) as one token of
+row r with ROW_BAG set. A forward job runs between UPDATEs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - test_update_tokens
+     - four UPDATEs of 60 entries (int32 and int64, sum and weighted sum,
+       empty and long gradient bags), each followed by a forward job, and
+       the outcome counting entries
+   * - test_update_rows_checks
+     - ROWS_BAD for a repeated, a falling, a negative and a too large row
+       and an int64 row past 2^32, the lower of an offsets and a row failure,
+       the offsets at the same position, a failure at offset U, and failures
+       in a later beat of a list of 1,000 rows. No contribution is read, and
+       the record holds the reason and position
+   * - test_update_abort
+     - aborts after 0 to 40 entries have closed: entries 0 to j-1 as in a
+       full run, j to k-1 with W(u) poisoned with no row and the cause,
+       k - j <= 9, and the outcome counting k entries
+   * - test_update_read_error
+     - a failed contribution read, which ends the job on an entry boundary
+       in the same way
+   * - test_update_row_read_error
+     - a failed read of the row list in the second pass: k is at most the
+       recorded position
+   * - test_update_one_contribution_rate
+     - 4,096 entries of one contribution over 256 gradient rows with
+       control reads answered after 200 cycles, every token checked, and
+       the cycles per entry logged
 
 Requirements and test cases
 ---------------------------
