@@ -2845,6 +2845,12 @@ Not verified yet
   commands ring one command at a time and wait for its completion record,
   so two hand-offs a few cycles apart, or a hand-off in the cycle in which
   the unit starts or finishes a command, are not aimed at.
+* The row list of an UPDATE is checked in the first pass only. The second
+  pass takes each row number as it reads it again, the low word of an int64
+  one, so a list that memory changed between the passes gives the changed
+  row to nh_agen unchecked, and a row past LAST_ROW would then be read and
+  written outside the table. The specification gives no rule for that case,
+  and no test makes it.
 * The formal proof of the nh_csr window is bounded at 10 cycles from reset,
   and the line, replay and ID checks of nh_mshr at 9, at small sizes. Neither
   depth reaches every state (for example a ring that wraps or an MSHR used
