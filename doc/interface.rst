@@ -1665,6 +1665,11 @@ A failure rejects the job as malformed offsets do, with INDEX the first
 failing position. When an offsets check and a row check both fail, the
 lower position is recorded, and at the same position the offsets check.
 
+The second pass does not check ROWS again. Software must not change ROWS,
+the offsets or CONTRIB while the UPDATE runs. A row number that changed
+between the passes is used as the second pass reads it, and one outside the
+table poisons W(u) with INDEX_OOR (ROW_BAG set), so that entry writes no row.
+
 A contribution c is out of range when c < 0 or c >= B, so with B = 0 every
 contribution is out of range. An out-of-range contribution is skipped (SKIP
 set), counted in SKIPPED with an INDEX_SKIPPED record, or it poisons the
