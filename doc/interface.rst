@@ -1665,6 +1665,11 @@ A failure rejects the job as malformed offsets do, with INDEX the first
 failing position. When an offsets check and a row check both fail, the
 lower position is recorded, and at the same position the offsets check.
 
+The second pass does not check ROWS again. Software must not change ROWS,
+the offsets or CONTRIB while the UPDATE runs. A row number that changed
+between the passes is used as the second pass reads it, and one outside the
+table poisons W(u) with INDEX_OOR (ROW_BAG set), so that entry writes no row.
+
 A contribution c is out of range when c < 0 or c >= B, so with B = 0 every
 contribution is out of range. An out-of-range contribution is skipped (SKIP
 set), counted in SKIPPED with an INDEX_SKIPPED record, or it poisons the
@@ -1723,7 +1728,7 @@ Examples, FP32 values given as bits where they are not exact decimals:
      - S, g, m', d, e and mult are 0x7FC00000, and so is every w'[k]
    * - D = 4, every G[k] = 1, w = (+infinity, 1, -0, 3), m = 1, LR = 1,
        EPS = 0
-     - S = 4, g = 1, m' = 2, d = mult = 0x3FB504F3, w' = (+infinity,
+     - S = 4, g = 1, m' = 2, d = 0x3FB504F3, mult = 0x3F3504F3, w' = (+infinity,
        0x3E95F61A, 0xBF3504F3, 0x4012BEC3)
    * - D = 4, every G[k] = 2^-70, every w[k] = 2^-126, m = 0, LR = 2^-20,
        EPS = 0

@@ -146,6 +146,14 @@ Benches
      - the square root and division, every significand of the root at two
        exponents, rate and latency, and whole UPDATE entries through
        ``nh_upd`` (see `Update arithmetic bench`_)
+   * - csr
+     - ``tb_csr``: ``nh_csr`` with its job context and structs as plain
+       ports
+     - the tokens of each bag and the outcome worked out in the test from
+       the job's lists (``test_csr.py``)
+     - UPDATE jobs: gradient and row bags, the row-list checks of the first
+       pass, early ends on an entry boundary, and the rate of entries of one
+       contribution (see `nh_csr bench`_)
    * - cache
      - ``nh_cache_tb``: ``nh_cache`` and ``nh_mshr`` wired together
      - a memory that keeps a version of every sector (``cache_env.py``), a
@@ -1500,6 +1508,26 @@ the new row.
        answered and must start from the first's rows.
      -
      -
+   * - test_update_three_queues_at_once
+     - Three UPDATEs rung together in three queues, two on disjoint rows of
+       one table and one on another table. Whatever the dispatch order,
+       none may write a row before the one before it has every row write
+       answered.
+     -
+     -
+   * - test_update_backpressure
+     - UPDATEs of D = 4, 36 and 132 under random stalls on every channel
+       the bench drives (probability 0.3) and read latency of 10 to 150
+       cycles, each followed by a forward job of its rows in another queue.
+     -
+     -
+   * - test_update_random
+     - Three rounds of random UPDATEs (D, STRIDE, widths, pooling, SKIP,
+       empty and out-of-range lists) and forward jobs on four tables, each
+       table's jobs in a queue of its own, all rung together. The draw
+       follows ``SEED``. Fails (see below).
+     -
+     -
    * - test_update_dispatch_rejections
      - Each BAD_FIELD cause of the four checks, NO_WEIGHTS and
        TABLE_INVALID, each followed by an UPDATE that runs, and GRAD + B x
@@ -1519,6 +1547,47 @@ the new row.
        commit the table is used again.
      -
      -
+   * - test_update_row_read_errors
+     - SLVERR on a trained row and DECERR on a gradient row that two entries
+       read: those entries write no row, only the trained row's record sets
+       ROW_BAG, and the first error is the trained row's (INDEX r, ROW_BAG
+       set).
+     -
+     -
+   * - test_update_gradients_read_anew
+     - Gradient rows cached by a forward job (the matrix committed as a
+       table) and by an UPDATE are rewritten with no invalidate. The next
+       UPDATE and a forward job behind it must read the new ones, and an
+       UPDATE with B = 2^32 - 1 reads rows far past the matrix.
+     -
+     -
+   * - test_update_abort
+     - ABORT after 5 and after 60 row writes of an UPDATE of 200 entries.
+       The written rows must be a prefix of the full run's, whole and equal
+       to the model's (entries 0 to j-1), ENTRIES_OUT k must allow
+       k - j <= 9 with j below U, ROWS_NOT_WRITTEN must be k less the rows
+       written, SKIPPED within the counts of entries below j and below k,
+       and every write answered before the record. The queue then resumes
+       and a forward job reads the rows as written. A queue reset after 20
+       row writes of a third UPDATE must end it the same way, and QSTATUS
+       RESETTING must not clear before its record.
+     -
+     -
+   * - test_update_retired_write_marks_table_bad
+     - A row write's response held past WDOG_OUT (64): ERROR with
+       OUT_TIMEOUT and ROW_BAG, TD_BAD_LO set, the next UPDATE on the table
+       rejected with TABLE_BAD, and the response released afterwards
+       counted as LATE_RESPONSE.
+     -
+     -
+   * - test_update_buffer_ecc
+     - ECC_INJECT of RAM 9: a single-bit error is corrected and counted
+       once in ECC_SINGLE[9]. A double error in the first beat written to
+       the update buffer gives one ACC_ECC for entry 0 (ROW_BAG set if the
+       beat is of W(0), either is accepted), one count in ECC_DOUBLE[9], no
+       row for entry 0 and the other entries written.
+     -
+     -
    * - test_update_worked_examples
      - The worked examples of the update step, one UPDATE each, with the
        rows written also compared with the examples' values.
@@ -1533,6 +1602,141 @@ the new row.
        same shape at D = 4 and D = 512.
      -
      -
+
+On the tree with the training path wired, every test of ``test_update.py``
+but test_update_random passed with ``make -C dv/tests/top -j3
+COCOTB_TEST_FILTER='test_update|test_perf_update'`` at ``SEED`` 1.
+test_update_65535_entries simulated 488,323 cycles from the doorbell to the
+record (7.45 a row) and took 466 to 723 s of wall time on the machine at a
+load average of about 30, the others 5,000 to 66,000 ns of
+simulated time each. test_perf_update_rate came to 25.42 cycles per row
+against the target of 12 and is a known issue, and the two reported shapes
+to 10.32 (D = 4) and 97.42 (D = 512) cycles per row (Top-level testbench,
+section Throughput targets).
+
+test_update_random fails at ``SEED`` 1, 2, 3 and 4 (``make -C dv/tests/top
+SEED=2 COCOTB_TEST_FILTER=test_update_random``). In each run a row write is
+split into two bursts at a 1 KiB or 4 KiB boundary, the first burst lands on
+the row and the second goes to an address whose bits 47:16 are wrong
+(0x64_0F9D_E800 for 0x1001_E800 at ``SEED`` 1, 0x1A4_0E5C_7C00 for
+0x1000_7C00 at 2, 0x224_0DDD_1C00 for 0x1001_1C00 at 3, 0x118_0EE9_6000 for
+0x1001_6000 at 4). The wrong address follows the data drawn and not the
+simulator's initial state: run with the other seed's initial state, each
+draw gave the same address, and the draw of a fixed seed (323) passed under
+both. The table and rows of the ``SEED`` 4 case in an UPDATE of their own
+passed, so the fault needs the UPDATEs of other queues before it, and it
+shows without forward jobs.
+
+Update errors and recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``test_update_errors.py``, ``test_update_recovery.py``,
+``test_update_coherence.py`` and ``test_perf_update_int8.py`` drive UPDATEs
+into faults. Their helpers are in ``nhtb/update_faults.py``. An UPDATE that
+may end early is submitted with the early end its cause allows, and the
+scoreboard then checks it against the full run as the specification's
+section Early end of an update gives: the entries whose rows were written
+must be a prefix of the full run's, byte for byte, entries j to k-1 write
+no row, k - j is at most 9, and j and k keep the bound of the cause (j is
+below U for an abort, j <= F < k for a CONTRIB read, k <= p for a ROWS read,
+k <= max(p - 1, 0) for an offsets read). ROWS_NOT_WRITTEN must be k less
+the rows written, SKIPPED must lie between the skips of the entries that
+closed for certain and those of the k entries, and the records of entries
+that may have been open are optional. The rows of such an UPDATE are not
+laid over the model's memory, so the jobs that read them are submitted
+after its record. Its sector lookups are not known, so tests with an early
+end do not check CACHE_HIT and CACHE_MISS while it runs. The ports do not
+show which entries had opened their row bag, so that every entry that
+reached the output has both bags is seen only through ENTRIES_OUT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 12 12
+
+   * - Test
+     - What it does
+     - Items
+     - Review
+   * - test_update_grad_rows_zero_and_one
+     - B = 0 and B = 1, with and without SKIP, int32 and int64, with
+       contributions at B - 1, at B and negative (down to -2^63), one
+       weighted case.
+     -
+     -
+   * - test_update_failed_writes_table_bad
+     - SLVERR, DECERR and a retired row write whose response comes after
+       the record, on tables 13, 40 and 63. An UPDATE, a job and a PREFETCH
+       of the table behind it in queue 0 and in queue 1 are rejected with
+       TABLE_BAD, TD_BAD_LO or TD_BAD_HI shows exactly the table, and after
+       a commit the same six run. Queue 1 is rung once queue 0's UPDATE
+       writes, so its UPDATE is dispatched after that record.
+     -
+     -
+   * - test_update_row_read_errors
+     - SLVERR, DECERR and a retired read answered late, on a gradient row
+       and on a trained row, each alone and shared: two entries reading the
+       gradient row, or W(2) meeting the line of a forward job's slow read
+       of the trained row. The bench counts the reads of the sector.
+     -
+     -
+   * - test_update_ecc_matrix
+     - A single and a double error in the cache tag and data words that a
+       row bag hits, the gather buffer and accumulator words of G(0) and of
+       W(0), the row metadata word of G(0), the update buffer words of G(0)
+       and of W(0) (armed once G(0)'s beat is in), the first-pass offsets or
+       ROWS word, and the second-pass CONTRIB and weight words (their read
+       held until the error is armed). Other rows of the job come 300 or
+       600 cycles later, so the first word written is entry 0's.
+     -
+     -
+   * - test_update_abort_and_reset_points
+     - ABORT at 12 points and RESET at 5 of an UPDATE of 64 entries with one
+       contribution each (cycles after the doorbell, or a count of the
+       job's row reads or row writes), queue 1's forward job rung behind
+       it, and the resource probes after each.
+     -
+     -
+   * - test_update_second_pass_read_faults
+     - SLVERR on ROWS, DECERR on the offsets (int64), SLVERR and a lost
+       read on CONTRIB and a lost read on ROWS, each at position 200 of 300
+       entries in the second pass. ROWS and the offsets are read once in
+       the first pass, so a pass-through fault takes that read and the
+       failing one comes second.
+     -
+     -
+   * - test_update_block_reset, test_update_queue_reset_first_doorbell
+     - A block reset while rows are written and a queue reset while
+       entries open. A read of ID and a doorbell (block reset), or a
+       doorbell in the cycle after a QSTATUS poll reads RESETTING clear
+       (queue reset), must be taken at once, and the UPDATE rung by it runs
+       from the rows memory holds.
+     -
+     -
+   * - test_update_new_gradients_unaligned
+     - Two shapes with GRAD, table base and table end at multiples of 4
+       that are not multiples of 64. A forward job caches the rows at both
+       ends and the gradients first. Two UPDATEs with new gradients
+       written between them, each followed by a forward job.
+     -
+     -
+   * - test_perf_lane_occupancy_update (``test_perf_update_int8.py``)
+     - The INT8 lane-occupancy case on queue 0 while queue 1 runs the
+       UPDATE of the update-rate case, reported with no target.
+     -
+     -
+
+Run through ``make -C dv/tests/top -j3 COCOTB_TEST_FILTER=...`` on the
+tree of the merged training path, every test above passed. The ABORT and
+RESET writes that came during the first pass ended the UPDATE with no
+entry out. Those that came while entries opened ended it with 19 to 56
+entries out, and in each k - j was 7, with exactly the rows of entries 0 to
+j-1 written. Those that came after the last row had been issued let it
+complete OK, as the specification allows. The second-pass faults ended it
+with 6 to 208 entries out and k - j of 6 to 8. Each shared read was made
+once, for both lookups. The measured INT8 case kept 92.5% of the lanes busy
+(34,601 cycles for 32,000 beats, no INT8 sector read) while the UPDATE ran
+at 32.6 cycles a row over its whole run, which includes the INT8 job. The
+tests passed at ``SEED`` 1 and 2, the perf test at 1 only.
 
 Performance
 ~~~~~~~~~~~
@@ -2251,6 +2455,49 @@ taken for 20,000 cycles or an expected beat has not come out after 50,000.
      - D = 4, 36, 256 and 512 with forward beats, 30% input gaps, output
        ready half the time and the record output ready 30% of the time
 
+nh_csr bench
+~~~~~~~~~~~~
+
+An UPDATE can only run end to end once every unit of the training path is
+built, so ``dv/tests/csr`` runs nh_csr alone. Python plays the control
+memory, which takes every read at once and answers in order after a random
+or fixed latency, with SLVERR on chosen beats, and takes the tokens with
+random stalls. Open bags interleave their tokens, so the test compares each
+bag's tokens on their own with those the job's lists give, and requires the
+bags to close in order: G(u) then W(u) for each entry u, W(u) as one token of
+row r with ROW_BAG set. A forward job runs between UPDATEs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - test_update_tokens
+     - four UPDATEs of 60 entries (int32 and int64, sum and weighted sum,
+       empty and long gradient bags), each followed by a forward job, and
+       the outcome counting entries
+   * - test_update_rows_checks
+     - ROWS_BAD for a repeated, a falling, a negative and a too large row
+       and an int64 row past 2^32, the lower of an offsets and a row failure,
+       the offsets at the same position, a failure at offset U, and failures
+       in a later beat of a list of 1,000 rows. No contribution is read, and
+       the record holds the reason and position
+   * - test_update_abort
+     - aborts after 0 to 40 entries have closed: entries 0 to j-1 as in a
+       full run, j to k-1 with W(u) poisoned with no row and the cause,
+       k - j <= 9, and the outcome counting k entries
+   * - test_update_read_error
+     - a failed contribution read, which ends the job on an entry boundary
+       in the same way
+   * - test_update_row_read_error
+     - a failed read of the row list in the second pass: k is at most the
+       recorded position
+   * - test_update_one_contribution_rate
+     - 4,096 entries of one contribution over 256 gradient rows with
+       control reads answered after 200 cycles, every token checked, and
+       the cycles per entry logged
+
 Requirements and test cases
 ---------------------------
 
@@ -2856,6 +3103,12 @@ Not verified yet
   commands ring one command at a time and wait for its completion record,
   so two hand-offs a few cycles apart, or a hand-off in the cycle in which
   the unit starts or finishes a command, are not aimed at.
+* The row list of an UPDATE is checked in the first pass only. The second
+  pass takes each row number as it reads it again, the low word of an int64
+  one, so a list that memory changed between the passes gives the changed
+  row to nh_agen unchecked, and a row past LAST_ROW would then be read and
+  written outside the table. The specification gives no rule for that case,
+  and no test makes it.
 * The formal proof of the nh_csr window is bounded at 10 cycles from reset,
   and the line, replay and ID checks of nh_mshr at 9, at small sizes. Neither
   depth reaches every state (for example a ring that wraps or an MSHR used
@@ -2910,11 +3163,26 @@ Not verified yet
 * When the G and W words of one chunk of the update buffer are both
   uncorrectable, ``nh_upd`` counts both but writes only the G word's
   record (unit_buffer_errors_in_one_entry shows it).
-* No top test of UPDATE injects a row read error, a retired row write, an
-  uncorrectable accumulator or update buffer word, or ends an UPDATE early
-  (abort, queue reset or a failed control read). The model takes row read
-  faults, failed writes and the update buffer's words by entry, but has no
-  early end of an UPDATE.
+* No top test of UPDATE injects a row read timeout or an uncorrectable
+  accumulator word, or an update buffer error past the first beat written, or ends an UPDATE
+  early by a failed control read (only by ABORT and a queue reset). The
+  model takes row read faults, failed writes and the update buffer's words
+  by entry, and the bounds of an early end are checked by the scoreboard.
+* The UPDATE tests run at ``SEED`` 1 only. test_update_random was also run at
+  ``SEED`` 2 to 10: at 2, 3, 4 and 7 it meets the wrong burst address above,
+  and at 5, 6, 8, 9 and 10 it fails within the first 3 ns, before reset has
+  taken hold, on nh_rob's check of a released slot (5 and 6), on nh_upd's
+  a_buffer_bounded (10, at time 0) and on the bench's check of outputs in
+  reset (8 and 9). test_every_unit_short fails the same way at ``SEED`` 5, so
+  this is not particular to UPDATE, and it was not looked into further.
+
+* The early end of an UPDATE is checked by the bench's bounds
+  (``nhtb/update_faults.py``), not by the model, which has none. The row
+  metadata word of W(u) gets no injected error in an UPDATE, and the
+  errors land in entry 0 only. The first-pass buffer error may land in the offsets or in the
+  ROWS word, which the ports do not tell apart. A forward job's lookup
+  that comes after W(u)'s bypass read was never seen to share it, so that
+  direction of a merge is not exercised.
 * A forward job that reads trained rows while an UPDATE writes them is
   checked only on rows of one sector, so a row read as a mix of old and new
   sectors is not aimed at.
