@@ -614,29 +614,65 @@ module nh_upd
     end
   end
 
-  // Rows wait here in entry order; the output pass reserves room first
+  // Rows wait here in entry order; the output pass reserves room first. The
+  // upper 16 lanes go in a queue of their own, so that neither array passes
+  // the size synthesis keeps in flops.
+  localparam int HALF_LANES = LANES / 2;
+  localparam int LOW_W = $bits(final_beat_t) - HALF_LANES * FP_W;
+
+  typedef struct packed {
+    logic [LANES-1:HALF_LANES][FP_W-1:0] upper;
+    logic [LOW_W-1:0]                    rest;
+  } row_split_t;
+
   final_beat_t                   row_queue_data;
-  logic                          unused_row_push_ready;
-  logic        [ROW_COUNT_W-1:0] unused_row_count;
-  logic                          unused_row_empty;
-  logic                          unused_row_full;
+  row_split_t                    row_split_out;
+  logic        [            1:0] row_push_ready;
+  logic                          upper_valid;
+  logic        [ROW_COUNT_W-1:0] unused_row_count      [2];
+  logic        [            1:0] unused_row_empty;
+  logic        [            1:0] unused_row_full;
+
+  // data is the struct's first field, so its upper lanes are the top bits
 
   nh_fifo #(
-      .WIDTH($bits(final_beat_t)),
+      .WIDTH(LOW_W),
       .DEPTH(ROW_QUEUE_DEPTH)
   ) u_row_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(row_push),
-      .o_push_ready(unused_row_push_ready),
-      .i_push_data (row_beat),
+      .o_push_ready(row_push_ready[0]),
+      .i_push_data (LOW_W'(row_beat)),
       .o_pop_valid (row_queue_valid),
       .i_pop_ready (skid_ready),
-      .o_pop_data  (row_queue_data),
-      .o_count     (unused_row_count),
-      .o_empty     (unused_row_empty),
-      .o_full      (unused_row_full)
+      .o_pop_data  (row_split_out.rest),
+      .o_count     (unused_row_count[0]),
+      .o_empty     (unused_row_empty[0]),
+      .o_full      (unused_row_full[0])
   );
+
+  nh_fifo #(
+      .WIDTH(HALF_LANES * FP_W),
+      .DEPTH(ROW_QUEUE_DEPTH)
+  ) u_row_queue_upper (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(row_push),
+      .o_push_ready(row_push_ready[1]),
+      .i_push_data (row_beat.data[LANES-1:HALF_LANES]),
+      .o_pop_valid (upper_valid),
+      .i_pop_ready (skid_ready),
+      .o_pop_data  (row_split_out.upper),
+      .o_count     (unused_row_count[1]),
+      .o_empty     (unused_row_empty[1]),
+      .o_full      (unused_row_full[1])
+  );
+
+  always_comb begin
+    row_queue_data = final_beat_t'(row_split_out.rest);
+    row_queue_data.data[LANES-1:HALF_LANES] = row_split_out.upper;
+  end
 
   assign row_pop = row_queue_valid && skid_ready;
 
@@ -774,7 +810,10 @@ module nh_upd
 
   // Queues never refuse a push
   a_row_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_push |-> unused_row_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_push |-> &row_push_ready);
+
+  a_row_halves_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_queue_valid == upper_valid);
 
   a_err_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_push |-> unused_err_push_ready);
