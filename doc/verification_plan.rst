@@ -113,7 +113,10 @@ Benches
      - ``red_model.py``: token streams in window order, pooled in index order
        with softfloatpy
      - every mode and dimension, one to eight open bags, skipped and
-       out-of-range rows, row errors, accumulator ECC, throughput, reset
+       out-of-range rows, row errors, accumulator ECC, throughput, reset, and
+       UPDATE entries: row bags kept bit for bit with their momentum and row
+       number, among other jobs' bags, poisoned, with ACC_ECC and ROW_BAG, and
+       in no more cycles than a one-row bag
    * - fin
      - ``nh_fin``
      - ``fin_model.py`` on ``fp_model.py``

@@ -1,4 +1,8 @@
-"""nh_red bench: interleaved bags against the reference pooling, with backpressure and ECC errors."""
+"""nh_red bench: interleaved bags against the reference pooling, with backpressure and ECC errors.
+
+The UPDATE tests send each entry's gradient bag and row bag, and check that the
+row bag's row leaves unchanged with its momentum, row number and row_bag set.
+"""
 
 import os
 import random
@@ -9,8 +13,8 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 import red_model as rm
 from nh_structs import (
-    ECC_COUNT, ECC_INJECT, ERR_ACC_ECC, ERR_EVENT, FINAL_BEAT, JOB_CTX, LANE_BEAT, LANES, NUM_JOB_SLOTS, RAM_ACC,
-    job_ctx, pack_lanes, unpack_lanes,
+    ECC_COUNT, ECC_INJECT, ERR_ABORTED, ERR_ACC_ECC, ERR_EVENT, FINAL_BEAT, JOB_CTX, LANE_BEAT, LANES, NUM_JOB_SLOTS,
+    RAM_ACC, job_ctx, pack_lanes, unpack_lanes,
 )
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RED_SEED", "1")))
@@ -41,7 +45,8 @@ async def reset(dut, cycles=3):
 def set_jobs(dut, jobs):
     contexts = [0] * NUM_JOB_SLOTS
     for job in jobs:
-        contexts[job.job_slot] = job_ctx(job.queue, job.tag, job.table_id, job.dim, job.pool)
+        contexts[job.job_slot] = job_ctx(job.queue, job.tag, job.table_id, job.dim, job.pool,
+                                         update=int(job.update))
     dut.i_job_ctx.value = pack_lanes(contexts, JOB_CTX.width)
 
 
@@ -155,7 +160,7 @@ def compare(dut, got, want):
                 problems.append(f"beat {number}: expected end of job {w['job_slot']}, got {g}")
             continue
         fields = ("lane_valid", "chunk", "last_chunk", "job_slot", "bag", "count", "has_data", "poison", "reason",
-                  "index", "eoj")
+                  "index", "eoj", "row_bag", "momentum")
         wrong = [f"{f}={g[f]:#x} want {w[f]:#x}" for f in fields if g[f] != w[f]]
         if not w["poison"]:
             lanes = unpack_lanes(g["data"], 32, LANES)
@@ -171,10 +176,10 @@ def compare(dut, got, want):
     assert not problems, f"{len(problems)} final beats differ"
 
 
-async def run_stream(dut, rng, jobs, open_bags=8, injects=None, **rates):
+async def run_stream(dut, rng, jobs, open_bags=8, injects=None, interleave=False, **rates):
     """Drive the jobs' tokens in window order and check every final beat."""
     set_jobs(dut, jobs)
-    order, bags = rm.window_order(jobs, rng, open_bags)
+    order, bags = rm.window_order(jobs, rng, open_bags, interleave=interleave)
     run = Run(dut, rng, **rates)
     cocotb.start_soon(run.monitor())
     cocotb.start_soon(run.readies())
@@ -373,3 +378,113 @@ async def reset_midstream(dut):
     readies.cancel()
     await reset(dut, cycles=1)
     await run_stream(dut, rng, make_jobs(rng, 3, dims=[4, 32, 64], rows=(0, 5)))
+
+
+# UPDATE entries: gradient bags pooled, row bags copied
+
+W_SPECIALS = [0x7FC00000, 0x80000000, 0x00000000, 0x7F800000, 0xFF800000, 0x00000001, 0x807FFFFF, 0x7F7FFFFF]
+
+
+def update_job(rng, job_slot, dim, pool, entries, rows=(0, 4), **bag_args):
+    job = rm.Job(job_slot=job_slot, pool=pool, dim=dim, queue=rng.randrange(8), tag=rng.getrandbits(16),
+                 table_id=rng.randrange(64), update=True)
+    row = rng.getrandbits(20)
+    for _ in range(entries):
+        row += rng.randint(1, 1000)
+        job.bags += rm.update_entry(rng, dim, rng.randint(*rows), row, **bag_args)
+    return job
+
+
+def with_specials(rng, job):
+    """Put -0, NaN, infinities and subnormals into some lanes of every row bag."""
+    for tokens in job.bags[1::2]:
+        for lane in rng.sample(range(job.dim), min(job.dim, len(W_SPECIALS))):
+            tokens[0].data[lane] = rng.choice(W_SPECIALS)
+        tokens[0].momentum = rng.choice(W_SPECIALS + [tokens[0].momentum])
+
+
+@cocotb.test()
+async def copy_bags(dut):
+    """Row bags of UPDATE entries at every dimension: the row's bits, momentum and row number leave unchanged."""
+    await start(dut)
+    rng = random.Random(SEED + 7)
+    for pool in (rm.POOL_SUM, rm.POOL_WSUM):
+        for dim in (4, 32, 36, 64, 100, 512):
+            job = update_job(rng, rng.randrange(NUM_JOB_SLOTS), dim, pool, 10 if dim <= 100 else 4,
+                             skip_rate=0.1, oor_rate=0.05)
+            with_specials(rng, job)
+            await run_stream(dut, rng, [job])
+            await reset(dut)
+
+
+@cocotb.test()
+async def copy_bags_among_other_jobs(dut):
+    """Row bags between bags of forward jobs in other slots, one to eight bags open, poisoned row bags."""
+    await start(dut)
+    rng = random.Random(SEED + 8)
+    for open_bags in range(1, 9):
+        dim = rng.choice([4, 32, 40, 64, 128])
+        update = update_job(rng, 1, dim, rng.choice([rm.POOL_SUM, rm.POOL_WSUM]), 12, rows=(0, 3), error_rate=0.05)
+        with_specials(rng, update)
+        # Row errors on some trained rows, and the early-end marker of W(u) on others
+        for tokens in update.bags[1::2]:
+            pick = rng.random()
+            if pick < 0.15:
+                tokens[0].poison_chunk = rng.randrange(rm.chunks(dim))
+            elif pick < 0.25:
+                tokens[0] = rm.Token("oor", tokens[0].index, row_bag=True, reason=ERR_ABORTED)
+        jobs = make_jobs(rng, 3, dims=[4, 32, 64], rows=(0, 4), skip_rate=0.1, error_rate=0.05)
+        for job, slot in zip(jobs, (0, 2, 3)):
+            job.job_slot = slot
+        await run_stream(dut, rng, [update] + jobs, open_bags=open_bags, interleave=True, gap_rate=0.2,
+                         ready_rate=0.5)
+        await reset(dut)
+
+
+@cocotb.test()
+async def copy_bag_acc_ecc(dut):
+    """A double error in a row bag's word gives ACC_ECC with ROW_BAG set, and in a gradient bag with it clear."""
+    await start(dut)
+    rng = random.Random(SEED + 9)
+    job = update_job(rng, 2, 64, rm.POOL_SUM, 8, rows=(2, 4), special_rate=0.0)
+    order, _ = rm.window_order([job], random.Random(0))
+    targets = {}
+    number = 0
+    for entry in order:
+        beats = rm.beats_of(entry)
+        # Every second entry: its row bag's row, or the second row of its gradient bag, which the third reads back
+        if entry[0] != "eoj" and entry[0].number % 2 == 0:
+            if entry[0].row_bag or entry[1] is entry[0].tokens[1]:
+                if entry[0].row_bag == (entry[0].number % 4 == 0):
+                    targets[number + rng.randrange(len(beats))] = (True, rng.randrange(0, 2048) & ~1)
+        number += len(beats)
+    run, bags, _, doubles = await run_stream(
+        dut, random.Random(0), [job], injects=targets, gap_rate=0.1, ready_rate=0.7, err_ready_rate=0.3
+    )
+    assert doubles == 4, f"{doubles} injections"
+    assert run.double == doubles, f"ECC double count {run.double}, injected {doubles}"
+    got = sorted((e["reason"], e["bag"], e["row_bag"]) for e in run.errors)
+    want = sorted((ERR_ACC_ECC, bag.number, int(bag.row_bag)) for bag in bags if bag.ecc_poison)
+    assert got == want, f"error events {got}, expected {want}"
+    assert {row_bag for _, _, row_bag in got} == {0, 1}
+
+
+@cocotb.test()
+async def copy_bag_cycles(dut):
+    """A row bag takes no more cycles than the same one-row bag of a forward max job."""
+    await start(dut)
+    rng = random.Random(SEED + 10)
+    cycles = {}
+    for dim in (4, 64, 512):
+        job = update_job(rng, 0, dim, rm.POOL_SUM, 16 if dim <= 64 else 6, rows=(1, 1), special_rate=0.0)
+        forward = rm.Job(job_slot=0, pool=rm.POOL_MAX, dim=dim)
+        for tokens in job.bags:
+            forward.bags.append([rm.Token("row", token.index, token.data, token.weight) for token in tokens])
+        for name, stream in (("update", job), ("forward", forward)):
+            run, _, _, _ = await run_stream(dut, rng, [stream], gap_rate=0.0, ready_rate=1.0, err_ready_rate=1.0)
+            cycles[name, dim] = run.accepted[-1] - run.accepted[0] + 1
+            await reset(dut)
+        dut._log.info("dimension %d: %d cycles with row bags, %d with forward one-row bags", dim,
+                      cycles["update", dim], cycles["forward", dim])
+    slow = [dim for dim in (4, 64, 512) if cycles["update", dim] > cycles["forward", dim]]
+    assert not slow, f"row bags slower at dimensions {slow}: {cycles}"
