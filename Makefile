@@ -12,7 +12,7 @@ SEED ?= 1
 # registered here that is missing fails the target.
 CHECK_BUILDS ?= rtl/nh.f:nh_top
 MACRO_LIST ?= rtl/macros.f
-BENCHES ?= common fp red fin regs cache pf upd model top
+BENCHES ?= common fp red fin regs cache pf upd csr model top
 SIM_BENCHES ?= fp top
 BENCH_DIR ?= dv/tests
 KNOWN_ISSUES ?= dv/known_issues.txt
@@ -23,8 +23,9 @@ KNOWN_ISSUES ?= dv/known_issues.txt
 # bench with the longest limit starts first. On 8 cores shared with other builds
 # the model bench took 1.5 minutes, regs 1, common, fin, fp and red 2.5 to 4.5,
 # cache 5, and top 27: its build and then its longest test, the ring count
-# wrap, which alone took 17.
-BENCH_TIMEOUT ?= 600 cache=900 top=2700
+# wrap, which alone took 17. With the whole update unit in it, the upd bench
+# took 9 minutes on three jobs alone, most of it the coverage build.
+BENCH_TIMEOUT ?= 600 cache=900 upd=1500 top=2700
 TEST_JOBS ?= $(shell nproc)
 RUN_TESTS = $(PYTHON) dv/run_tests.py --benches $(BENCH_DIR) --known $(KNOWN_ISSUES) \
   $(foreach limit,$(BENCH_TIMEOUT),--timeout $(limit)) --jobs $(TEST_JOBS)
@@ -84,7 +85,7 @@ help:
 	@echo "make coverage      line, branch and cover point coverage (needs lcov)"
 	@echo "make pnr           layout of every unit at two corners, with equivalence (outside CI)"
 	@echo "make pnr-equivalence-aig PNR_UNIT=U  open equivalence proof of a laid-out unit (Yosys, ABC)"
-	@echo "make rtl-equivalence RTL_EQ_UNIT=U RTL_EQ_TREE=DIR  the unit's RTL proved equal to an earlier checkout"
+	@echo "make rtl-equivalence RTL_EQ_UNIT=U RTL_EQ_BASE=C  the unit's RTL proved equal to its RTL at commit C (outside CI)"
 	@echo "make gates         the nh_top netlist through reset from x and one top test (outside CI)"
 	@echo "CI runs: make -j\$$(nproc) test-models && make -j\$$(nproc) --output-sync=target lint elab test coverage formal mutants"
 

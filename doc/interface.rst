@@ -1665,6 +1665,11 @@ A failure rejects the job as malformed offsets do, with INDEX the first
 failing position. When an offsets check and a row check both fail, the
 lower position is recorded, and at the same position the offsets check.
 
+The second pass does not check ROWS again. Software must not change ROWS,
+the offsets or CONTRIB while the UPDATE runs. A row number that changed
+between the passes is used as the second pass reads it, and one outside the
+table poisons W(u) with INDEX_OOR (ROW_BAG set), so that entry writes no row.
+
 A contribution c is out of range when c < 0 or c >= B, so with B = 0 every
 contribution is out of range. An out-of-range contribution is skipped (SKIP
 set), counted in SKIPPED with an INDEX_SKIPPED record, or it poisons the
@@ -1723,7 +1728,7 @@ Examples, FP32 values given as bits where they are not exact decimals:
      - S, g, m', d, e and mult are 0x7FC00000, and so is every w'[k]
    * - D = 4, every G[k] = 1, w = (+infinity, 1, -0, 3), m = 1, LR = 1,
        EPS = 0
-     - S = 4, g = 1, m' = 2, d = mult = 0x3FB504F3, w' = (+infinity,
+     - S = 4, g = 1, m' = 2, d = 0x3FB504F3, mult = 0x3F3504F3, w' = (+infinity,
        0x3E95F61A, 0xBF3504F3, 0x4012BEC3)
    * - D = 4, every G[k] = 2^-70, every w[k] = 2^-126, m = 0, LR = 2^-20,
        EPS = 0
@@ -2041,10 +2046,14 @@ in that group's order.
 An uncorrectable cache word costs the lookup that finds it one memory read.
 A tag word with a double error is found when the lookup is decided, and the
 lookup then reads its sector as a bypass miss while the set is written back
-with that way invalid. A data word with a double error is found three cycles
-later, when the hit's data is decoded. The sector then takes the bank's next
-free MSHR, normally in the cycle after, and its read is placed on a read port
-in the cycle after that. It does not go round the lookup pipeline again, and the line
+with that way invalid. A data word with a double error is found two cycles
+later, as the hit's data leaves the data RAM and is decoded.
+Its read is then normally placed on a read port in the next cycle, when the
+read of a miss decided with the lookup would be placed there, and the sector
+takes the bank's next free MSHR in that cycle. When another lookup of the
+bank takes that MSHR first, or no read port can take the read at once, the
+read follows one or more cycles later. It does not go round the lookup
+pipeline again, and the line
 is invalidated by an operation that follows through the pipeline. In both cases the sector is
 read as a bypass miss and is not kept, so the next lookup of it misses once
 more and fills the line. Hits of the sector decided before the line is

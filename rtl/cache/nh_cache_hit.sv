@@ -2,7 +2,7 @@
 // toward the ROB, the refetch of a data word with a double error, the scrub
 // of words with errors and the data error events. A hit read from the write
 // stage comes out of the decode three cycles later and goes to the hit FIFO,
-// to the refetch register, or back round the pipeline as a retry.
+// is answered by a refetch, or goes back round the pipeline as a retry.
 module nh_cache_hit
   import nh_pkg::*;
   import nh_cache_pkg::*;
@@ -47,10 +47,13 @@ module nh_cache_hit
     // Refetch on the bank's MSHR candidate
     input  logic                     i_alloc_ok,
     input  logic                     i_write_alloc,
+    input  logic                     i_decide_take,
     output logic                     o_decide_alloc_ok,
     output logic                     o_refetch_take,
     output logic [SECTOR_ADDR_W-1:0] o_refetch_sector,
     output logic [   ROB_SLOT_W-1:0] o_refetch_slot,
+    output logic                     o_refetch_ahead,
+    output logic [SECTOR_ADDR_W-1:0] o_refetch_ahead_sector,
 
     // Scrub ops into the lookup pipeline
     output logic                     o_scrub_valid,
@@ -149,6 +152,10 @@ module nh_cache_hit
   logic                                     read_double;
   logic [SECTOR_ADDR_W-1:0]                 read_sector;
   logic [   ROB_SLOT_W-1:0]                 read_slot;
+  logic                                     early_valid;
+  logic                                     early_double;
+  logic [SECTOR_ADDR_W-1:0]                 early_sector;
+  logic [   ROB_SLOT_W-1:0]                 early_slot;
   logic                                     hit_in_s5_r;
 
   nh_cache_data u_data (
@@ -173,6 +180,10 @@ module nh_cache_hit
       .o_read_double (read_double),
       .o_read_sector (read_sector),
       .o_read_slot   (read_slot),
+      .o_early_valid (early_valid),
+      .o_early_double(early_double),
+      .o_early_sector(early_sector),
+      .o_early_slot  (early_slot),
       .o_data_we     (o_data_we),
       .i_data_flip   (i_data_flip)
   );
@@ -211,42 +222,60 @@ module nh_cache_hit
 
   assign o_filling = filling_r[i_decide_set];
 
-  // Refetch of a data word with a double error. The decode result is held in
-  // a register, and from the next cycle it allocates the bank's MSHR candidate
-  // as a bypass read that the MSHR loads into a free AR register in the same
-  // cycle. The scrub drops the line. While the register is full the decide
-  // stage gets no candidate, and a double error that finds it full and not
-  // leaving goes round the pipeline as a bypass miss instead.
+  // Refetch of a data word with a double error. The data RAM's output is
+  // decoded in its own cycle, so the error is seen a cycle before the decoded
+  // word arrives here. From the next cycle the refetch allocates the bank's
+  // MSHR candidate as a bypass read, which nh_mshr loads into a free AR
+  // register in the same cycle, and the scrub drops the line. While the
+  // refetch waits for the candidate the decide stage gets none, and a double
+  // error that finds the register full and not leaving goes round the
+  // pipeline as a bypass miss instead.
   //
-  // The register costs a cycle but keeps the ECC decode off o_alloc. Without
-  // it the decode and the select of o_alloc missed the clock by 232 ps at
-  // the slow corner after layout, as the outputs of a large die lose the
-  // clock tree's latency against their port budget.
-  logic refetch_pend_r;
-  logic refetch_accept;
+  // The register keeps the RAM output and its decode off o_alloc. Taken
+  // straight to nh_mshr, they ran from the RAM's row select into the waiter
+  // links of nh_mshr and missed the clock of nh_top by 87 ps in synthesis.
+  //
+  // To put the read on AR as early as a miss of the same lookup, the flag
+  // also tells nh_mshr to load the sector into a free AR register at once
+  // (o_refetch_ahead), under the bank's candidate. We do that only when the
+  // refetch will surely allocate that candidate in the next cycle: the
+  // register is empty, and neither the write stage nor the decide stage
+  // takes the candidate now, so none will take it then either.
+  logic                     refetch_pend_r;
+  logic                     refetch_accept;
+  logic                     early_taken_r;
+  logic [SECTOR_ADDR_W-1:0] refetch_sector_r;
+  logic [   ROB_SLOT_W-1:0] refetch_slot_r;
 
   assign o_decide_alloc_ok = i_alloc_ok && !refetch_pend_r;
   assign o_refetch_take = refetch_pend_r && i_alloc_ok && !i_write_alloc;
-  assign refetch_accept = read_valid && read_double && (!refetch_pend_r || o_refetch_take);
+  assign o_refetch_sector = refetch_sector_r;
+  assign o_refetch_slot = refetch_slot_r;
+  assign refetch_accept = early_valid && early_double && (!refetch_pend_r || o_refetch_take);
+  assign o_refetch_ahead = early_valid && early_double && !refetch_pend_r && i_alloc_ok
+      && !i_write_alloc && !i_decide_take;
+  assign o_refetch_ahead_sector = early_sector;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       refetch_pend_r <= 1'b0;
+      early_taken_r  <= 1'b0;
     end else begin
       refetch_pend_r <= refetch_accept || (refetch_pend_r && !o_refetch_take);
+      early_taken_r  <= refetch_accept;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (refetch_accept) begin
-      o_refetch_sector <= read_sector;
-      o_refetch_slot   <= read_slot;
+      refetch_sector_r <= early_sector;
+      refetch_slot_r   <= early_slot;
     end
   end
 
   // A double error is answered by its refetch, or goes round again as a
   // bypass miss
-  assign hit_push = read_valid && !refetch_accept;
+  assign hit_push = read_valid && !early_taken_r;
   assign hit_push_data.data = read_data;
   assign hit_push_data.sector = read_sector;
   assign hit_push_data.rob_slot = read_slot;
@@ -313,6 +342,20 @@ module nh_cache_hit
         o_landed_valid[half] |-> filling_r[landed_set[half]][landed_way[half]])
     else $error("nh_cache_hit: a fill landed on a line that was not filling");
   end
+
+  a_refetch_accept_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      refetch_accept |=> read_valid && read_double && read_sector == $past(
+      early_sector
+  ))
+  else $error("nh_cache_hit: refetch accepted without a double error in the decode");
+
+  a_ahead_then_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_refetch_ahead |=> o_refetch_take && o_refetch_sector == $past(
+      o_refetch_ahead_sector
+  ))
+  else $error("nh_cache_hit: refetch put on AR ahead and not allocated in the next cycle");
 
   a_refetch_not_with_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_refetch_take && i_write_alloc))
