@@ -84,7 +84,7 @@ LANE_BEAT = Record(
     [
         ("data", LANES * FP_W), ("lane_valid", LANES), ("chunk", 4), ("last_chunk", 1), ("weight", 32),
         ("job_slot", 2), ("win_slot", 3), ("bag", 16), ("index", 64), ("first_row", 1), ("last_row", 1),
-        ("no_row", 1), ("poison", 1), ("reason", 5), ("eoj", 1),
+        ("no_row", 1), ("poison", 1), ("reason", 5), ("eoj", 1), ("row_bag", 1),
     ],
 )
 
@@ -111,15 +111,16 @@ FIN_JOB = Record(
 )
 
 ERR_EVENT = Record(
-    "err_event_t", [("reason", 5), ("queue", 3), ("job_tag", 16), ("bag", 16), ("table_id", 6), ("index", 64)]
+    "err_event_t",
+    [("reason", 5), ("queue", 3), ("job_tag", 16), ("bag", 16), ("table_id", 6), ("index", 64), ("row_bag", 1)],
 )
 
 ECC_COUNT = Record("ecc_count_t", [("single", 2), ("double", 2)])
 
-ECC_INJECT = Record("ecc_inject_t", [("arm", 9), ("double", 1), ("bit_pos", 11)])
+ECC_INJECT = Record("ecc_inject_t", [("arm", 10), ("double", 1), ("bit_pos", 11)])
 
 
-def job_ctx(queue=0, tag=0, table_id=0, dim=32, pool=POOL_SUM, out_fmt=OUT_FP32):
+def job_ctx(queue=0, tag=0, table_id=0, dim=32, pool=POOL_SUM, out_fmt=OUT_FP32, **fields):
     return JOB_CTX.pack(
-        queue=queue, tag=tag, table_id=table_id, tdesc=TABLE_DESC.pack(dim=dim), pool=pool, out_fmt=out_fmt
+        queue=queue, tag=tag, table_id=table_id, tdesc=TABLE_DESC.pack(dim=dim), pool=pool, out_fmt=out_fmt, **fields
     )
