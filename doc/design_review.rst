@@ -370,11 +370,12 @@ before its RTL was written, by a reviewer who had the requirements and the
 whole architecture with its plan for the feature. The rate bound held up: 17
 lookups per entry on two banks and nine write beats per 516-byte row give
 about 9 cycles per row, with about 208 MSHRs, 400 ROB slots and 26 of 32 write
-slots in use. The five findings below were fixed in the plan. Only T4's fix is
-built so far, as the short-bag stream of nh_csr (specification, Short bags),
-because forward jobs of one-index bags need it too. The UPDATE job itself is
-not built, so the tests named for T1, T2, T3 and T5 are planned and not
-written yet. The message model of the training path's coherence
+slots in use. The five findings below were fixed in the plan and are built
+in the RTL (specification, Training). T4's fix came first, as the short-bag
+stream of nh_csr (specification, Short bags), because forward jobs of
+one-index bags need it too. The top tests named below pass in the top bench
+with ``SEED`` 1, except the update-rate measurement, which is listed in
+``dv/known_issues.txt``. The message model of the training path's coherence
 (``doc/protocol_models.rst``, Training path) already covers a walk over a
 range that covers part of a sector (T5) and a retired row write that lands
 after the walk (T2).
@@ -401,10 +402,12 @@ after the walk (T2).
        open without W(u), nh_csr also issues W(u) as a poisoned bag with no
        row. G and W carry the entry number u and a G/W flag, and the update
        unit checks that each W matches its G.
-     - planned top tests: abort and queue reset at many points of an UPDATE
-       with one contribution per entry, second-pass ROWS, offsets and
-       CONTRIB read faults, each with a forward job of another queue behind
-       it, and U = 65,535 (not written, UPDATE not built)
+     - top ``test_update_recovery.test_update_abort_and_reset_points`` and
+       ``test_update_second_pass_read_faults`` (one contribution per entry,
+       a forward job of another queue behind, counts within the bounds,
+       resources free), ``test_update.test_update_abort`` and
+       ``test_update_65535_entries``; the update unit's assertion that each
+       W(u) follows its G(u)
    * - T2
      - Queue 0 holds UPDATEs k and k+1 on one table. A row write of k times
        out and is retired, k completes with ERROR and k+1 reads the old row
@@ -417,10 +420,13 @@ after the walk (T2).
        does, so every later job, UPDATE and PREFETCH on it is rejected until
        software rewrites the descriptor.
      - message model ``train_msgs`` (its planted fault "failed write leaves
-       the table good" fails it); planned top tests: SLVERR, DECERR and a
-       timeout with a late response on a row write, with an UPDATE, a
-       forward job and a PREFETCH of the table queued behind it in the same
-       and in another queue (not written)
+       the table good" fails it); top
+       ``test_update_errors.test_update_failed_writes_table_bad`` (SLVERR,
+       DECERR and a retired write with a late response, with an UPDATE, a
+       job and a PREFETCH of the table queued behind in the same and in
+       another queue, rejected with TABLE_BAD until the descriptor is
+       committed again), ``test_update.test_update_failed_write_marks_table_bad``
+       and ``test_update_retired_write_marks_table_bad``
    * - T3
      - B = 0 with the last gradient row taken as B - 1 wraps to
        0xFFFF_FFFF, so every contribution passes the range check and reads
@@ -428,8 +434,10 @@ after the walk (T2).
      - medium
      - A contribution is in range only when 0 <= c < B, compared against B
        itself, so B = 0 puts every contribution out of range.
-     - planned top tests: B = 0 and B = 1 under both SKIP settings with
-       contributions at B - 1, B and a negative int64 value (not written)
+     - top ``test_update_errors.test_update_grad_rows_zero_and_one`` (B = 0
+       and B = 1 under both SKIP settings, contributions at B - 1, B and a
+       negative int64 value) and
+       ``test_update.test_update_contributions_out_of_range``
    * - T4
      - The update-rate shape with 200-cycle control reads. Each gradient bag
        of one contribution needs a control read of its own, because window
@@ -444,8 +452,8 @@ after the walk (T2).
        reads.
      - top ``test_short_bags.test_perf_short_bags`` (the forward shape, 75%
        of the output's 64 bytes per cycle) and the other tests of
-       ``test_short_bags.py``; the update-rate measurement is planned with
-       the UPDATE job
+       ``test_short_bags.py``, and ``test_perf_update.test_perf_update_rate``;
+       both miss their targets (``dv/known_issues.txt``)
    * - T5
      - GRAD and the table base need only be multiples of 4. With GRAD =
        0x1_0000_0010, D = 4 and B = 1, a start walk that matches only lines
@@ -457,6 +465,8 @@ after the walk (T2).
      - The walks use the invalidate-range rule, which invalidates every
        cached sector that overlaps the range at any alignment.
      - message model ``train_msgs`` (a range over part of the sector, and
-       its planted fault "walk takes only fully covered sectors"); planned
-       top tests: two UPDATEs in a row with new gradients written between
-       them at unaligned GRAD, table base and end (not written)
+       its planted fault "walk takes only fully covered sectors"); top
+       ``test_update_coherence.test_update_new_gradients_unaligned`` (two
+       UPDATEs with new gradients written between them at unaligned GRAD,
+       table base and end, a forward job after each) and
+       ``test_update.test_update_gradients_read_anew``
