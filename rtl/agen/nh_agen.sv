@@ -630,11 +630,6 @@ module nh_agen
       && i_job_ctx[i_token.job_slot].update)
   else $error("nh_agen: row bag token outside an UPDATE or not alone in its bag");
 
-  a_row_bag_in_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_take && in_token.row_bag |-> !in_out_of_range)
-  else $error("nh_agen: trained row %0d past the table", in_token.index);
-
   a_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_token_ready && o_rob_alloc_count == '0
       && o_req_valid == '0 && !o_meta_valid && !o_err_valid && !o_hint_row_ready

@@ -86,7 +86,7 @@ async def test_registers(dut):
                 env.fail(f"queue {queue} register {offset:#04x} reads {got:#x} after reset, expected {value:#x}")
 
     # Unmapped addresses answer SLVERR and writes to them change nothing
-    for address in (0x000C, 0x0028, 0x0060, 0x00A0, 0x01C8, 0x0FFC, 0x1200, 0x1FFC, 0xFFFC):
+    for address in (0x000C, 0x0028, 0x0068, 0x00A0, 0x01D0, 0x0FFC, 0x1200, 0x1FFC, 0xFFFC):
         await env.read(address, expect_resp=2)
         await env.write(address, 0xFFFFFFFF, expect_resp=2)
     await env.read(regs.ID)
@@ -279,7 +279,7 @@ async def test_dispatch_rejections(dut):
     tags = tag_counter()
     bags = [[1, 2], [3]]
     bad = [
-        dict(opcode=0), dict(opcode=5), dict(opcode=15), dict(out_fmt=3),
+        dict(opcode=0), dict(opcode=6), dict(opcode=15), dict(out_fmt=3),
         dict(offsets_shift=2), dict(indices_shift=4, idx64=1), dict(pool=Pool.WSUM, weights=[0x3F800000] * 3,
                                                                     weights_shift=2),
         dict(out_base_shift=2), dict(out_stride=60), dict(out_stride=66),

@@ -96,7 +96,7 @@ def queue_reg(queue, offset):
 # Reset values of the readable registers
 RESET_VALUES = {
     ID: 0x4E48534C,
-    VERSION: 0x00010200,
+    VERSION: 0x00010300,
     WDOG_CTRL: 4096,
     WDOG_RD0: 4096,
     WDOG_RD1: 4096,
