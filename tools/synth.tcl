@@ -31,10 +31,10 @@ set_register_copies -max_fanout 64
 # Two arrays stay in flops on purpose. nh_mshr keeps its waiter links
 # (512 x 9 bits) there, because both cache banks may append to lists in one
 # cycle, which no one-write macro allows. nh_agen_meta keeps the control half
-# of its row metadata (128 x 37 bits) there, so that a row whose RAM word is
-# lost still walks its own ROB slots. SYNTH_MEMORY_LIMIT can change the limit
-# for one run.
-set memory_limit 4736
+# of its row metadata (128 x 38 bits, with the row-bag flag of the training
+# path) there, so that a row whose RAM word is lost still walks its own ROB
+# slots. SYNTH_MEMORY_LIMIT can change the limit for one run.
+set memory_limit 4864
 if {[info exists env(SYNTH_MEMORY_LIMIT)] && [string trim $env(SYNTH_MEMORY_LIMIT)] ne ""} {
   set memory_limit $env(SYNTH_MEMORY_LIMIT)
 }
