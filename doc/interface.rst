@@ -2182,7 +2182,9 @@ errors in several granules counts once.
      - once. Each row's word and each job's end word is read once.
    * - 9 update buffer
      - once. Each beat of an UPDATE entry's G(u) and W(u) is written once
-       and read once, and an uncorrectable beat gives one ACC_ECC record.
+       and read once. Every uncorrectable beat is counted, and each chunk
+       with one gives one ACC_ECC record, of G(u) when the chunk's beats of
+       both bags are uncorrectable.
 
 The row metadata RAM holds the index, weight and poison state of each row the
 engine issues, and of each marker it issues in place of a row (for an empty bag
