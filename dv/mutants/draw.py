@@ -16,8 +16,8 @@ RANDOM_SOURCE = ROOT / "dv/tests/cases/mutants.random"
 # Units in table order, with the bench that should catch each one's faults.
 # rtl/top only connects the units and rtl/macros holds simulation models, so
 # neither is drawn from.
-UNITS = ("common", "fp", "regs", "qmgr", "csr", "agen", "cache", "rob", "deq", "red", "fin", "out", "pf")
-OWN_BENCH = {"common": "common", "fp": "fp", "cache": "cache", "red": "red", "fin": "fin", "pf": "pf"}
+UNITS = ("common", "fp", "regs", "qmgr", "csr", "agen", "cache", "rob", "deq", "red", "upd", "fin", "out", "pf")
+OWN_BENCH = {"common": "common", "fp": "fp", "cache": "cache", "red": "red", "fin": "fin", "upd": "upd", "pf": "pf"}
 FALLBACK_BENCH = "top"
 
 # Signal name words for the control and datapath split. The last word of a

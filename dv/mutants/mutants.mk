@@ -1,6 +1,6 @@
 # Mutation test, included by the root Makefile
 
-MUTANT_BENCHES ?= common fp red fin cache pf top
+MUTANT_BENCHES ?= common fp red fin cache pf upd top
 REQUIRED_TOOLS += ccache
 
 # Mutants run four at a time with two compile jobs each. The rows of a cocotb
