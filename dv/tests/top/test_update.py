@@ -2,10 +2,12 @@
 
 import cocotb
 
-from nh_model import Fmt, Reason, TableDesc
+from nh_model import Fmt, Reason, Status, TableDesc
 from nhtb import regs
 from nhtb.common import tag_counter, wait_until
+from nhtb.ctrl import Fault
 from nhtb.env import Env
+from nhtb.hbm import DECERR, SLVERR
 from nhtb.prefetch import make_prefetch
 from nhtb.update import Trainer
 
@@ -26,19 +28,42 @@ def some_rows(env, table, entries):
     return sorted(env.rng.sample(range(table.last_row + 1), entries))
 
 
-async def start(dut, seed, queues=(0,), max_cycles=200_000):
-    """A bench with the queues set up. CACHE_HIT + CACHE_MISS of every queue is checked against the sectors of
-    G(u) and W(u) from here on."""
+async def start(dut, seed, queues=(0,), max_cycles=200_000, lookups=True):
+    """A bench with the queues set up. With lookups, CACHE_HIT + CACHE_MISS of every queue is checked against the
+    sectors of G(u) and W(u) from here on (not known for an UPDATE ended early)."""
     env = await Env.create(dut, seed=seed, max_cycles=max_cycles)
     for queue in queues:
         await env.setup_queue(queue)
-    await env.count_lookups()
+    if lookups:
+        await env.count_lookups()
     return env, Trainer(env)
 
 
 async def finish(env, trainer):
     await env.finish()
     trainer.check_tables()
+
+
+def check_rejected_reads(env, jobs, sectors, arrays=True):
+    """A rejected UPDATE reads no row, and one rejected at dispatch nothing past its descriptor.
+
+    jobs run one after another in one queue, so a row read accepted between the record of the job before and a
+    rejected job's own record is that job's. With arrays, no control read may touch its OFFSETS, CONTRIB or ROWS.
+    """
+    previous = 0
+    for job in jobs:
+        if job.results[0].rejected:
+            rows = [read for read in env.hbm.log if previous < read.accepted <= job.record_cycle
+                    and read.address // 64 in sectors]
+            if rows:
+                env.fail(f"{job.label}, rejected, read the row sector at {rows[0].address:#x}")
+            desc = job.desc
+            size = desc.elem_bytes
+            spans = [(desc.offsets, size * (desc.entries + 1)), (desc.contrib, 16 * size), (desc.rows, size * 3)]
+            for _, _, address, beats in env.ctrl_reads if arrays else []:
+                if any(address < start + length and start < address + 32 * beats for start, length in spans):
+                    env.fail(f"{job.label}, rejected at dispatch, read {beats} beats at {address:#x}")
+        previous = job.record_cycle
 
 
 async def run_shape(dut, seed, dim, stride, idx64, weights, rows=64, entries=12, grad_rows=16, offset=0, **fields):
@@ -161,11 +186,14 @@ async def test_update_forward_jobs_same_queue(dut):
     bags = [[r] for r in range(30)] + [rows[:5], rows[5:]]
     before = env.make_job(4, bags, next(tags), dest=1)
     await env.submit(0, before, ring=False)
-    await trainer.submit(0, trainer.make_update(4, rows, contributions(env, 14, 6), (*grad, 6), next(tags)),
-                         ring=False)
+    update = await trainer.submit(0, trainer.make_update(4, rows, contributions(env, 14, 6), (*grad, 6),
+                                                         next(tags)), ring=False)
     after = env.make_job(4, bags, next(tags))
-    await env.submit(0, after, ring=False)
+    after_job = await env.submit(0, after, ring=False)
     await env.ring_doorbells()
+    await env.wait_jobs()
+    if after_job.writes and min(t for t, _, _ in after_job.writes) < update.record_time:
+        env.fail("the job behind the UPDATE wrote an output row before the UPDATE's completion record")
     await finish(env, trainer)
 
 
@@ -237,6 +265,7 @@ async def test_update_dispatch_rejections(dut):
     await env.write_table(10, top)
     await env.write_table(11, table, disable=True)
 
+    jobs = []
     cases = [
         dict(pool=2), dict(pool=3), dict(delta=1), dict(offsets_shift=2), dict(contrib_shift=4, idx64=1),
         dict(rows_shift=2), dict(weights=True, weights_shift=2), dict(grad_shift=2), dict(grad_stride=34),
@@ -260,13 +289,17 @@ async def test_update_dispatch_rejections(dut):
         job = await trainer.submit(0, desc)
         if not job.results[0].rejected:
             env.fail(f"the model does not reject the case {case} of table {number}")
+        jobs.append(job)
         # The next entry runs
-        await trainer.submit(0, trainer.make_update(7, some_rows(env, table, 3), [[0], [1], [2, 3]], (*grad, 4),
-                                                    next(tags)))
+        jobs.append(await trainer.submit(0, trainer.make_update(7, some_rows(env, table, 3), [[0], [1], [2, 3]],
+                                                                (*grad, 4), next(tags))))
     # GRAD + B x GRAD_STRIDE exactly at 2^48 passes
     desc = trainer.make_update(7, [2], [[]], ((1 << 48) - 2 * 32, 32, 2), next(tags))
     await trainer.submit(0, desc)
     await finish(env, trainer)
+    sectors = set(range(table.base // 64, (table.base + 20 * 36 + 63) // 64))
+    sectors |= set(range(grad[0] // 64, (grad[0] + 4 * grad[1] + 63) // 64))
+    check_rejected_reads(env, jobs, sectors)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -278,6 +311,7 @@ async def test_update_malformed_rows(dut):
     grad = trainer.gradients(4, 4)
     tags = tag_counter(0xD00)
     lists = [[0], [1], [2], [3], [0, 1]]
+    jobs = []
     cases = [
         ([3, 3, 5, 7, 9], None), ([3, 5, 4, 7, 9], None), ([3, 5, 7, 9, 40], None), ([-1, 5, 7, 9, 11], None),
         ([3, 5, 7, 9, -(1 << 31)], None), ([3, 5, 7, 9, 1 << 32], None),
@@ -292,9 +326,13 @@ async def test_update_malformed_rows(dut):
             job = await trainer.submit(0, desc)
             record = job.results[0].completion
             dut._log.info(f"ROWS {rows} offsets {offsets}: {Reason(record.reason).name} at {record.index}")
-            await trainer.submit(0, trainer.make_update(12, some_rows(env, table, 5), lists, (*grad, 4),
-                                                        next(tags), idx64=idx64))
+            jobs.append(job)
+            jobs.append(await trainer.submit(0, trainer.make_update(12, some_rows(env, table, 5), lists, (*grad, 4),
+                                                                    next(tags), idx64=idx64)))
     await finish(env, trainer)
+    sectors = set(range(table.base // 64, (table.base + 40 * 20 + 63) // 64))
+    sectors |= set(range(grad[0] // 64, (grad[0] + 4 * grad[1] + 63) // 64))
+    check_rejected_reads(env, jobs, sectors, arrays=False)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -365,4 +403,243 @@ async def test_update_worked_examples(dut):
         job = await trainer.submit(0, desc)
         if job.results[0].writes != [(table.row_address(2), f32_words(*written))]:
             env.fail(f"the model's row for example {number} differs from the example's values")
+    await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_update_row_read_errors(dut):
+    """SLVERR on a trained row and DECERR on a gradient row: those entries write no row, their records carry
+    ROW_BAG for the trained row only, and the first error is the lowest such entry's."""
+    env, trainer = await start(dut, 316)
+    table = await trainer.table(24, 32, 8, stride=64)
+    grad = trainer.gradients(6, 8, stride=64)
+    tags = tag_counter(0x1000)
+    rows = [1, 3, 4, 8, 9, 12, 20, 31]
+    lists = [[0], [1, 4], [2], [3], [5, 0], [2], [], [3, 3]]
+    trained = table.row_address(3) // 64
+    gradient = (grad[0] + 2 * grad[1]) // 64
+    env.hbm.errors[trained] = SLVERR
+    env.model.row_faults[trained] = Reason.ROW_SLVERR
+    env.hbm.errors[gradient] = DECERR
+    env.model.row_faults[gradient] = Reason.ROW_DECERR
+    job = await trainer.submit(0, trainer.make_update(24, rows, lists, (*grad, 6), next(tags)))
+    await trainer.submit(0, trainer.make_update(24, [5, 6], [[0], [1]], (*grad, 6), next(tags)))
+    await env.check()
+    record = job.results[0].completion
+    dut._log.info(f"first error {Reason(record.reason).name} entry {record.bag} ROW_BAG {record.row_bag}")
+    await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_update_gradients_read_anew(dut):
+    """Gradients cached by a forward job and an UPDATE are rewritten by the host with no invalidate: the next UPDATE
+    and a forward job after it read the new ones, then an UPDATE with B = 2^32 - 1 reads rows far past the
+    matrix."""
+    env, trainer = await start(dut, 317)
+    table = await trainer.table(25, 20, 16, stride=128)
+    grad = trainer.gradients(8, 16, stride=64)
+    # The gradient matrix is also a table that forward jobs read
+    await env.write_table(26, TableDesc(base=grad[0], last_row=7, stride=64, dim=16, fmt=Fmt.FP32))
+    tags = tag_counter(0x1100)
+    await env.submit(0, env.make_job(26, [[r] for r in range(8)], next(tags), dest=1))
+    await trainer.submit(0, trainer.make_update(25, some_rows(env, table, 6), contributions(env, 6, 8), (*grad, 8),
+                                                next(tags)))
+    await env.check()
+
+    env.mem.write(grad[0], b"".join(env.random_row(Fmt.FP32, 16) for _ in range(8)))
+    await trainer.submit(0, trainer.make_update(25, some_rows(env, table, 6), contributions(env, 6, 8), (*grad, 8),
+                                                next(tags)))
+    await env.submit(0, env.make_job(26, [[r] for r in range(8)], next(tags), dest=1))
+    far = [1 << 31, (1 << 32) - 2, 7]
+    await trainer.submit(0, trainer.make_update(25, [0, 19], [far, [3, 1 << 20]], (grad[0], 64, (1 << 32) - 1),
+                                                next(tags), idx64=1))
+    await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_update_abort(dut):
+    """ABORT while an UPDATE writes its rows: it ends on an entry boundary, entries 0 to j-1 as in a full run and
+    j to k-1 with no row, k - j <= 9, every write answered before the record. The queue resumes and a forward job
+    reads the rows as written. Then a queue reset in mid-UPDATE, which must write the record before it ends."""
+    env, trainer = await start(dut, 318, lookups=False)
+    table = await trainer.table(27, 400, 16, stride=68)
+    grad = trainer.gradients(16, 16)
+    tags = tag_counter(0x1200)
+    env.hbm.set_latency(100, 200)
+    for round_number, writes in enumerate((5, 60)):
+        rows = some_rows(env, table, 200)
+        lists = [[env.rng.choice([16, 17] + list(range(16))) for _ in range(env.rng.randint(0, 3))] for _ in rows]
+        job = await trainer.submit(0, trainer.make_update(27, rows, lists, (*grad, 16), next(tags), skip=1),
+                                   early=(Status.ABORTED, Reason.ABORTED))
+        await wait_until(env, lambda: len(job.writes) >= writes, 100_000, f"{writes} row writes", poll=2)
+        await env.qwrite(0, regs.QCTRL, regs.QCTRL_ENABLE | regs.QCTRL_ABORT)
+        await env.check()
+        record = job.record
+        dut._log.info(f"round {round_number}: abort after {writes} row writes, ENTRIES_OUT {record.bags_out}, "
+                      f"ROWS_NOT_WRITTEN {record.bags_poisoned}, status {Status(record.status).name}")
+        trainer.resync()
+        await env.qwrite(0, regs.QCTRL, regs.QCTRL_ENABLE)
+        await env.submit(0, env.make_job(27, [[r] for r in rows[:50]], next(tags), dest=1))
+        await env.check()
+
+    # A queue reset ends the UPDATE the same way and completes only after its record
+    rows = some_rows(env, table, 200)
+    job = await trainer.submit(0, trainer.make_update(27, rows, contributions(env, 200, 16), (*grad, 16), next(tags)),
+                               early=(Status.ABORTED, Reason.ABORTED))
+    await wait_until(env, lambda: len(job.writes) >= 20, 100_000, "20 row writes", poll=2)
+    await env.qwrite(0, regs.QCTRL, regs.QCTRL_ENABLE | regs.QCTRL_RESET)
+    for _ in range(5_000):
+        if not await env.qread(0, regs.QSTATUS) & regs.QSTATUS_RESETTING:
+            break
+    else:
+        env.fail("queue 0 still RESETTING after 5,000 reads of QSTATUS")
+    if job.record is None:
+        env.fail("the queue reset ended before the UPDATE's completion record was written")
+    env.scoreboard.drop_waiting(0)
+    env.queues[0].update(tail=0, consumed=0)
+    await env.check()
+    trainer.resync()
+    await env.submit(0, env.make_job(27, [[r] for r in rows[:50]], next(tags), dest=1))
+    await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_update_retired_write_marks_table_bad(dut):
+    """A row write whose response is held past the output watchdog: ERROR with OUT_TIMEOUT and ROW_BAG, the table
+    marked bad, and the response released afterwards counted as late."""
+    env, trainer = await start(dut, 319)
+    await env.write(regs.WDOG_OUT, 64)
+    table = await trainer.table(28, 16, 8, stride=64)
+    grad = trainer.gradients(4, 8)
+    tags = tag_counter(0x1300)
+    env.out_write.faults.append(Fault(table.row_address(9), table.row_address(9) + 36, hold=True))
+    await trainer.submit(0, trainer.make_update(28, [3, 9, 10], [[0], [1], [2]], (*grad, 4), next(tags)),
+                         write_failures={1: Reason.OUT_TIMEOUT})
+    await wait_until(env, lambda: len(env.out_write.faulted) == 1, 20_000, "the held row write")
+    env.scoreboard.retired_writes.add(env.out_write.faulted[0][0])
+    await env.wait_jobs()
+    bad = await env.read(regs.TD_BAD_LO)
+    if bad != 1 << 28:
+        env.fail(f"TD_BAD_LO reads {bad:#x} after the retired row write, expected {1 << 28:#x}")
+    if env.out_write.responder.release() != 1:
+        env.fail("the held row write response was not waiting")
+    await env.idle(100)
+    env.expected_late = (1, 1)
+    await trainer.submit(0, trainer.make_update(28, [4], [[3]], (*grad, 4), next(tags)))
+    await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_update_buffer_ecc(dut):
+    """A single-bit error in the update buffer is corrected and counted once. A double error in the first beat
+    written there, one of entry 0's, gives one ACC_ECC (ROW_BAG set when the beat is of W(0)), entry 0 writes no
+    row and the others run."""
+    env, trainer = await start(dut, 320)
+    table = await trainer.table(29, 16, 16, stride=68)
+    grad = trainer.gradients(4, 16)
+    tags = tag_counter(0x1400)
+    ram = 9
+    await env.write(regs.ECC_INJECT, ram | (6 << 16) | (1 << 31))
+    await trainer.submit(0, trainer.make_update(29, [1, 2, 3], [[0], [1, 2], [3]], (*grad, 4), next(tags)))
+    env.expected_ecc[ram] = (1, 0, 0)
+    env.exact_single.add(ram)
+    await env.check()
+
+    await env.write(regs.ECC_INJECT, ram | (1 << 8) | (6 << 16) | (1 << 31))
+    desc = trainer.make_update(29, [4, 7, 8], [[0], [1, 2], []], (*grad, 4), next(tags), weights=True)
+    job = await trainer.submit_either(0, desc, [{0: {"grad_buffer"}}, {0: {"row_buffer"}}])
+    env.expected_ecc[ram] = (1, 1, 1)
+    await env.check()
+    dut._log.info(f"the double error was found with ROW_BAG {job.record.row_bag}")
+    if await env.read(regs.ECC_INJECT) >> 31:
+        env.fail("ECC_INJECT is still armed after the UPDATE")
+    await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_update_three_queues_at_once(dut):
+    """Three UPDATEs rung together in three queues, two on disjoint rows of one table and one on another table:
+    whatever the dispatch order, they run one at a time, each writing nothing until the one before has every row
+    write answered."""
+    env, trainer = await start(dut, 321, queues=(0, 1, 2))
+    table = await trainer.table(30, 120, 8)
+    other = await trainer.table(31, 40, 32, stride=132)
+    grad = trainer.gradients(8, 32)
+    tags = tag_counter(0x1500)
+    env.out_write.latency = 60
+    rows = list(range(120))
+    env.rng.shuffle(rows)
+    jobs = []
+    for queue, number, chosen in ((0, 30, sorted(rows[:50])), (1, 30, sorted(rows[50:])),
+                                  (2, 31, some_rows(env, other, 30))):
+        desc = trainer.make_update(number, chosen, contributions(env, len(chosen), 8), (*grad, 8), next(tags))
+        jobs.append(await trainer.submit(queue, desc, ring=False))
+    await env.ring_doorbells()
+    await env.wait_jobs()
+    spans = sorted((min(t for t, _, _ in job.writes), max([t for t, _, _ in job.writes] + job.bresp_times), job.label)
+                   for job in jobs)
+    for (_, end, label), (start_next, _, label_next) in zip(spans, spans[1:]):
+        if start_next < end:
+            env.fail(f"{label_next} wrote a row at {start_next} ns before {label} had every row write answered "
+                     f"({end} ns)")
+    dut._log.info("UPDATEs in the order " + ", ".join(label for _, _, label in spans))
+    await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_update_backpressure(dut):
+    """UPDATEs of D = 4, 36 and 132 with random stalls on every channel the bench drives and random read latency,
+    beside forward jobs of the same tables in another queue once each UPDATE has completed."""
+    env, trainer = await start(dut, 322, queues=(0, 1))
+    env.set_backpressure(0.3)
+    env.hbm.set_latency(10, 150)
+    tags = tag_counter(0x1600)
+    for number, dim, stride in ((32, 4, 20), (33, 36, 148), (34, 132, 532)):
+        table = await trainer.table(number, 48, dim, stride=stride)
+        grad = trainer.gradients(12, dim)
+        rows = some_rows(env, table, 30)
+        update = await trainer.submit(0, trainer.make_update(number, rows, contributions(env, 30, 12, empty=0.1),
+                                                             (*grad, 12), next(tags), weights=dim == 36,
+                                                             idx64=dim == 132))
+        await wait_until(env, lambda: update.record is not None, 100_000, "the UPDATE's completion record")
+        await env.submit(1, env.make_job(number, [rows[k:k + 3] for k in range(0, 30, 3)], next(tags),
+                                         dest=number % 2))
+    await finish(env, trainer)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_update_random(dut):
+    """Random UPDATEs and forward jobs on four tables, each table's jobs in a queue of its own so that their order
+    is fixed, rung together: random D, STRIDE, widths, pooling, SKIP, out-of-range and empty lists. SEED picks
+    the draw."""
+    # cocotb's seed of a running test follows SEED and the test's name
+    draw = 322 + cocotb.RANDOM_SEED
+    dut._log.info(f"random draw {draw}")
+    env, trainer = await start(dut, draw, queues=(0, 1, 2, 3), max_cycles=400_000)
+    rng = env.rng
+    env.hbm.set_latency(20, 120)
+    tags = tag_counter(0x1700)
+    shapes = []
+    for queue in range(4):
+        dim = 4 * rng.randint(1, 40)
+        stride = 4 * dim + 4 + 4 * rng.choice([0, 0, 1, 7, 15])
+        rows = rng.randint(20, 120)
+        table = await trainer.table(40 + queue, rows, dim, stride=stride, offset=rng.choice([0, 4, 60]))
+        grad_rows = rng.randint(1, 24)
+        grad = trainer.gradients(grad_rows, dim, stride=4 * dim + 4 * rng.randint(0, 4))
+        shapes.append((queue, table, grad, grad_rows))
+    for _ in range(3):
+        for queue, table, grad, grad_rows in shapes:
+            number = 40 + queue
+            if rng.random() < 0.5:
+                bags = [[rng.randrange(table.last_row + 1) for _ in range(rng.randint(0, 4))] for _ in range(8)]
+                await env.submit(queue, env.make_job(number, bags, next(tags), dest=rng.randint(0, 1)), ring=False)
+            entries = rng.randint(0, min(40, table.last_row + 1))
+            lists = [[rng.randrange(-2, grad_rows + 2) for _ in range(rng.choice([0, 1, 1, 2, 5]))]
+                     for _ in range(entries)]
+            desc = trainer.make_update(number, some_rows(env, table, entries), lists, (*grad, grad_rows),
+                                       next(tags), weights=True if rng.random() < 0.5 else None,
+                                       idx64=rng.randint(0, 1), skip=rng.randint(0, 1))
+            await trainer.submit(queue, desc, ring=False)
+    await env.ring_doorbells()
     await finish(env, trainer)
