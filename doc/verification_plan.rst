@@ -2885,6 +2885,56 @@ from the job's descriptor and arrays, and each base fault point from the test
 that placed the fault, once the job has ended early within the bounds. A
 point is therefore hit only by a job that passed its check.
 
+What an UPDATE does inside the engine is not seen on the ports either, so the
+training path's points sit in ``nh_tb_update_cover``, a second module of
+``nh_tb_cover.sv`` bound into ``nh_top``, which takes unit signals by
+hierarchical reference. A netlist has no units, so netlist builds leave it
+out. An entry's kind is taken from the rows nh_red pooled into G(u), so an
+entry whose contributions were all skipped counts as empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Hit when
+     - Expected from
+   * - cp_upd_entry_empty, cp_upd_entry_one, cp_upd_entry_many
+     - nh_upd opens an unpoisoned entry whose G(u) pooled no row, one row
+       or more than one
+     - test_update_zero_and_one_entry, test_update_d4_shared_sectors
+   * - cp_upd_row_bag_copy
+     - nh_red stores the row of a W(u) without arithmetic
+     - test_update_d4_shared_sectors
+   * - cp_upd_row_not_written
+     - nh_out drops a training row beat that is not to be written
+     - test_update_contributions_out_of_range
+   * - cp_upd_wait_drain
+     - an UPDATE heads its queue while jobs of that queue are in flight
+     - test_update_forward_jobs_same_queue
+   * - cp_upd_wait_other_update
+     - an UPDATE heads its queue while another queue's UPDATE is in flight
+     - test_update_two_queues_one_table
+   * - cp_upd_wait_record
+     - a queue's next entry waits for its UPDATE's completion record
+     - test_update_d4_shared_sectors
+   * - cp_upd_walk_start, cp_upd_walk_end
+     - the start or end walk of an UPDATE has finished
+     - test_update_d4_shared_sectors
+   * - cp_upd_table_bad
+     - the queue manager marks a trained table bad
+     - test_update_failed_write_marks_table_bad
+   * - cp_upd_rows_bad
+     - the first pass of an UPDATE fails a row number with ROWS_BAD
+     - test_update_malformed_rows
+   * - cp_upd_early_end_row_bag
+     - the window issues a W(u) poisoned by its job's early end
+     - test_update_abort
+   * - cp_upd_buf_single, cp_upd_buf_double
+     - the check pass of nh_upd counts a single or a double error in the
+       update buffer
+     - test_update_buffer_ecc
+
 The module was compiled against the port list of ``nh_top`` with Verilator
 (``--assert --coverage-user``) and slang, and run on a stub with scripted
 traffic in which every point was hit with the expected counts. The top bench
