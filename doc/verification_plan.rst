@@ -2935,6 +2935,33 @@ entry whose contributions were all skipped counts as empty.
        update buffer
      - test_update_buffer_ecc
 
+Every one of these points was hit in ``make test BENCHES=top
+COCOTB_TEST_FILTER=test_update`` at ``SEED`` 1. With the upd, fin, red and
+regs benches of ``make test`` merged in by ``dv/coverage/coverage.sh``, the
+lines that the training path added or changed under ``rtl/`` (the files of
+nh_upd, nh_qmgr_upd and nh_qmgr_err and the changed lines of the other units)
+were hit on 798 of 803 lines and 1,089 of 1,101 branch records (counted as in
+Coverage, section Figures). Package functions such as ``inv_from_range`` have
+no figure. These were not reached:
+
+* nh_csr_check lines 214, 215 and 241 to 244 hold an UPDATE's first offsets
+  failure until the ROWS check has passed its position. An UPDATE whose
+  malformed offset comes back before the ROWS beat of the same position,
+  for example with the ROWS read answered late, would reach them.
+* nh_qmgr_err lines 67 and 74 (the arms where the error register keeps its
+  event because nh_regs has not taken it) need an event of the queue manager
+  while the error log's input is busy with another source. Lines 77 and 78
+  (a completion write error) are reached by test_completion_write_errors,
+  which the UPDATE run does not include.
+* nh_qmgr_upd lines 104, 114, 125 and 136 are the waits of a walk for the
+  cache's invalidate port, of the UPDATE's send for the dispatch port and of
+  its done for a cycle without another job's done. An invalidate command or
+  a forward dispatch or completion of another queue in the same cycle would
+  reach them. Line 140, the default state, is reached by no legal state.
+* nh_upd line 506 saturates the single-error count of one check read at
+  three. ECC_INJECT flips one bit per arming, so only a bench that corrupts
+  several buffer words at once would reach it.
+
 The module was compiled against the port list of ``nh_top`` with Verilator
 (``--assert --coverage-user``) and slang, and run on a stub with scripted
 traffic in which every point was hit with the expected counts. The top bench
@@ -3204,8 +3231,9 @@ Not verified yet
   partition tests and test_random, whose jobs never end early, because the
   rows issued by a job ended early are not known.
 * ``nh_upd_sqrt``, ``nh_upd_div`` and ``nh_upd`` are tested only in their
-  own bench and in the top UPDATE tests, on Verilator. They have no proof,
-  no mutant rows and no run on the event-driven simulator. The
+  own bench and in the top UPDATE tests, on Verilator. They have no proof
+  and no run on the event-driven simulator, and only ``nh_upd`` has mutant
+  rows (M53 to M56, killed by the upd bench). The
   divider is tested on about 260,000 chosen and random pairs and the square
   root on every significand at two exponents only (see `Update arithmetic
   bench`_).
