@@ -758,7 +758,9 @@ bind nh_top nh_tb_cover u_tb_cover (
 
 // Cover points of the training path. What an UPDATE does inside the engine is
 // not seen on the ports, so these points take unit signals through the bind
-// below, which a netlist does not have.
+// below. A netlist build has neither the units nor the queue manager's
+// package, so it leaves the module out.
+`ifndef NH_TB_NETLIST
 module nh_tb_update_cover
   import nh_pkg::*;
   import nh_qmgr_pkg::*;
@@ -879,7 +881,6 @@ module nh_tb_update_cover
 
 endmodule
 
-`ifndef NH_TB_NETLIST
 bind nh_top nh_tb_update_cover u_tb_update_cover (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
