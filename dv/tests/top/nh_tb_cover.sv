@@ -778,9 +778,9 @@ module nh_tb_update_cover
     input logic i_row_dropped,
 
     // Dispatch barriers in nh_qmgr
-    input hold_state_e [NUM_QUEUES-1:0]            i_hold_state,
-    input logic        [NUM_QUEUES-1:0]            i_hold_is_update,
-    input logic        [NUM_QUEUES-1:0]            i_update_running,
+    input hold_state_e [NUM_QUEUES-1:0]             i_hold_state,
+    input logic        [NUM_QUEUES-1:0]             i_hold_is_update,
+    input logic        [NUM_QUEUES-1:0]             i_update_running,
     input logic        [NUM_QUEUES-1:0][JOBS_W-1:0] i_jobs,
 
     // Walks and the table-bad mark
