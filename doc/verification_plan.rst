@@ -2886,10 +2886,9 @@ that placed the fault, once the job has ended early within the bounds. A
 point is therefore hit only by a job that passed its check.
 
 What an UPDATE does inside the engine is not seen on the ports either, so the
-training path's points sit in ``nh_tb_update_cover``, a second module of
-``nh_tb_cover.sv`` bound into ``nh_top``, which takes unit signals by
-hierarchical reference. A netlist has no units, so netlist builds leave it
-out. An entry's kind is taken from the rows nh_red pooled into G(u), so an
+training path's points sit in ``dv/tests/top/nh_tb_update_cover.sv``, a
+module bound into ``nh_top`` that takes unit signals by hierarchical
+reference. A netlist has no units, so netlist builds leave it out. An entry's kind is taken from the rows nh_red pooled into G(u), so an
 entry whose contributions were all skipped counts as empty.
 
 .. list-table::

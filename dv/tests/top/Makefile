@@ -13,7 +13,7 @@ $(error the design file lists rtl/macros.f and rtl/nh.f could not be read)
 endif
 endif
 BENCH_FILES := nh_tb_handshake_check.sv nh_tb_read_port.sv nh_tb_id_check.sv nh_tb_stall_count.sv nh_tb_top.sv \
-  nh_tb_cover.sv nh_tb_delta_cover.sv
+  nh_tb_cover.sv nh_tb_delta_cover.sv nh_tb_update_cover.sv
 VERILOG_SOURCES = $(DESIGN_FILES) $(addprefix $(CURDIR)/,$(BENCH_FILES))
 ifeq ($(SIM),verilator)
 VERILOG_SOURCES += $(CURDIR)/nh_tb.vlt
