@@ -2888,8 +2888,9 @@ point is therefore hit only by a job that passed its check.
 What an UPDATE does inside the engine is not seen on the ports either, so the
 training path's points sit in ``dv/tests/top/nh_tb_update_cover.sv``, a
 module bound into ``nh_top`` that takes unit signals by hierarchical
-reference. A netlist has no units, so netlist builds leave it out. An entry's kind is taken from the rows nh_red pooled into G(u), so an
-entry whose contributions were all skipped counts as empty.
+reference. A netlist has no units, so netlist builds leave it out. An
+entry's kind is taken from the rows nh_red pooled into G(u), so an entry
+whose contributions were all skipped counts as empty.
 
 .. list-table::
    :header-rows: 1
