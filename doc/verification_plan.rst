@@ -2885,6 +2885,83 @@ from the job's descriptor and arrays, and each base fault point from the test
 that placed the fault, once the job has ended early within the bounds. A
 point is therefore hit only by a job that passed its check.
 
+What an UPDATE does inside the engine is not seen on the ports either, so the
+training path's points sit in ``dv/tests/top/nh_tb_update_cover.sv``, a
+module bound into ``nh_top`` that takes unit signals by hierarchical
+reference. A netlist has no units, so netlist builds leave it out. An
+entry's kind is taken from the rows nh_red pooled into G(u), so an entry
+whose contributions were all skipped counts as empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Hit when
+     - Expected from
+   * - cp_upd_entry_empty, cp_upd_entry_one, cp_upd_entry_many
+     - nh_upd opens an unpoisoned entry whose G(u) pooled no row, one row
+       or more than one
+     - test_update_zero_and_one_entry, test_update_d4_shared_sectors
+   * - cp_upd_row_bag_copy
+     - nh_red stores the row of a W(u) without arithmetic
+     - test_update_d4_shared_sectors
+   * - cp_upd_row_not_written
+     - nh_out drops a training row beat that is not to be written
+     - test_update_contributions_out_of_range
+   * - cp_upd_wait_drain
+     - an UPDATE heads its queue while jobs of that queue are in flight
+     - test_update_forward_jobs_same_queue
+   * - cp_upd_wait_other_update
+     - an UPDATE heads its queue while another queue's UPDATE is in flight
+     - test_update_two_queues_one_table
+   * - cp_upd_wait_record
+     - a queue's next entry waits for its UPDATE's completion record
+     - test_update_d4_shared_sectors
+   * - cp_upd_walk_start, cp_upd_walk_end
+     - the start or end walk of an UPDATE has finished
+     - test_update_d4_shared_sectors
+   * - cp_upd_table_bad
+     - the queue manager marks a trained table bad
+     - test_update_failed_write_marks_table_bad
+   * - cp_upd_rows_bad
+     - the first pass of an UPDATE fails a row number with ROWS_BAD
+     - test_update_malformed_rows
+   * - cp_upd_early_end_row_bag
+     - the window issues a W(u) poisoned by its job's early end
+     - test_update_abort
+   * - cp_upd_buf_single, cp_upd_buf_double
+     - the check pass of nh_upd counts a single or a double error in the
+       update buffer
+     - test_update_buffer_ecc
+
+Every one of these points was hit in ``make test BENCHES=top
+COCOTB_TEST_FILTER=test_update`` at ``SEED`` 1. With the upd, fin, red and
+regs benches of ``make test`` merged in by ``dv/coverage/coverage.sh``, the
+lines that the training path added or changed under ``rtl/`` (the files of
+nh_upd, nh_qmgr_upd and nh_qmgr_err and the changed lines of the other units)
+were hit on 798 of 803 lines and 1,089 of 1,101 branch records (counted as in
+Coverage, section Figures). Package functions such as ``inv_from_range`` have
+no figure. These were not reached:
+
+* nh_csr_check lines 214, 215 and 241 to 244 hold an UPDATE's first offsets
+  failure until the ROWS check has passed its position. An UPDATE whose
+  malformed offset comes back before the ROWS beat of the same position,
+  for example with the ROWS read answered late, would reach them.
+* nh_qmgr_err lines 67 and 74 (the arms where the error register keeps its
+  event because nh_regs has not taken it) need an event of the queue manager
+  while the error log's input is busy with another source. Lines 77 and 78
+  (a completion write error) are reached by test_completion_write_errors,
+  which the UPDATE run does not include.
+* nh_qmgr_upd lines 104, 114, 125 and 136 are the waits of a walk for the
+  cache's invalidate port, of the UPDATE's send for the dispatch port and of
+  its done for a cycle without another job's done. An invalidate command or
+  a forward dispatch or completion of another queue in the same cycle would
+  reach them. Line 140, the default state, is reached by no legal state.
+* nh_upd line 506 saturates the single-error count of one check read at
+  three. ECC_INJECT flips one bit per arming, so only a bench that corrupts
+  several buffer words at once would reach it.
+
 The module was compiled against the port list of ``nh_top`` with Verilator
 (``--assert --coverage-user``) and slang, and run on a stub with scripted
 traffic in which every point was hit with the expected counts. The top bench
@@ -3154,8 +3231,9 @@ Not verified yet
   partition tests and test_random, whose jobs never end early, because the
   rows issued by a job ended early are not known.
 * ``nh_upd_sqrt``, ``nh_upd_div`` and ``nh_upd`` are tested only in their
-  own bench and in the top UPDATE tests, on Verilator. They have no proof,
-  no mutant rows and no run on the event-driven simulator. The
+  own bench and in the top UPDATE tests, on Verilator. They have no proof
+  and no run on the event-driven simulator, and only ``nh_upd`` has mutant
+  rows (M53 to M56, killed by the upd bench). The
   divider is tested on about 260,000 chosen and random pairs and the square
   root on every significand at two exponents only (see `Update arithmetic
   bench`_).
