@@ -135,8 +135,10 @@ def check_early_update(env, full_check, job):
     full_writes = [entry.entry for entry in result.entries if entry.written]
     kept = [write for entry, write in zip(full_writes, result.writes) if entry in done]
     trimmed = replace(result, completion=expected, writes=kept)
+    # The view holds the trimmed run, so the full check takes it as a run without an early end
     view = SimpleNamespace(results=[trimmed], record=record, writes=job.writes, bresp_times=job.bresp_times,
-                           record_time=job.record_time, matched=None)
+                           record_time=job.record_time, matched=None, early=None, label=job.label,
+                           queue=job.queue)
     problems += full_check(view)
     env.dut._log.info(f"{job.label}: ended early with REASON {Reason(record.reason).name}, INDEX {position}, "
                       f"{count} entries out, {len(written)} rows written, j from {low} to {high}")
