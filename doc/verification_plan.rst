@@ -1607,28 +1607,24 @@ the new row.
      -
 
 On the tree with the training path wired, every test of ``test_update.py``
-but test_update_random passed with ``make -C dv/tests/top -j3
-COCOTB_TEST_FILTER='test_update|test_perf_update'`` at ``SEED`` 1.
-test_update_65535_entries simulated 488,323 cycles from the doorbell to the
-record (7.45 a row) and took 466 to 723 s of wall time on the machine at a
-load average of about 30, the others 5,000 to 66,000 ns of
-simulated time each. test_perf_update_rate came to 25.42 cycles per row
-against the target of 12 and is a known issue, and the two reported shapes
-to 10.32 (D = 4) and 97.42 (D = 512) cycles per row (Top-level testbench,
-section Throughput targets).
+passed with ``make -C dv/tests/top -j3
+COCOTB_TEST_FILTER='test_update|test_perf_update'`` at ``SEED`` 1, apart
+from the update rate. test_update_65535_entries simulated 488,323 cycles
+from the doorbell to the record (7.45 a row) and took 466 to 723 s of wall
+time on the machine at a load average of about 30, the others 5,000 to
+66,000 ns of simulated time each. test_perf_update_rate came to 25.42 cycles
+per row against the target of 12 and is a known issue, and the two reported
+shapes to 10.32 (D = 4) and 97.42 (D = 512) cycles per row (Top-level
+testbench, section Throughput targets).
 
-test_update_random fails at ``SEED`` 1, 2, 3 and 4 (``make -C dv/tests/top
-SEED=2 COCOTB_TEST_FILTER=test_update_random``). In each run a row write is
-split into two bursts at a 1 KiB or 4 KiB boundary, the first burst lands on
-the row and the second goes to an address whose bits 47:16 are wrong
-(0x64_0F9D_E800 for 0x1001_E800 at ``SEED`` 1, 0x1A4_0E5C_7C00 for
-0x1000_7C00 at 2, 0x224_0DDD_1C00 for 0x1001_1C00 at 3, 0x118_0EE9_6000 for
-0x1001_6000 at 4). The wrong address follows the data drawn and not the
-simulator's initial state: run with the other seed's initial state, each
-draw gave the same address, and the draw of a fixed seed (323) passed under
-both. The table and rows of the ``SEED`` 4 case in an UPDATE of their own
-passed, so the fault needs the UPDATEs of other queues before it, and it
-shows without forward jobs.
+test_update_random first failed at ``SEED`` 1, 2, 3 and 4: a row write split
+into two bursts at a 1 KiB or 4 KiB boundary sent its second burst to an
+address whose bits 47:16 were wrong (0x1A4_0E5C_7C00 for 0x1000_7C00 at
+``SEED`` 2). nh_out added the upper half of a row's address product one
+stage after forming it, beside the lower half of the beat behind it, so a
+row's later burst took the upper product of whatever entered its pipeline
+next. With the upper product carried down with its beat, the test passed at
+``SEED`` 1, 2, 3, 4 and 7.
 
 Update errors and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3249,9 +3245,9 @@ Not verified yet
   early by a failed control read (only by ABORT and a queue reset). The
   model takes row read faults, failed writes and the update buffer's words
   by entry, and the bounds of an early end are checked by the scoreboard.
-* The UPDATE tests run at ``SEED`` 1 only. test_update_random was also run at
-  ``SEED`` 2 to 10: at 2, 3, 4 and 7 it meets the wrong burst address above,
-  and at 5, 6, 8, 9 and 10 it fails within the first 3 ns, before reset has
+* The UPDATE tests run at ``SEED`` 1 in CI. test_update_random was also run at
+  ``SEED`` 2 to 10: it passed at 2, 3, 4 and 7 once the burst address above
+  was mended, and at 5, 6, 8, 9 and 10 it fails within the first 3 ns, before reset has
   taken hold, on nh_rob's check of a released slot (5 and 6), on nh_upd's
   a_buffer_bounded (10, at time 0) and on the bench's check of outputs in
   reset (8 and 9). test_every_unit_short fails the same way at ``SEED`` 5, so
