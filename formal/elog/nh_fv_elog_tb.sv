@@ -54,6 +54,7 @@ module nh_fv_elog_tb;
     value.bag = BAG_W'($urandom);
     value.table_id = TABLE_W'($urandom);
     value.index = {$urandom, $urandom};
+    value.row_bag = 1'($urandom);
     return value;
   endfunction
 

@@ -594,6 +594,7 @@ module nh_fv_pf
         record_r.bag <= '0;
         record_r.table_id <= run_cmd_r.table_id;
         record_r.index <= INDEX_W'(fail_pos);
+        record_r.row_bag <= 1'b0;
       end
     end
   end
