@@ -11,8 +11,10 @@ from nhtb.resources import check_idle_resources
 WATCHDOG = 200
 ROW_BYTES = 256
 OUT_STRIDE = 320
-# Transactions after a retirement that bring its slot round again, with margin
+# Transactions after a retirement that bring its slot round again, with
+# margin: 16 control slots, 32 output write slots
 SLOT_ROUND = 20
+OUT_SLOT_ROUND = 36
 
 
 # Helpers
@@ -303,12 +305,12 @@ async def test_output_write_timeout(dut):
     # Its slot is given out again before the response comes, and every job is checked after
     start = output_responses(env)
     for _ in range(10):
-        if output_responses(env) - start >= SLOT_ROUND:
+        if output_responses(env) - start >= OUT_SLOT_ROUND:
             break
         await env.submit(3, env.make_job(0, random_bags(env.rng, 6, 32), next(tags), out_stride=OUT_STRIDE))
         await env.wait_jobs()
     else:
-        env.fail(f"only {output_responses(env) - start} write responses in 10 jobs, {SLOT_ROUND} needed")
+        env.fail(f"only {output_responses(env) - start} write responses in 10 jobs, {OUT_SLOT_ROUND} needed")
     if env.out_write.responder.release() != 1:
         env.fail("the held output write response was not waiting")
     await env.idle(100)
