@@ -17,6 +17,22 @@ def _addr(data, index):
     return (_word(data, index) | (_word(data, index + 1) << 32)) & (ADDR_LIMIT - 1)
 
 
+# Word 0 of a ring entry, laid out alike for jobs and UPDATEs
+_WORD0_FIELDS = (("opcode", 0, 0xF), ("table", 8, 0x3F), ("pool", 16, 3), ("out_fmt", 18, 3), ("dest", 20, 1),
+                 ("idx64", 21, 1), ("skip", 22, 1), ("has_weights", 23, 1), ("delta", 24, 1), ("code_w", 25, 3))
+
+
+def _pack_word0(desc):
+    word = 0
+    for name, shift, mask in _WORD0_FIELDS:
+        word |= (getattr(desc, name) & mask) << shift
+    return word
+
+
+def _unpack_word0(word):
+    return {name: (word >> shift) & mask for name, shift, mask in _WORD0_FIELDS}
+
+
 @dataclass
 class JobDesc:
     opcode: int = 1
@@ -45,10 +61,7 @@ class JobDesc:
 
     def encode(self):
         words = [0] * 16
-        words[0] = ((self.opcode & 0xF) | ((self.table & 0x3F) << 8) | ((self.pool & 3) << 16)
-                    | ((self.out_fmt & 3) << 18) | ((self.dest & 1) << 20) | ((self.idx64 & 1) << 21)
-                    | ((self.skip & 1) << 22) | ((self.has_weights & 1) << 23) | ((self.delta & 1) << 24)
-                    | ((self.code_w & 3) << 25))
+        words[0] = _pack_word0(self)
         words[1] = (self.tag & 0xFFFF) | ((self.bags & 0xFFFF) << 16)
         if self.opcode == 2:
             pairs = [(2, self.inv_start), (4, self.inv_end)]
@@ -70,16 +83,7 @@ class JobDesc:
         w0 = _word(data, 0)
         w1 = _word(data, 1)
         desc = cls(
-            opcode=w0 & 0xF,
-            table=(w0 >> 8) & 0x3F,
-            pool=(w0 >> 16) & 3,
-            out_fmt=(w0 >> 18) & 3,
-            dest=(w0 >> 20) & 1,
-            idx64=(w0 >> 21) & 1,
-            skip=(w0 >> 22) & 1,
-            has_weights=(w0 >> 23) & 1,
-            delta=(w0 >> 24) & 1,
-            code_w=(w0 >> 25) & 3,
+            **_unpack_word0(w0),
             tag=w1 & 0xFFFF,
             bags=(w1 >> 16) & 0xFFFF,
             offsets=_addr(data, 2),
@@ -137,10 +141,7 @@ class UpdateDesc:
 
     def encode(self):
         words = [0] * 16
-        words[0] = ((self.opcode & 0xF) | ((self.table & 0x3F) << 8) | ((self.pool & 3) << 16)
-                    | ((self.out_fmt & 3) << 18) | ((self.dest & 1) << 20) | ((self.idx64 & 1) << 21)
-                    | ((self.skip & 1) << 22) | ((self.has_weights & 1) << 23) | ((self.delta & 1) << 24)
-                    | ((self.code_w & 3) << 25))
+        words[0] = _pack_word0(self)
         words[1] = (self.tag & 0xFFFF) | ((self.entries & 0xFFFF) << 16)
         for index, value in ((2, self.offsets), (4, self.contrib), (6, self.weights), (8, self.grad),
                              (12, self.rows)):
@@ -157,16 +158,7 @@ class UpdateDesc:
         w0 = _word(data, 0)
         w1 = _word(data, 1)
         return cls(
-            opcode=w0 & 0xF,
-            table=(w0 >> 8) & 0x3F,
-            pool=(w0 >> 16) & 3,
-            out_fmt=(w0 >> 18) & 3,
-            dest=(w0 >> 20) & 1,
-            idx64=(w0 >> 21) & 1,
-            skip=(w0 >> 22) & 1,
-            has_weights=(w0 >> 23) & 1,
-            delta=(w0 >> 24) & 1,
-            code_w=(w0 >> 25) & 3,
+            **_unpack_word0(w0),
             tag=w1 & 0xFFFF,
             entries=(w1 >> 16) & 0xFFFF,
             offsets=_addr(data, 2),
