@@ -269,6 +269,22 @@ module nh_fv_qmgr
     end
   end
 
+  // An AR first presented in this cycle carries the live ID of its slot, so a
+  // read retired while it was queued never reaches AR
+  logic ar_held_r;
+  logic ar_live;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_held_r <= 1'b0;
+    end else begin
+      ar_held_r <= arvalid && !arready;
+    end
+  end
+
+  assign ar_live = u_dut.slot_busy[arid[SLOT_W-1:0]]
+      && u_dut.slot_gen[arid[SLOT_W-1:0]] == arid[SLOT_W+:CTRL_GEN_W];
+
   // ---------------------------------------------------------------------------
   // Reads on their way, oldest first: a last beat in the R register, the
   // memory's reads in order, the AR register and the skid entry behind it.
@@ -289,17 +305,17 @@ module nh_fv_qmgr
   logic     [READ_PLACES-1:0]                 place_ok;
 
   always_comb begin
-    ar_out_beat = ar_beat_t'(u_dut.u_ar.out_data_r);
-    ar_skid_beat = ar_beat_t'(u_dut.u_ar.skid_data_r);
+    ar_out_beat = u_dut.ar_out_r;
+    ar_skid_beat = u_dut.ar_wait_r;
     place_valid[0] = u_dut.r_valid_r && u_dut.r_last_r;
     place_id[0] = u_dut.r_id_r;
     for (int age = 0; age < MEM_DEPTH; age++) begin
       place_valid[age+1] = (MEM_W + 1)'(age) < mem_count_r;
       place_id[age+1] = mem_r[mem_head_r+MEM_W'(age)].id;
     end
-    place_valid[MEM_DEPTH+1] = u_dut.u_ar.out_valid_r;
+    place_valid[MEM_DEPTH+1] = u_dut.ar_out_valid_r;
     place_id[MEM_DEPTH+1] = ar_out_beat.id;
-    place_valid[MEM_DEPTH+2] = u_dut.u_ar.skid_valid_r;
+    place_valid[MEM_DEPTH+2] = u_dut.ar_wait_valid_r;
     place_id[MEM_DEPTH+2] = ar_skid_beat.id;
     for (int place = 0; place < READ_PLACES; place++) begin
       logic [SLOT_W-1:0] slot;
@@ -331,7 +347,7 @@ module nh_fv_qmgr
   logic                 fetch_owed;
 
   assign r_by = read_by_r[u_dut.r_slot];
-  assign retire_by = read_by_r[u_dut.retire_slot];
+  assign retire_by = read_by_r[u_dut.notice_slot];
 
   always_ff @(posedge i_clk) begin
     if (u_dut.ar_load) begin
@@ -346,46 +362,51 @@ module nh_fv_qmgr
       owed_list_r <= 1'b0;
     end else begin
       owed_csr_r <= u_dut.r_valid_r && u_dut.r_match && r_by == READ_BY_CSR
-          || u_dut.retire_valid && retire_by == READ_BY_CSR;
+          || u_dut.notice_go && retire_by == READ_BY_CSR;
       owed_list_r <= u_dut.r_valid_r && u_dut.r_match && r_by == READ_BY_LIST
-          || u_dut.retire_valid && retire_by == READ_BY_LIST;
+          || u_dut.notice_go && retire_by == READ_BY_LIST;
     end
   end
 
   assign fetch_owed = fetch_beat_valid == (u_dut.r_valid_r && u_dut.r_match && r_by == READ_BY_FETCH)
-      && (!(u_dut.retire_valid && retire_by == READ_BY_FETCH) || fetch_end);
+      && (!(u_dut.notice_go && retire_by == READ_BY_FETCH) || fetch_end);
 
   // Owners of the busy slots: an open nh_csr or nh_pf tag or an open fetch
   // per queue
   logic rd_owner_ok;
   logic rd_pipe_ok;
 
+  // A slot whose timeout is still owed keeps its reader's tag
+  logic [SLOTS-1:0] owned;
+
+  assign owned = u_dut.slot_busy | u_dut.notice_r;
+
   always_comb begin
     rd_owner_ok = (u_dut.u_wdog.expired_r & ~u_dut.u_wdog.busy_r) == '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic [CTRL_TAG_W-1:0] tag;
       tag = u_dut.owner_tag_r[slot];
-      if (u_dut.slot_busy[slot]) begin
+      if (owned[slot]) begin
         rd_owner_ok = rd_owner_ok && read_by_r[slot] == (u_dut.owner_fetch_r[slot] ? READ_BY_FETCH
             : u_dut.owner_list[slot] ? READ_BY_LIST : READ_BY_CSR)
             && !(u_dut.owner_fetch_r[slot] && u_dut.owner_list[slot]);
       end
-      if (u_dut.slot_busy[slot] && read_by_r[slot] == READ_BY_CSR) begin
+      if (owned[slot] && read_by_r[slot] == READ_BY_CSR) begin
         rd_owner_ok = rd_owner_ok && tag_open_r[tag]
             && !(csr_valid_r && csr_req_r.tag == tag)
             && !(rsp_valid && rsp.last && rsp.tag == tag);
       end
-      if (u_dut.slot_busy[slot] && read_by_r[slot] == READ_BY_LIST) begin
+      if (owned[slot] && read_by_r[slot] == READ_BY_LIST) begin
         rd_owner_ok = rd_owner_ok && list_open_r[tag]
             && !(list_valid_r && list_req_r.tag == tag)
             && !(list_rsp_valid && list_rsp.last && list_rsp.tag == tag);
       end
-      if (u_dut.slot_busy[slot] && read_by_r[slot] == READ_BY_FETCH) begin
+      if (owned[slot] && read_by_r[slot] == READ_BY_FETCH) begin
         rd_owner_ok = rd_owner_ok && queue_open_r[QUEUE_W'(tag)]
             && !(fetch_valid_r && fetch_queue_r == QUEUE_W'(tag));
       end
       for (int other = slot + 1; other < SLOTS; other++) begin
-        if (u_dut.slot_busy[slot] && u_dut.slot_busy[other]
+        if (owned[slot] && owned[other]
             && read_by_r[slot] == read_by_r[other]) begin
           rd_owner_ok = rd_owner_ok && (read_by_r[slot] == READ_BY_FETCH
               ? QUEUE_W'(tag) != QUEUE_W'(u_dut.owner_tag_r[other])
@@ -401,9 +422,17 @@ module nh_fv_qmgr
 
   // The memory's head and the beats taken from it
   always_comb begin
-    rd_pipe_ok = int'(mem_count_r) <= MEM_DEPTH && (!u_dut.u_ar.skid_valid_r
-        || u_dut.u_ar.out_valid_r) && (!u_dut.u_ar.out_valid_r || ar_out_beat.len < 8'd16)
-        && (!u_dut.u_ar.skid_valid_r || ar_skid_beat.len < 8'd16);
+    rd_pipe_ok = int'(mem_count_r) <= MEM_DEPTH && (!u_dut.ar_wait_valid_r
+        || u_dut.ar_out_valid_r) && (!u_dut.ar_out_valid_r || ar_out_beat.len < 8'd16)
+        && (!u_dut.ar_wait_valid_r || ar_skid_beat.len < 8'd16);
+    // The queued read is live and of another slot than the presented one, and
+    // a slot that owes a timeout is free
+    if (u_dut.ar_wait_valid_r) begin
+      rd_pipe_ok = rd_pipe_ok && ar_skid_beat.id[SLOT_W-1:0] != ar_out_beat.id[SLOT_W-1:0];
+      rd_pipe_ok = rd_pipe_ok && u_dut.slot_busy[ar_skid_beat.id[SLOT_W-1:0]]
+          && u_dut.slot_gen[ar_skid_beat.id[SLOT_W-1:0]] == ar_skid_beat.id[SLOT_W+:CTRL_GEN_W];
+    end
+    rd_pipe_ok = rd_pipe_ok && (u_dut.notice_r & u_dut.slot_busy) == '0;
     if (mem_count_r == '0) begin
       rd_pipe_ok = rd_pipe_ok && beat_r == '0 && !rvalid_r;
     end else begin
@@ -887,6 +916,9 @@ module nh_fv_qmgr
       if (arvalid) begin
         a_id_free : assert (!ar_id_held);
       end
+      if (arvalid && !ar_held_r) begin
+        a_ar_live : assert (ar_live);
+      end
       if (rsp_valid) begin
         a_csr_once : assert (tag_open_r[rsp.tag]);
       end
@@ -948,6 +980,7 @@ module nh_fv_qmgr
     cover (i_rst_n && list_rsp_valid && !list_rsp.last && tag_open_r != '0
         && csr_valid_r && fetch_valid_r);
     c_late_then_reuse : cover (i_rst_n && late && arvalid && mem_count_r == 3'd2);
+    c_queued_dropped : cover (i_rst_n && u_dut.ar_wait_drop && !arready);
     c_retire_full : cover (i_rst_n && job_retire && slot_busy_r == '1);
     c_cpl_late : cover (i_rst_n && cpl_late && awvalid);
     if (RESPONSE) begin
@@ -958,6 +991,10 @@ module nh_fv_qmgr
   a_id_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arvalid |-> !ar_id_held)
   else $error("nh_fv_qmgr: ID %h sent while the memory holds a read with it", arid);
+
+  a_ar_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arvalid && !ar_held_r |-> ar_live)
+  else $error("nh_fv_qmgr: AR %h presented after its read was retired", arid);
 
   a_csr_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid |-> tag_open_r[rsp.tag])

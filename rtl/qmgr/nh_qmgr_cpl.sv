@@ -280,17 +280,18 @@ module nh_qmgr_cpl
   ) u_wdog (
       .i_clk,
       .i_rst_n,
-      .i_limit        (i_wdog_ctrl),
-      .i_alloc_valid  (issue),
-      .i_alloc_idx    (issue_ws),
-      .i_done_valid   (b_done),
-      .i_done_idx     (b_slot),
-      .i_retire_enable(!b_valid_r),
-      .o_expired      (expired),
-      .o_retire_valid (retire_valid),
-      .o_retire_idx   (retire_slot),
-      .o_busy         (ws_busy),
-      .o_gen          (ws_gen)
+      .i_limit          (i_wdog_ctrl),
+      .i_alloc_valid    (issue),
+      .i_alloc_idx      (issue_ws),
+      .i_done_valid     (b_done),
+      .i_done_idx       (b_slot),
+      .i_retire_enable  (!b_valid_r),
+      .i_retire_keep_gen(1'b0),
+      .o_expired        (expired),
+      .o_retire_valid   (retire_valid),
+      .o_retire_idx     (retire_slot),
+      .o_busy           (ws_busy),
+      .o_gen            (ws_gen)
   );
 
   // B responses are registered, then matched by slot and generation

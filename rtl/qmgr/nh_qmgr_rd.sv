@@ -85,13 +85,24 @@ module nh_qmgr_rd
   logic         [   RD_SLOTS-1:0]                 fetch_error_r;
   logic         [   RD_SLOTS-1:0]                 slot_busy;
   logic         [   RD_SLOTS-1:0][CTRL_GEN_W-1:0] slot_gen;
-  logic                                           expired;
+  logic                                           retire_enable;
   logic                                           retire_valid;
   logic         [     SLOT_W-1:0]                 retire_slot;
+  logic         [   RD_SLOTS-1:0]                 notice_r;
+  logic                                           notice_found;
+  logic         [     SLOT_W-1:0]                 notice_slot;
+  logic         [   RD_SLOTS-1:0]                 notice_onehot;
+  logic                                           notice_go;
 
-  // Address channel
+  // Address channel: the presented AR and one read queued behind it
   ar_beat_t                                       ar_in;
-  ar_beat_t                                       ar_out;
+  ar_beat_t                                       ar_out_r;
+  ar_beat_t                                       ar_wait_r;
+  logic                                           ar_out_valid_r;
+  logic                                           ar_wait_valid_r;
+  logic                                           ar_take;
+  logic                                           ar_wait_drop;
+  logic         [   RD_SLOTS-1:0]                 ar_out_hold;
   logic                                           ar_room;
   logic                                           active_r;
   logic                                           ar_load;
@@ -103,6 +114,7 @@ module nh_qmgr_rd
   logic         [   READER_W-1:0]                 last_reader_r;
   logic         [   READER_W-1:0]                 pick_reader;
   logic         [     SLOT_W-1:0]                 alloc_ptr_r;
+  logic         [   RD_SLOTS-1:0]                 slot_free;
   logic         [   RD_SLOTS-1:0]                 free_rotated;
   logic                                           free_found;
   logic         [     SLOT_W-1:0]                 free_offset;
@@ -120,12 +132,21 @@ module nh_qmgr_rd
   logic         [ CTRL_GEN_W-1:0]                 r_gen;
   logic                                           r_match;
   logic                                           r_done;
+  logic                                           r_take;
+  logic                                           r_gap;
   logic                                           rsp_valid_r;
   logic                                           list_rsp_valid_r;
   ctrl_rd_rsp_t                                   rsp_r;
 
-  // Free slot search from the rotation pointer
-  assign free_rotated = ~slot_busy >> alloc_ptr_r | ~slot_busy << (RD_SLOTS - int'(alloc_ptr_r));
+  // Free slot search from the rotation pointer. A slot whose timeout is still
+  // owed, or whose retired read is still on AR, is not free.
+  always_comb begin
+    ar_out_hold = '0;
+    ar_out_hold[ar_out_r.id[SLOT_W-1:0]] = ar_out_valid_r;
+  end
+
+  assign slot_free = ~slot_busy & ~notice_r & ~ar_out_hold;
+  assign free_rotated = slot_free >> alloc_ptr_r | slot_free << (RD_SLOTS - int'(alloc_ptr_r));
 
   nh_find_first #(
       .N(RD_SLOTS)
@@ -139,8 +160,8 @@ module nh_qmgr_rd
   assign alloc_slot = alloc_ptr_r + free_offset;
 
   // AR arbitration is round-robin over the three readers: the first waiting
-  // one after the last served, in the order fetch, nh_csr, list. The skid
-  // buffer keeps arready away from the request handshakes.
+  // one after the last served, in the order fetch, nh_csr, list. The queued
+  // entry keeps arready away from the request handshakes.
   assign list_valid = LIST_READS && i_list_req_valid;
   assign reader_req[READER_FETCH] = i_fetch_valid;
   assign reader_req[READER_CSR] = i_ctrl_rd_req_valid;
@@ -221,18 +242,37 @@ module nh_qmgr_rd
     end
   end
 
-  nh_skid #(
-      .WIDTH($bits(ar_beat_t))
-  ) u_ar (
-      .i_clk,
-      .i_rst_n,
-      .i_valid(ar_load),
-      .o_ready(ar_room),
-      .i_data (ar_in),
-      .o_valid(o_m_ctrl_arvalid),
-      .i_ready(i_m_ctrl_arready),
-      .o_data (ar_out)
-  );
+  // AR stage. The queued read is dropped in the cycle its slot retires, also
+  // when AR takes the presented one then, so it is never presented late. No
+  // answer can name it, so its slot keeps its generation.
+  assign ar_room = !ar_wait_valid_r;
+  assign ar_take = ar_out_valid_r && i_m_ctrl_arready;
+  assign ar_wait_drop = ar_wait_valid_r && retire_valid && retire_slot == ar_wait_r.id[SLOT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_out_valid_r  <= 1'b0;
+      ar_wait_valid_r <= 1'b0;
+    end else begin
+      if (!ar_out_valid_r || ar_take) begin
+        ar_out_valid_r <= ar_wait_valid_r ? !ar_wait_drop : ar_load;
+      end
+      if (ar_wait_drop || (!ar_out_valid_r || ar_take)) begin
+        ar_wait_valid_r <= 1'b0;
+      end else if (ar_load) begin
+        ar_wait_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!ar_out_valid_r || ar_take) begin
+      ar_out_r <= ar_wait_valid_r ? ar_wait_r : ar_in;
+    end
+    if (ar_load && ar_out_valid_r && !ar_take) begin
+      ar_wait_r <= ar_in;
+    end
+  end
 
   // Owner of each slot, and the progress of a fetch
   always_ff @(posedge i_clk) begin
@@ -279,9 +319,10 @@ module nh_qmgr_rd
     assign owner_list = '0;
   end
 
-  assign o_m_ctrl_arid = ar_out.id;
-  assign o_m_ctrl_araddr = ar_out.addr;
-  assign o_m_ctrl_arlen = ar_out.len;
+  assign o_m_ctrl_arvalid = ar_out_valid_r;
+  assign o_m_ctrl_arid = ar_out_r.id;
+  assign o_m_ctrl_araddr = ar_out_r.addr;
+  assign o_m_ctrl_arlen = ar_out_r.len;
   assign o_m_ctrl_arsize = CTRL_SIZE;
   assign o_m_ctrl_arburst = BURST_INCR;
 
@@ -291,33 +332,71 @@ module nh_qmgr_rd
   ) u_wdog (
       .i_clk,
       .i_rst_n,
-      .i_limit        (i_wdog_ctrl),
-      .i_alloc_valid  (ar_load),
-      .i_alloc_idx    (alloc_slot),
-      .i_done_valid   (r_done),
-      .i_done_idx     (r_slot),
-      .i_retire_enable(!r_valid_r),
-      .o_expired      (expired),
-      .o_retire_valid (retire_valid),
-      .o_retire_idx   (retire_slot),
-      .o_busy         (slot_busy),
-      .o_gen          (slot_gen)
+      .i_limit          (i_wdog_ctrl),
+      .i_alloc_valid    (ar_load),
+      .i_alloc_idx      (alloc_slot),
+      .i_done_valid     (r_done),
+      .i_done_idx       (r_slot),
+      .i_retire_enable  (retire_enable),
+      .i_retire_keep_gen(ar_wait_drop),
+      .o_expired        (),
+      .o_retire_valid   (retire_valid),
+      .o_retire_idx     (retire_slot),
+      .o_busy           (slot_busy),
+      .o_gen            (slot_gen)
   );
 
-  // R beats are taken into a register and routed the next cycle. Ready drops
-  // while a slot waits to retire, which leaves a cycle free for it.
+  // A retirement waits while the slot's last beat is in the R register, or a
+  // beat with its slot number is being taken, so a beat that comes in the
+  // cycle of retirement wins and a slot never ends twice.
+  assign r_take = i_m_ctrl_rvalid && rready_r;
+  assign retire_enable = !(r_done && r_slot == retire_slot)
+      && !(r_take && i_m_ctrl_rid[SLOT_W-1:0] == retire_slot);
+
+  // Timeouts owed to their readers, sent in a cycle with no routed beat
+  nh_find_first #(
+      .N(RD_SLOTS)
+  ) u_notice (
+      .i_vec   (notice_r),
+      .o_found (notice_found),
+      .o_idx   (notice_slot),
+      .o_onehot(notice_onehot)
+  );
+
+  assign notice_go = notice_found && !(r_valid_r && r_match);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      notice_r <= '0;
+    end else begin
+      for (int slot = 0; slot < RD_SLOTS; slot++) begin
+        if (retire_valid && int'(retire_slot) == slot) begin
+          notice_r[slot] <= 1'b1;
+        end else if (notice_go && notice_onehot[slot]) begin
+          notice_r[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // R beats are taken into a register and routed the next cycle. Ready stays
+  // high through retirements. Only while a timeout is owed and a beat is taken
+  // in every cycle does it drop for one cycle, to free a cycle for the
+  // timeout, so a beat waits at most one cycle for it.
+  assign r_gap = notice_found && !notice_go && r_take;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rready_r  <= 1'b0;
       r_valid_r <= 1'b0;
     end else begin
-      rready_r  <= !expired && !i_late_hold;
-      r_valid_r <= i_m_ctrl_rvalid && rready_r;
+      rready_r  <= !r_gap && !i_late_hold;
+      r_valid_r <= r_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_m_ctrl_rvalid && rready_r) begin
+    if (r_take) begin
       r_id_r   <= i_m_ctrl_rid;
       r_data_r <= i_m_ctrl_rdata;
       r_resp_r <= i_m_ctrl_rresp;
@@ -343,16 +422,16 @@ module nh_qmgr_rd
       list_rsp_valid_r <= 1'b0;
     end else begin
       rsp_valid_r <= (r_valid_r && r_match && !owner_fetch_r[r_slot] && !owner_list[r_slot])
-          || (retire_valid && !owner_fetch_r[retire_slot] && !owner_list[retire_slot]);
+          || (notice_go && !owner_fetch_r[notice_slot] && !owner_list[notice_slot]);
       list_rsp_valid_r <= (r_valid_r && r_match && owner_list[r_slot])
-          || (retire_valid && owner_list[retire_slot]);
+          || (notice_go && owner_list[notice_slot]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (retire_valid) begin
+    if (notice_go) begin
       rsp_r.data <= '0;
-      rsp_r.tag  <= owner_tag_r[retire_slot];
+      rsp_r.tag  <= owner_tag_r[notice_slot];
       rsp_r.last <= 1'b1;
       rsp_r.err  <= RD_TIMEOUT;
     end else begin
@@ -380,10 +459,10 @@ module nh_qmgr_rd
     o_fetch_reason = (fetch_error_r[r_slot] || r_resp_r[1] || !second_beat_r[r_slot])
         ? ERR_RING_READ : ERR_NONE;
 
-    if (retire_valid && owner_fetch_r[retire_slot]) begin
+    if (notice_go && owner_fetch_r[notice_slot]) begin
       o_fetch_end = 1'b1;
       o_fetch_reason = ERR_RING_TIMEOUT;
-      o_fetch_queue = QUEUE_W'(owner_tag_r[retire_slot]);
+      o_fetch_queue = QUEUE_W'(owner_tag_r[notice_slot]);
     end
   end
 
@@ -447,13 +526,30 @@ module nh_qmgr_rd
       i_ctrl_rd_req_valid |-> i_ctrl_rd_req.len < 8'd16 && i_ctrl_rd_req.addr[4:0] == '0)
   else $error("nh_qmgr_rd: nh_csr burst longer than 16 beats or unaligned");
 
-  a_retire_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) retire_valid |-> !r_valid_r)
-  else $error("nh_qmgr_rd: retirement beside an R beat");
-
   a_one_rsp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) !(retire_valid && r_valid_r && r_match))
-  else $error("nh_qmgr_rd: two beats for nh_csr in one cycle");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) !(notice_go && r_valid_r && r_match))
+  else $error("nh_qmgr_rd: a timeout and a beat sent in one cycle");
+
+  a_notice_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) (notice_r & slot_busy) == '0)
+  else $error("nh_qmgr_rd: timeout owed for a busy slot");
+
+  a_ar_new_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      o_m_ctrl_arvalid && !$past(
+      o_m_ctrl_arvalid && !i_m_ctrl_arready
+  ) |-> slot_busy[o_m_ctrl_arid[SLOT_W-1:0]] &&
+      slot_gen[o_m_ctrl_arid[SLOT_W-1:0]] == o_m_ctrl_arid[CTRL_TXN_W+:CTRL_GEN_W])
+  else $error("nh_qmgr_rd: retired read presented on AR");
+
+  a_gap_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      !o_m_ctrl_rready && !i_late_hold |=> o_m_ctrl_rready)
+  else $error("nh_qmgr_rd: R held off two cycles for a timeout");
+
+  a_wait_needs_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) ar_wait_valid_r |-> ar_out_valid_r)
+  else $error("nh_qmgr_rd: queued read with no AR presented");
 
   a_no_valid_in_reset :
   assert property (@(posedge i_clk) !i_rst_n && reset_seen |=> !o_m_ctrl_arvalid && !o_m_ctrl_rready

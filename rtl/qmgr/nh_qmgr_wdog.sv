@@ -20,8 +20,10 @@ module nh_qmgr_wdog
     input logic             i_done_valid,
     input logic [IDX_W-1:0] i_done_idx,
 
-    // Retirement, allowed only while no response is being handled
+    // Retirement, allowed only while no response is being handled. A
+    // transaction that never reached its channel keeps its generation.
     input  logic             i_retire_enable,
+    input  logic             i_retire_keep_gen,
     output logic             o_expired,
     output logic             o_retire_valid,
     output logic [IDX_W-1:0] o_retire_idx,
@@ -87,7 +89,7 @@ module nh_qmgr_wdog
     end else begin
       busy_r <= busy_nxt;
       for (int slot = 0; slot < N; slot++) begin
-        if (retire_onehot[slot]) begin
+        if (retire_onehot[slot] && !i_retire_keep_gen) begin
           gen_r[slot] <= gen_r[slot] + 1'b1;
         end
 
