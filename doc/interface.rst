@@ -2360,7 +2360,9 @@ takes a transaction slot, a write when its slot is taken. A transaction whose
 age reaches its port's limit is retired as an error, whether or not it was
 already presented on its address channel. An address already presented stays
 presented, unchanged, until accepted, and its MSHR or slot is not given to
-another transaction before that. A transaction is retired at an age of at
+another transaction before that, whereas a transaction retired before its
+address was presented is never presented, nor is the data of such a write
+sent. A transaction is retired at an age of at
 least LIMIT and at most LIMIT + 8 + the number of transactions of that port
 that expired before it. A response that arrives while its transaction is
 younger than LIMIT is always used, and a response that arrives in the cycle
@@ -2392,7 +2394,9 @@ answers of a port wait to be replayed (for example while the gather buffer is
 full). The read keeps ageing meanwhile, and only the cycle of the handshake
 counts.
 
-Retirement advances the generation of the transaction's ID (8 bits). A
+Retirement advances the generation of the transaction's ID (8 bits), except
+for a control read retired before it was presented, which no response can
+name. A
 response whose ID does not name a transaction waiting for it is dropped and
 counted as LATE_RESPONSE, and the port keeps working. On the read ports a
 response names a read only on the port the read was issued on (see `Read ports
