@@ -259,6 +259,31 @@ module nh_fv_out
     end
   end
 
+  // AWs first presented, against W bursts sent. A burst retired while its AW
+  // was queued is never presented, and data goes out only for a presented AW.
+  // Only the tracked ID's response waits for its AW, so the first check
+  // follows that ID.
+  logic                aw_held_r;
+  logic                aw_new;
+  logic                aw_live;
+  logic [         7:0] aw_shown_r;
+  logic [         7:0] w_bursts_r;
+
+  assign aw_new  = awvalid && !aw_held_r;
+  assign aw_live = busy_r[awid[OUT_TXN_W-1:0]] && gen_r[awid[OUT_TXN_W-1:0]] == awid[OUT_ID_W-1:OUT_TXN_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r  <= 1'b0;
+      aw_shown_r <= '0;
+      w_bursts_r <= '0;
+    end else begin
+      aw_held_r  <= awvalid && !i_m_out_awready;
+      aw_shown_r <= aw_shown_r + 8'(aw_new);
+      w_bursts_r <= w_bursts_r + 8'(wvalid && i_m_out_wready && wlast);
+    end
+  end
+
   // Own record of the jobs
   logic [NUM_JOB_SLOTS-1:0]                  eoj_pending_r;
   logic [NUM_JOB_SLOTS-1:0][IN_FLIGHT_W-1:0] in_pipe_r;
@@ -428,6 +453,12 @@ module nh_fv_out
       if (CHECK_JOBS && t_fire) begin
         a_train_no_stream : assert (!job_ctx[stream_job].update);
       end
+      if (CHECK_JOBS && aw_new && awid == i_track_id) begin
+        a_aw_live : assert (aw_live);
+      end
+      if (CHECK_JOBS && wvalid) begin
+        a_w_after_aw : assert (aw_shown_r + 8'(aw_new) != w_bursts_r);
+      end
       if (CHECK_BURSTS && awvalid) begin
         a_burst_4k :
         assert (awlen < 8'd16 && 13'(awaddr[11:0]) + ((13'(awlen) + 13'd1) << 6) <= 13'h1000);
@@ -466,6 +497,8 @@ module nh_fv_out
   always_comb begin
     c_done_after_burst : cover (i_rst_n && done_valid && answer);
     c_retire : cover (i_rst_n && retire && take);
+    c_queued_dropped :
+    cover (i_rst_n && u_dut.aw_queue_pop && !u_dut.aw_queue_live && awvalid);
     c_train_burst : cover (i_rst_n && take && job_ctx[take_job].update);
   end
 `else
@@ -493,6 +526,16 @@ module nh_fv_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       u_dut.b_fire |-> u_dut.b_match == (busy_r[b_txn] && gen_r[b_txn] == b_gen))
   else $error("nh_fv_out: response %h matched wrongly", i_m_out_bid);
+
+  a_aw_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_new && awid == i_track_id |-> aw_live)
+  else $error("nh_fv_out: AW %h presented after its burst was retired", awid);
+
+  a_w_after_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wvalid |-> aw_shown_r + 8'(aw_new) != w_bursts_r)
+  else $error("nh_fv_out: write data offered for a burst whose AW was never presented");
 
   a_retire_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> busy_r[retire_txn])

@@ -5,7 +5,9 @@
 // shift each beat to the row's offset in its 64-byte line, carrying the tail
 // of the previous beat, and cut bursts at 1 KiB so none crosses 4 KiB. Every
 // burst takes one of 32 write slots (nh_out_txn), and a job is done once its
-// end-of-job beat has passed and all its bursts answered. An UPDATE's training
+// end-of-job beat has passed and all its bursts answered. A burst retired
+// while its address still waits in the AW queue is dropped there, with its
+// data, so it never reaches the bus. An UPDATE's training
 // rows go back into the trained table at base + row x STRIDE, and a poisoned
 // one is dropped here without a write.
 module nh_out
@@ -63,6 +65,7 @@ module nh_out
   localparam int PIPE = 3;
   localparam int AW_FIFO_DEPTH = 4;
   localparam int W_FIFO_DEPTH = 6;
+  localparam int PLAN_DEPTH = W_FIFO_DEPTH + 2;
   localparam int LINE_BYTES = OUT_STRB_W;
   localparam int OFFSET_W = 6;
   localparam int ROW_BEATS_W = 6;
@@ -183,11 +186,22 @@ module nh_out
   logic aw_push;
   logic aw_push_ready;
   aw_t aw_in;
-  aw_t aw_out;
+  logic aw_queue_valid;
+  aw_t aw_queue;
+  logic aw_queue_live;
+  logic aw_queue_pop;
+  logic aw_out_valid_r;
+  aw_t aw_out_r;
+  logic aw_out_free;
   logic w_push;
   logic w_push_ready;
   w_t w_in;
+  logic w_queue_valid;
   w_t w_out;
+  logic w_pop;
+  logic plan_push_ready;
+  logic plan_valid;
+  logic plan_send;
   logic axis_push;
   logic axis_push_ready;
   logic axis_pop;
@@ -274,7 +288,7 @@ module nh_out
   // Rows leave in job order across the two ports, so a row waits until every
   // earlier row has left the other port. This costs a drain only where the
   // destination changes.
-  assign mem_busy = flush_pending_r || o_m_out_awvalid || o_m_out_wvalid;
+  assign mem_busy = flush_pending_r || aw_queue_valid || aw_out_valid_r || w_queue_valid;
   assign switch_wait = (head.dest == DEST_STREAM) ? mem_busy : o_m_axis_tvalid;
 
   always_comb begin
@@ -398,14 +412,53 @@ module nh_out
       .i_push_valid(aw_push),
       .o_push_ready(aw_push_ready),
       .i_push_data(aw_in),
-      .o_pop_valid(o_m_out_awvalid),
-      .i_pop_ready(i_m_out_awready),
-      .o_pop_data(aw_out),
+      .o_pop_valid(aw_queue_valid),
+      .i_pop_ready(aw_queue_pop),
+      .o_pop_data(aw_queue),
       .o_count(),
       .o_empty(),
       .o_full()
   );
 
+  // Presented AW. The queue head moves up once the register is free, or is
+  // dropped as soon as its slot has retired. Each move or drop leaves a send
+  // or drop mark for the burst's data in the plan queue.
+  assign aw_out_free  = !aw_out_valid_r || i_m_out_awready;
+  assign aw_queue_pop = aw_queue_valid && plan_push_ready && (aw_out_free || !aw_queue_live);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_out_valid_r <= 1'b0;
+    end else if (aw_out_free) begin
+      aw_out_valid_r <= aw_queue_pop && aw_queue_live;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_out_free) begin
+      aw_out_r <= aw_queue;
+    end
+  end
+
+  nh_fifo #(
+      .WIDTH(1),
+      .DEPTH(PLAN_DEPTH)
+  ) u_plan_fifo (
+      .i_clk,
+      .i_rst_n,
+      .i_push_valid(aw_queue_pop),
+      .o_push_ready(plan_push_ready),
+      .i_push_data(aw_queue_live),
+      .o_pop_valid(plan_valid),
+      .i_pop_ready(w_pop && w_out.last),
+      .o_pop_data(plan_send),
+      .o_count(),
+      .o_empty(),
+      .o_full()
+  );
+
+  // Data of a burst goes out once its AW is presented, never before, and is
+  // thrown away for a dropped burst
   nh_fifo #(
       .WIDTH($bits(w_t)),
       .DEPTH(W_FIFO_DEPTH)
@@ -415,19 +468,23 @@ module nh_out
       .i_push_valid(w_push),
       .o_push_ready(w_push_ready),
       .i_push_data(w_in),
-      .o_pop_valid(o_m_out_wvalid),
-      .i_pop_ready(i_m_out_wready),
+      .o_pop_valid(w_queue_valid),
+      .i_pop_ready(w_pop),
       .o_pop_data(w_out),
       .o_count(),
       .o_empty(),
       .o_full()
   );
 
-  assign o_m_out_awid = aw_out.id;
-  assign o_m_out_awaddr = aw_out.addr;
-  assign o_m_out_awlen = aw_out.len;
+  assign w_pop = w_queue_valid && plan_valid && (!plan_send || i_m_out_wready);
+
+  assign o_m_out_awvalid = aw_out_valid_r;
+  assign o_m_out_awid = aw_out_r.id;
+  assign o_m_out_awaddr = aw_out_r.addr;
+  assign o_m_out_awlen = aw_out_r.len;
   assign o_m_out_awsize = 3'd6;
   assign o_m_out_awburst = 2'b01;
+  assign o_m_out_wvalid = w_queue_valid && plan_valid && plan_send;
   assign o_m_out_wdata = w_out.data;
   assign o_m_out_wstrb = w_out.strb;
   assign o_m_out_wlast = w_out.last;
@@ -476,6 +533,10 @@ module nh_out
       .i_take        (txn_take),
       .i_take_job    (emit_job),
       .i_take_bag    (emit_bag),
+      .i_check_id    (aw_queue.id),
+      .o_check_live  (aw_queue_live),
+      .i_hold_valid  (aw_out_valid_r),
+      .i_hold_slot   (aw_out_r.id[OUT_TXN_W-1:0]),
       .i_b_fire      (b_fire),
       .i_b_id        (i_m_out_bid),
       .i_b_resp_error(i_m_out_bresp[1]),
@@ -633,6 +694,12 @@ module nh_out
   else $error("burst crosses 4 KiB");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) txn_take |-> txn_found)
   else $error("burst started without a free write slot");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   aw_queue_pop && aw_queue_live |=> o_m_out_awvalid)
+  else $error("live burst left the AW queue without being presented");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   w_queue_valid && !plan_valid |-> aw_queue_valid)
+  else $error("burst data waits with no AW queued for it");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    mem_emit && !flush_pending_r |-> !head.drop)
   else $error("row marked not to be written reached the write channel");

@@ -4,7 +4,9 @@
 // generation on top. The next free slot is looked for one cycle ahead, in
 // rotation after the last one offered, so a burst start only reads registers.
 // A slot older than the watchdog limit is retired through the error port, and
-// retiring bumps its generation, so a response that comes later is late.
+// retiring bumps its generation, so a response that comes later is late. The
+// slot of the presented AW is not offered again until AW takes it, even once
+// it is retired.
 module nh_out_txn
   import nh_pkg::*;
 (
@@ -20,6 +22,12 @@ module nh_out_txn
     input  logic                  i_take,
     input  logic [JOB_SLOT_W-1:0] i_take_job,
     input  logic [     BAG_W-1:0] i_take_bag,
+
+    // Queued burst about to be presented, and the presented one
+    input  logic [ OUT_ID_W-1:0] i_check_id,
+    output logic                 o_check_live,
+    input  logic                 i_hold_valid,
+    input  logic [OUT_TXN_W-1:0] i_hold_slot,
 
     // Write responses
     input  logic                  i_b_fire,
@@ -59,7 +67,8 @@ module nh_out_txn
   // the one free slot and nobody takes it
   always_comb begin
     for (int index = 0; index < NUM_TXN; index++) begin
-      search[index] = !busy_r[OUT_TXN_W'(index)+slot_r+1'b1];
+      search[index] = !busy_r[OUT_TXN_W'(index)+slot_r+1'b1]
+          && !(i_hold_valid && i_hold_slot == OUT_TXN_W'(index) + slot_r + 1'b1);
     end
     if (free_r) begin
       search[NUM_TXN-1] = 1'b0;
@@ -131,6 +140,16 @@ module nh_out_txn
   assign o_expire_job = job_r[expire_idx];
   assign o_expire_bag = bag_r[expire_idx];
 
+  // A queued burst is live while its slot holds its generation and is not
+  // retired in this cycle. Expiry alone does not count, because a higher
+  // limit written meanwhile ends it without a retirement.
+  logic [OUT_TXN_W-1:0] check_slot;
+
+  assign check_slot = i_check_id[OUT_TXN_W-1:0];
+  assign o_check_live = busy_r[check_slot]
+      && gen_r[check_slot] == i_check_id[OUT_ID_W-1:OUT_TXN_W]
+      && !(o_expire && expire_idx == check_slot);
+
   // Slot state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -170,6 +189,11 @@ module nh_out_txn
   a_offered_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r |-> !busy_r[slot_r])
   else $error("offered write slot %0d is busy", slot_r);
+
+  a_hold_not_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hold_valid && !busy_r[i_hold_slot] |-> !(free_r && slot_r == i_hold_slot))
+  else $error("write slot %0d offered while its AW is still presented", i_hold_slot);
 
   a_retire_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_expire |-> busy_r[expire_idx])
