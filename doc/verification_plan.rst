@@ -491,6 +491,30 @@ Rejections
        Results, records and counters must match the model.
      - E1
      -
+   * - test_control_ar_stall_retired_not_presented
+       (``test_retired_unpresented.py``)
+     - Control reads answered in 3 cycles. In three rounds, WDOG_CTRL is
+       drawn from 120 to 199 and the control AR held low for LIMIT + 100 to
+       LIMIT + 400 cycles while nine jobs of three queues run, from their
+       descriptor fetches, their first offsets pass or their bags on. Each
+       job that fails must end with RING_TIMEOUT or CSR_TIMEOUT within the
+       bounds of an early end. No read may be taken after its job's record
+       except the one presented while AR was low, and every other read must
+       end before its job's record. No slot's generation may go back, a read
+       whose slot's next generation shows it retired must belong to a job
+       that failed, and LATE_RESPONSE may count only the presented read and
+       reads that the generations do not show answered in time.
+     - E6, E7
+     -
+   * - test_control_late_reads_beside_prompt (``test_retired_unpresented.py``)
+     - One index read in each of three queues answered LIMIT + 50 to
+       LIMIT + 150 cycles after its AR, every other control read in 3
+       cycles. Only the three jobs of those reads may fail, each with
+       CSR_TIMEOUT and INDEX at its late read, the other three jobs must
+       match the model, and LATE_RESPONSE must count exactly three. An R
+       channel held while a read waits to be retired fails this test.
+     - E6, E7
+     -
 
 Row errors and timeouts
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -597,6 +621,17 @@ Output and completion errors
        LATE_RESPONSE, and the completion record must not wait for it.
      - E1, E7
      - R6
+   * - test_output_aw_stall_retired_not_presented
+       (``test_retired_unpresented.py``)
+     - The output AW held low for LIMIT + 2,000 cycles, WDOG_OUT drawn from
+       120 to 199, from before the doorbell of a job of 8 one-burst rows.
+       The bags with OUT_TIMEOUT records are taken from the log. Of those,
+       only the write presented while AW was low may be taken afterwards
+       (its response is the one LATE_RESPONSE), the others must never appear
+       on AW and their rows must keep the marker. The other rows and a job
+       behind must match the model.
+     - E1, E7
+     -
    * - test_output_writes_outstanding (``test_output_slots.py``)
      - Every write response of a job of 96 one-burst rows held 400 cycles.
        The output master must have all 32 write slots in use at once, so
@@ -1541,6 +1576,15 @@ the new row.
      - ROWS equal, decreasing, past LAST_ROW and negative (int32 and int64,
        and 2^32 in an int64 list), and malformed offsets before, at and
        after the bad row, each followed by an UPDATE that runs.
+     -
+     -
+   * - test_empty_job_after_rows_bad, test_empty_job_after_offset_order
+       (``test_stale_end.py``)
+     - An UPDATE rejected in its first pass with ROWS_BAD at position 2
+       (ROWS 1, 2, 1, 4) or OFFSET_ORDER at position 4, followed in the same
+       queue by an UPDATE with U = 0 or a forward job with B = 0, rung with
+       it or after its record, at control latencies of 0 and 20 cycles. The
+       second job must complete OK with zero counts and no error record.
      -
      -
    * - test_update_failed_write_marks_table_bad
@@ -3039,6 +3083,16 @@ The ECC_DOUBLE count of each RAM is given in the interface specification,
 section Corrected errors, and every double error of the test must count
 exactly once in its RAM. Each cache case first invalidates row 5 and fills
 its line with the error armed, so the armed write is that fill.
+
+The tests of ``test_ecc_inject_bit.py`` arm each RAM with BIT 2047, and with
+BIT 2046 and DOUBLE, and then run the same kind of traffic (an UPDATE for
+RAM 9). Only the low bits of BIT that address the stored word are used, and
+the specification does not give every RAM's word width. For any width below
+2,048 that is not a power of two or one less, those low bits of 2047 and
+2046 lie past the word, so nothing may flip. No ECC_SINGLE or ECC_DOUBLE may
+count, ARM must clear, and outputs and records must match the model. RAMs 0
+and 1 have a test each, because an assertion that stops the simulator must
+not hide the other RAMs.
 
 Seeds and the watchdog
 ----------------------
