@@ -849,9 +849,9 @@ An error record holds REASON, QUEUE, JOB_TAG, BAG, TABLE and INDEX.
    * - RING_READ, RING_TIMEOUT
      - QUEUE; the rest zero
    * - CPL_WRITE
-     - QUEUE, and JOB_TAG and TABLE of the job whose record failed (zero for
-       an invalidate command and for a job whose descriptor could not be
-       read); BAG and INDEX zero
+     - QUEUE, JOB_TAG and TABLE of the entry whose record failed (both zero
+       when its descriptor could not be read, and TABLE zero for an
+       invalidate command); BAG and INDEX zero
    * - CACHE_TAG_ECC, CACHE_DATA_ECC, LRU_ECC
      - INDEX the sector address (byte address / 64) of the lookup that found
        the word, which for a tag word can be another line of the set; the set's
