@@ -465,7 +465,9 @@ Queue q (0 to 7) has its registers at 0x1000 + 0x40 x q.
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] a completion record was written
+     - [0] a completion record was written (set when CPL_TAIL counts the
+       record, once its write response has arrived or the write has been
+       retired)
    * - 0x3C
      - CACHE_WAYS
      - RW
