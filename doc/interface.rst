@@ -2396,7 +2396,8 @@ counts.
 
 Retirement advances the generation of the transaction's ID (8 bits). A
 response whose ID does not name a transaction waiting for it is dropped and
-counted as LATE_RESPONSE, and the port keeps working. On the read ports a
+counted as LATE_RESPONSE, and the port keeps working. A late control read
+counts once, on its last beat. On the read ports a
 response names a read only on the port the read was issued on (see `Read ports
 and a blocked AR channel`_). MSHRs and transaction slots are allocated in
 rotation, so an ID is reused under the same generation only after 256
