@@ -2480,16 +2480,82 @@ after either AR accepts again follow the rules above.
 Error injection
 ~~~~~~~~~~~~~~~
 
-Writing ECC_INJECT with ARM set arms RAM number RAM (0 descriptor, 1 error
-log, 2 offset, base, index and weight buffer, 3 cache tag, 4 cache LRU, 5 cache
-data, 6 gather buffer, 7 accumulator, 8 row metadata, 9 update buffer). The next write into
-that RAM stores its encoded word with bit BIT flipped, and with DOUBLE also
-bit BIT + 1 (BIT must then be even). ARM then clears. BIT counts from bit 0 of
-the stored word, data bits first and check bits last. A BIT below 28 is a data
-bit in every RAM. Only the low bits of BIT that address the stored word are
-used, and a BIT that still lies past the word's width flips nothing. Arming
-again before the write replaces the earlier setting. The RAM numbers also
-index ECC_SINGLE and ECC_DOUBLE.
+Writing ECC_INJECT with ARM set arms RAM number RAM, one of the ten in the
+table below. The next write into that RAM stores its encoded word with bit BIT
+flipped, and with DOUBLE also bit BIT + 1 (BIT must then be even). ARM then
+clears. Arming again before the write replaces the earlier setting. The RAM
+numbers also index ECC_SINGLE and ECC_DOUBLE.
+
+BIT counts from bit 0 of the stored word, data bits first and check bits last.
+The check bits are those of a Hsiao SECDED code, with no separate parity bit.
+The words of RAMs 2, 5, 6, 7 and 9 are coded in 64-bit granules of 8 check
+bits each, and their check bits follow the data in granule order. The cache
+tag word holds one code per way, way w in bits 49w to 49w + 48 with its 42
+data bits first, so a DOUBLE at BIT 48 gives a single error in way 0 and
+another in way 1. BIT is first taken modulo the number in the last column of
+the table. A flipped bit that then lies past the word is dropped, so in RAMs
+0, 1, 3, 4 and 5 a BIT can flip nothing, and a DOUBLE at BIT 116 of RAM 0
+flips bit 116 alone. A BIT below 28 is a data bit in every RAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 44 16 16 16
+
+   * - RAM
+     - Contents
+     - Data bits
+     - Check bits
+     - BIT modulo
+   * - 0
+     - table descriptors
+     - 109
+     - 8
+     - 128
+   * - 1
+     - error log
+     - 111
+     - 8
+     - 128
+   * - 2
+     - offset, base, index and weight buffer
+     - 256
+     - 32
+     - 288
+   * - 3
+     - cache tags, eight ways a word
+     - 8 x 42
+     - 8 x 7
+     - 512
+   * - 4
+     - cache LRU
+     - 28
+     - 7
+     - 64
+   * - 5
+     - cache data
+     - 512
+     - 64
+     - 1,024
+   * - 6
+     - gather buffer
+     - 512
+     - 64
+     - 576
+   * - 7
+     - accumulator
+     - 1,024
+     - 128
+     - 1,152
+   * - 8
+     - row metadata
+     - 70
+     - 8
+     - 78
+   * - 9
+     - update buffer
+     - 1,024
+     - 128
+     - 1,152
 
 Pause, abort and queue reset
 ----------------------------
