@@ -2617,8 +2617,9 @@ testbench and are reported by ``make test``.
    * - the same with FP8 E4M3 rows, and with INT8 rows and 8-bit delta codes
      - the same as INT8
    * - FP32, D = 64, bags of 40, all misses, memory latency 200 cycles,
-       FP32 output, 200 bags
-     - at least 55% of 128 bytes per cycle of read data on the two ports
+       control reads answered without added latency, FP32 output, 200 bags
+     - at least 55% of 128 bytes per cycle of read data on the two ports,
+       from the first doorbell to the last completion record
    * - a cache double error
      - adds at most one memory round trip to its bag
    * - the INT8 case above on queue 0 while queue 1's PREFETCH command of
