@@ -465,7 +465,9 @@ Queue q (0 to 7) has its registers at 0x1000 + 0x40 x q.
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] a completion record was written
+     - [0] a completion record was written (set when CPL_TAIL counts the
+       record, once its write response has arrived or the write has been
+       retired)
    * - 0x3C
      - CACHE_WAYS
      - RW
@@ -849,9 +851,9 @@ An error record holds REASON, QUEUE, JOB_TAG, BAG, TABLE and INDEX.
    * - RING_READ, RING_TIMEOUT
      - QUEUE; the rest zero
    * - CPL_WRITE
-     - QUEUE, and JOB_TAG and TABLE of the job whose record failed (zero for
-       an invalidate command and for a job whose descriptor could not be
-       read); BAG and INDEX zero
+     - QUEUE, JOB_TAG and TABLE of the entry whose record failed (both zero
+       when its descriptor could not be read, and TABLE zero for an
+       invalidate command); BAG and INDEX zero
    * - CACHE_TAG_ECC, CACHE_DATA_ECC, LRU_ECC
      - INDEX the sector address (byte address / 64) of the lookup that found
        the word, which for a tag word can be another line of the set; the set's
@@ -2398,7 +2400,8 @@ Retirement advances the generation of the transaction's ID (8 bits), except
 for a control read retired before it was presented, which no response can
 name. A
 response whose ID does not name a transaction waiting for it is dropped and
-counted as LATE_RESPONSE, and the port keeps working. On the read ports a
+counted as LATE_RESPONSE, and the port keeps working. A late control read
+counts once, on its last beat. On the read ports a
 response names a read only on the port the read was issued on (see `Read ports
 and a blocked AR channel`_). MSHRs and transaction slots are allocated in
 rotation, so an ID is reused under the same generation only after 256
@@ -2481,16 +2484,82 @@ after either AR accepts again follow the rules above.
 Error injection
 ~~~~~~~~~~~~~~~
 
-Writing ECC_INJECT with ARM set arms RAM number RAM (0 descriptor, 1 error
-log, 2 offset, base, index and weight buffer, 3 cache tag, 4 cache LRU, 5 cache
-data, 6 gather buffer, 7 accumulator, 8 row metadata, 9 update buffer). The next write into
-that RAM stores its encoded word with bit BIT flipped, and with DOUBLE also
-bit BIT + 1 (BIT must then be even). ARM then clears. BIT counts from bit 0 of
-the stored word, data bits first and check bits last. A BIT below 28 is a data
-bit in every RAM. Only the low bits of BIT that address the stored word are
-used, and a BIT that still lies past the word's width flips nothing. Arming
-again before the write replaces the earlier setting. The RAM numbers also
-index ECC_SINGLE and ECC_DOUBLE.
+Writing ECC_INJECT with ARM set arms RAM number RAM, one of the ten in the
+table below. The next write into that RAM stores its encoded word with bit BIT
+flipped, and with DOUBLE also bit BIT + 1 (BIT must then be even). ARM then
+clears. Arming again before the write replaces the earlier setting. The RAM
+numbers also index ECC_SINGLE and ECC_DOUBLE.
+
+BIT counts from bit 0 of the stored word, data bits first and check bits last.
+The check bits are those of a Hsiao SECDED code, with no separate parity bit.
+The words of RAMs 2, 5, 6, 7 and 9 are coded in 64-bit granules of 8 check
+bits each, and their check bits follow the data in granule order. The cache
+tag word holds one code per way, way w in bits 49w to 49w + 48 with its 42
+data bits first, so a DOUBLE at BIT 48 gives a single error in way 0 and
+another in way 1. BIT is first taken modulo the number in the last column of
+the table. A flipped bit that then lies past the word is dropped, so in RAMs
+0, 1, 3, 4 and 5 a BIT can flip nothing, and a DOUBLE at BIT 116 of RAM 0
+flips bit 116 alone. A BIT below 28 is a data bit in every RAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 44 16 16 16
+
+   * - RAM
+     - Contents
+     - Data bits
+     - Check bits
+     - BIT modulo
+   * - 0
+     - table descriptors
+     - 109
+     - 8
+     - 128
+   * - 1
+     - error log
+     - 111
+     - 8
+     - 128
+   * - 2
+     - offset, base, index and weight buffer
+     - 256
+     - 32
+     - 288
+   * - 3
+     - cache tags, eight ways a word
+     - 8 x 42
+     - 8 x 7
+     - 512
+   * - 4
+     - cache LRU
+     - 28
+     - 7
+     - 64
+   * - 5
+     - cache data
+     - 512
+     - 64
+     - 1,024
+   * - 6
+     - gather buffer
+     - 512
+     - 64
+     - 576
+   * - 7
+     - accumulator
+     - 1,024
+     - 128
+     - 1,152
+   * - 8
+     - row metadata
+     - 70
+     - 8
+     - 78
+   * - 9
+     - update buffer
+     - 1,024
+     - 128
+     - 1,152
 
 Pause, abort and queue reset
 ----------------------------
@@ -2552,8 +2621,9 @@ testbench and are reported by ``make test``.
    * - the same with FP8 E4M3 rows, and with INT8 rows and 8-bit delta codes
      - the same as INT8
    * - FP32, D = 64, bags of 40, all misses, memory latency 200 cycles,
-       FP32 output, 200 bags
-     - at least 55% of 128 bytes per cycle of read data on the two ports
+       control reads answered without added latency, FP32 output, 200 bags
+     - at least 55% of 128 bytes per cycle of read data on the two ports,
+       from the first doorbell to the last completion record
    * - a cache double error
      - adds at most one memory round trip to its bag
    * - the INT8 case above on queue 0 while queue 1's PREFETCH command of
