@@ -1367,7 +1367,13 @@ The list holds COUNT elements of 4 bytes (int32) or, with IDX64, 8 bytes
 (int64), starting at LIST. Element k is at list position k. The unit reads
 the list over the control master in order, in reads of whole 32-byte beats
 that hold list elements, and sends at most one row a cycle to the address
-generator. While fewer than 64 MSHRs are free it sends no row.
+generator. It sends a row only while the count of free MSHRs, which is two
+cycles old, is at least 64 plus the row's own sectors (counted as if the row
+were in range) plus every counted sector of the command's earlier rows. Each
+sector of an in-range row is counted from the cycle in which the row is sent
+until the third cycle after its lookup is decided, or until a drop keeps it
+out of the banks. With no demand traffic the unit therefore waits for MSHRs
+instead of sending rows whose lookups cannot allocate.
 
 A row number r is in range when it is not negative and r <= LAST_ROW of the
 snapshot. An out-of-range row (a negative int32 or int64 value, or one above
@@ -1392,15 +1398,16 @@ decided once, on the set as the lookups before it left it:
   PF_FETCHED. It does so when an allowed way qualifies and, counting every
   allocation decided before it, at least 65 MSHRs are free, so that at least
   64 stay free for demand. Otherwise the lookup is dropped: it changes no
-  tag and no age and counts in PF_DROPPED. The count is conservative in
-  three cases, in which a hint can be dropped with 65 or more free: MSHRs
-  freed in the two cycles before its decision are not counted yet, a hint
-  decided in the other bank in the same cycle counts as an allocation
-  whatever its outcome, and an MSHR that the bank holds for the refetch of
-  a data-word double error counts as taken. A demand miss decided in the
-  same cycle as a hint counts as after it, since demand may take the
-  reserve. A hint never bypasses, never goes round again and never waits
-  for an MSHR.
+  tag and no age and counts in PF_DROPPED. Because the unit sends rows as
+  above, the count falls below 65 for a hint only when demand misses, or
+  the refetch of a data-word double error, took MSHRs after its row was
+  sent. Only then can a hint be dropped with 65 or more free, in three
+  cases: MSHRs freed in the two cycles before its decision are not counted
+  yet, a hint decided in the other bank in the same cycle counts as an
+  allocation whatever its outcome, and an MSHR that the bank holds for a
+  refetch counts as taken. A demand miss decided in the same cycle as a
+  hint counts as after it, since demand may take the reserve. A hint never
+  bypasses, never goes round again and never waits for an MSHR.
 * A tag word with a double error is handled as for a demand lookup (recorded,
   the way written back invalid) and the lookup then follows the miss rule.
   A hint reads no data word, so it never finds a data-word error. An LRU word

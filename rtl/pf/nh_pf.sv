@@ -1,8 +1,8 @@
 // Prefetch unit. It holds one pending PREFETCH command per queue and runs
-// them one at a time in hand-off order, reading each list and sending its rows
-// to nh_agen while enough MSHRs are free. A dropped command sends nothing more
-// but stays running until every row, sector and list read of it has ended, so
-// everything in flight belongs to the running command.
+// them one at a time in hand-off order, sending each list's rows to nh_agen
+// while the free MSHRs cover the reserve and the hint sectors in flight. A
+// dropped command sends nothing more but stays running until every row,
+// sector and list read of it has ended, so everything in flight belongs to it.
 module nh_pf
   import nh_pkg::*;
   import nh_pf_pkg::*;
@@ -210,8 +210,53 @@ module nh_pf
     end
   end
 
-  // Rows to nh_agen
-  assign mshr_ok = i_mshr_free >= (MSHR_W + 1)'(PF_RESERVE);
+  // Hint sectors in flight and the sectors of the row at the head
+  localparam int NEED_W = PF_SECTORS_W + 1;
+  localparam int BYTES_W = 12;
+
+  logic [   PF_SECTORS_W-1:0] claim_r;
+  logic [   PF_SECTORS_W-1:0] claim_kept;
+  logic [   PF_SECTORS_W-1:0] claim_added;
+  logic [   PF_SECTORS_W-1:0] claim_ended;
+  logic [        BYTES_W-1:0] span_bytes;
+  logic [  ROW_SECTORS_W-1:0] span_sectors;
+  logic [  SECTOR_OFFSET_W:0] row_end;
+  logic [SECTOR_OFFSET_W-1:0] row_start;
+  logic                       row_crosses;
+  logic                       row_in_range;
+  logic [  ROW_SECTORS_W-1:0] row_need;
+  logic [         NEED_W-1:0] need_base;
+  logic                       room_short;
+  logic                       room_long;
+
+  // Row shape of the running command. A row at sector offset zero covers
+  // span_sectors + 1 sectors, and one more when its offset carries its last
+  // byte into the next sector.
+  assign span_bytes = row_bytes(run_ctx_r.tdesc.fmt, run_ctx_r.tdesc.dim) - 1'b1;
+  assign span_sectors = ROW_SECTORS_W'(span_bytes >> SECTOR_OFFSET_W);
+
+  // Sectors of the head row as nh_agen splits it. Only the offset of its
+  // first byte matters, and base + row x stride modulo 64 needs just six
+  // bits of each term.
+  assign row_start = run_ctx_r.tdesc.base[SECTOR_OFFSET_W-1:0] + SECTOR_OFFSET_W'(
+      o_row.row[SECTOR_OFFSET_W-1:0] * run_ctx_r.tdesc.stride[SECTOR_OFFSET_W-1:0]);
+  assign row_end = {1'b0, row_start} + {1'b0, span_bytes[SECTOR_OFFSET_W-1:0]};
+  assign row_crosses = row_end[SECTOR_OFFSET_W];
+  assign row_in_range = o_row.row[INDEX_W-1:ROW_NUM_W] == '0
+      && o_row.row[ROW_NUM_W-1:0] <= run_ctx_r.tdesc.last_row;
+  assign row_need = row_in_range ? span_sectors + 1'b1 + ROW_SECTORS_W'(row_crosses) : '0;
+
+  // Rows to nh_agen. A row goes only while the free count covers the
+  // reserve, the row's own sectors and every hint sector claimed before it.
+  // Its last sector then meets at least PF_RESERVE + 1 free at its bank,
+  // unless demand or a refetch takes MSHRs first. The free count is compared
+  // with both sector counts a row can have, so that the head row only picks
+  // a result. An out-of-range row waits as if it were in range, which keeps
+  // the 32-bit range compare off o_row_valid, but it claims nothing.
+  assign need_base = NEED_W'(PF_RESERVE) + NEED_W'(claim_r);
+  assign room_short = NEED_W'(i_mshr_free) >= need_base + NEED_W'(span_sectors) + NEED_W'(1);
+  assign room_long = NEED_W'(i_mshr_free) >= need_base + NEED_W'(span_sectors) + NEED_W'(2);
+  assign mshr_ok = row_crosses ? room_long : room_short;
   assign o_row_valid = list_row_valid && run_valid_r && !dropped_r && mshr_ok;
   assign row_take = o_row_valid && i_row_ready;
 
@@ -223,9 +268,17 @@ module nh_pf
   assign limit_eff = fail_apply_r ? fail_pos_r : limit_r;
   assign fail_apply = fail_valid && !dropped_r && fail_pos < limit_eff;
 
+  // The row take arrives late, from the gate on the head row, so it only
+  // picks between two counts worked out without it.
+  logic [PF_COUNT_W-1:0] left_kept;
+  logic [PF_COUNT_W-1:0] left_taken;
+
+  assign left_kept  = fail_apply_r ? left_r - fail_cut_r : left_r;
+  assign left_taken = left_kept - 1'b1;
+
   always_comb begin
     limit_nxt = limit_r;
-    left_nxt  = left_r - PF_COUNT_W'(row_take);
+    left_nxt  = row_take ? left_taken : left_kept;
     if (start) begin
       limit_nxt = start_cmd.count;
       left_nxt  = start_cmd.count;
@@ -234,7 +287,6 @@ module nh_pf
       left_nxt  = '0;
     end else if (fail_apply_r) begin
       limit_nxt = fail_pos_r;
-      left_nxt  = left_r - fail_cut_r - PF_COUNT_W'(row_take);
     end
   end
 
@@ -286,6 +338,17 @@ module nh_pf
   assign sectors_ended = PF_SECTORS_W'(present_count) + PF_SECTORS_W'(bank_dropped_count)
       + PF_SECTORS_W'(hint_end_r);
 
+  // Hint sectors claimed from the take of their row until the free count
+  // shows what their lookup did. A bank's outcome comes a cycle after its
+  // MSHR take, and i_mshr_free shows the take two cycles after it, so a
+  // fetched sector leaves the claim in the cycle after that, one cycle late
+  // on purpose. Present and dropped sectors leave with it, and flushed ones
+  // as nh_agen reports them.
+  assign claim_added = row_take ? PF_SECTORS_W'(row_need) : '0;
+  assign claim_ended = PF_SECTORS_W'(present_count) + PF_SECTORS_W'(fetched_count)
+      + PF_SECTORS_W'(bank_dropped_count) + PF_SECTORS_W'(acct_r.sectors_flushed);
+  assign claim_kept = claim_r - claim_ended;
+
   // Finish
   assign finish = run_valid_r && !cut_r && left_r == '0 && reported_r == taken_r
       && inputs_idle && sectors_r == '0 && !reads_open && !rows_held && !fail_valid_r && !err_valid_r;
@@ -303,12 +366,14 @@ module nh_pf
       limit_r <= '0;
       left_r <= '0;
       sectors_r <= '0;
+      claim_r <= '0;
     end else begin
       flush_r <= run_drop;
       cut_r <= run_drop || start_drop;
       limit_r <= limit_nxt;
       left_r <= left_nxt;
       sectors_r <= sectors_r + sectors_added - sectors_ended;
+      claim_r <= row_take ? claim_kept + PF_SECTORS_W'(row_need) : claim_kept;
       if (start) begin
         run_valid_r <= 1'b1;
         dropped_r <= start_drop;
@@ -325,7 +390,7 @@ module nh_pf
         if (fail_valid_r) begin
           record_done_r <= 1'b1;
         end
-        taken_r <= taken_r + PF_COUNT_W'(row_take);
+        taken_r <= row_take ? taken_r + 1'b1 : taken_r;
         reported_r <= reported_r + PF_COUNT_W'(acct_r.looked_up) + PF_COUNT_W'(acct_r.skipped);
       end
     end
@@ -520,6 +585,21 @@ module nh_pf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !run_valid_r |-> sectors_r == '0 && sectors_added == '0 && sectors_ended == '0)
   else $error("nh_pf: hint sector activity with no running command");
+
+  a_claim_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      {1'b0, claim_r} + {1'b0, claim_added} >= {1'b0, claim_ended})
+  else $error("nh_pf: more hint sectors left the claim than were claimed");
+
+  a_claim_within_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_take |-> int'(claim_r) + int'(row_need)
+      <= NUM_MSHRS - PF_RESERVE)
+  else $error("nh_pf: hint sectors claimed beyond the MSHRs left to hints");
+
+  a_claim_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !run_valid_r || finish |-> claim_r == '0 && claim_added == '0 && claim_ended == '0)
+  else $error("nh_pf: hint sectors claimed with no running command");
 
   a_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_valid_r |-> left_r == limit_r - taken_r)
