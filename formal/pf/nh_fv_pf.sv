@@ -26,9 +26,7 @@ module nh_fv_pf
 
     // nh_agen choices
     input logic       i_row_ready,
-    input logic       i_report_looked_up,
-    input logic       i_report_skipped,
-    input logic [2:0] i_row_sectors,
+    input logic       i_report,
     input logic [1:0] i_sectors_sent,
     input logic [2:0] i_sectors_flushed,
 
@@ -44,6 +42,8 @@ module nh_fv_pf
   localparam int READ_W = 2;
   localparam int ID_W = 8;
   localparam int AGEN_ROWS = 4;
+  localparam int AGEN_W = 8;
+  localparam int AGEN_CAP = 120;
   localparam int OUT_W = MSHR_W + 2;
   localparam int OUT_CAP = (1 << OUT_W) - 8;
   localparam int POS_W = PF_COUNT_W + 1;
@@ -83,6 +83,26 @@ module nh_fv_pf
       return '0;
     end
     return POS_W'(cmd.idx64 ? offset >> 3 : offset >> 2);
+  endfunction
+
+  // A committed descriptor has a known format and D from 4 to 512
+  function automatic logic tdesc_ok(input table_desc_t tdesc);
+    return 3'(tdesc.fmt) <= 3'(FMT_FP8_E5M2) && tdesc.dim >= DIM_W'(4) && tdesc.dim <= DIM_W'(512);
+  endfunction
+
+  // Sectors that nh_agen makes of a row: those that bytes [base + row x
+  // stride, + row size) overlap, none for a row out of range. The sector
+  // offset of the first byte needs only the low bits of each term.
+  function automatic logic [AGEN_W-1:0] row_need(input table_desc_t tdesc, input logic [INDEX_W-1:0] row);
+    logic [       5:0] offset;
+    logic [AGEN_W+5:0] end_byte;
+    // A negative row is above every LAST_ROW as an unsigned number
+    if (row > INDEX_W'(tdesc.last_row)) begin
+      return '0;
+    end
+    offset = 6'(tdesc.base) + 6'(row) * 6'(tdesc.stride);
+    end_byte = (AGEN_W + 6)'(offset) + (AGEN_W + 6)'(row_bytes(tdesc.fmt, tdesc.dim)) + (AGEN_W + 6)'(63);
+    return AGEN_W'(end_byte >> 6);
   endfunction
 
   // Unit under proof
@@ -452,38 +472,56 @@ module nh_fv_pf
   // sectors of looked-up rows not yet sent, sectors in a bank and in an MSHR
   // ---------------------------------------------------------------------------
 
-  logic [      2:0] agen_rows_r;
-  logic [      5:0] agen_sectors_r;
-  logic [OUT_W-1:0] bank_sectors_r;
-  logic [OUT_W-1:0] mshr_sectors_r;
-  logic [OUT_W-1:0] outstanding;
-  logic [      5:0] row_sectors;
-  logic [      5:0] sendable;
-  logic [      1:0] decided;
-  logic [      1:0] fetched;
-  logic [      1:0] present;
-  logic [      1:0] bank_dropped;
+  logic [          2:0]             agen_rows_r;
+  logic [AGEN_ROWS-1:0][AGEN_W-1:0] agen_need_r;
+  logic [AGEN_ROWS-1:0]             agen_skip_r;
+  logic [   AGEN_W-1:0]             agen_sectors_r;
+  logic [   AGEN_W-1:0]             agen_queued;
+  logic [    OUT_W-1:0]             bank_sectors_r;
+  logic [    OUT_W-1:0]             mshr_sectors_r;
+  logic [    OUT_W-1:0]             outstanding;
+  logic [      OUT_W:0]             claimed;
+  logic [   AGEN_W-1:0]             take_need;
+  logic [   AGEN_W-1:0]             sendable;
+  logic [          1:0]             decided;
+  logic [          1:0]             fetched;
+  logic [          1:0]             present;
+  logic [          1:0]             bank_dropped;
 
   assign outstanding = bank_sectors_r + mshr_sectors_r;
   assign row_ready = i_row_ready && agen_rows_r < 3'(AGEN_ROWS);
   assign agen_busy = agen_rows_r != '0 || agen_sectors_r != '0;
-  assign row_sectors = 6'(i_row_sectors == '0 ? 3'd1 : i_row_sectors);
+  assign take_need = row_need(run_cmd_r.tdesc, row.row);
+
+  // Sectors of rows nh_agen holds and has not reported, and every hint
+  // sector from nh_agen to its bank's decision, which no free count shows
+  always_comb begin
+    agen_queued = '0;
+    for (int e = 0; e < AGEN_ROWS; e++) begin
+      if (3'(e) < agen_rows_r) begin
+        agen_queued += agen_need_r[e];
+      end
+    end
+  end
+
+  assign claimed = (OUT_W + 1)'(agen_queued) + (OUT_W + 1)'(agen_sectors_r) + (OUT_W + 1)'(bank_sectors_r);
   assign mshr_free = i_mshr_free;
   assign err_ready = i_err_ready;
 
   always_comb begin
     acct = '0;
-    acct.looked_up = i_report_looked_up && agen_rows_r != '0 && agen_sectors_r <= 6'd56;
-    acct.skipped = i_report_skipped && !acct.looked_up && agen_rows_r != '0;
+    acct.looked_up = i_report && agen_rows_r != '0 && !agen_skip_r[0]
+        && agen_sectors_r <= AGEN_W'(AGEN_CAP);
+    acct.skipped = i_report && agen_rows_r != '0 && agen_skip_r[0];
     sendable = outstanding < OUT_W'(OUT_CAP) ? agen_sectors_r : '0;
     acct.sectors_sent = i_sectors_sent == 2'd3 ? 2'd2 : i_sectors_sent;
-    if (6'(acct.sectors_sent) > sendable) begin
+    if (AGEN_W'(acct.sectors_sent) > sendable) begin
       acct.sectors_sent = 2'(sendable);
     end
     if (run_dropped_r) begin
       acct.sectors_flushed = ROW_SECTORS_W'(i_sectors_flushed);
-      if (6'(i_sectors_flushed) > agen_sectors_r - 6'(acct.sectors_sent)) begin
-        acct.sectors_flushed = ROW_SECTORS_W'(agen_sectors_r - 6'(acct.sectors_sent));
+      if (AGEN_W'(i_sectors_flushed) > agen_sectors_r - AGEN_W'(acct.sectors_sent)) begin
+        acct.sectors_flushed = ROW_SECTORS_W'(agen_sectors_r - AGEN_W'(acct.sectors_sent));
       end
     end
   end
@@ -521,10 +559,32 @@ module nh_fv_pf
       mshr_sectors_r <= '0;
     end else begin
       agen_rows_r <= agen_rows_r + 3'(row_take) - 3'(acct.looked_up) - 3'(acct.skipped);
-      agen_sectors_r <= agen_sectors_r + (acct.looked_up ? row_sectors : 6'd0)
-          - 6'(acct.sectors_sent) - 6'(acct.sectors_flushed);
+      agen_sectors_r <= agen_sectors_r + (acct.looked_up ? agen_need_r[0] : '0)
+          - AGEN_W'(acct.sectors_sent) - AGEN_W'(acct.sectors_flushed);
       bank_sectors_r <= bank_sectors_r + OUT_W'(acct.sectors_sent) - OUT_W'(decided);
       mshr_sectors_r <= mshr_sectors_r + OUT_W'(fetched) - OUT_W'(hint_end);
+    end
+  end
+
+  // Rows nh_agen holds, oldest first, with their sectors and range
+  always_ff @(posedge i_clk) begin
+    logic [2:0] last;
+    if (!i_rst_n) begin
+      agen_need_r <= '0;
+      agen_skip_r <= '0;
+    end else begin
+      last = agen_rows_r;
+      if (acct.looked_up || acct.skipped) begin
+        for (int e = 0; e < AGEN_ROWS - 1; e++) begin
+          agen_need_r[e] <= agen_need_r[e+1];
+          agen_skip_r[e] <= agen_skip_r[e+1];
+        end
+        last = agen_rows_r - 1'b1;
+      end
+      if (row_take) begin
+        agen_need_r[2'(last)] <= take_need;
+        agen_skip_r[2'(last)] <= row.row > INDEX_W'(run_cmd_r.tdesc.last_row);
+      end
     end
   end
 
@@ -618,12 +678,14 @@ module nh_fv_pf
   logic reads_owned;
   logic tags_free;
   logic sectors_ok;
+  logic claim_ok;
   logic busy_ok;
 
   assign finish_rows = run_reported_r == run_taken_r && run_taken_r == run_limit_r
       && (run_dropped_r || run_failed_r || run_limit_r == POS_W'(run_cmd_r.count));
   assign finish_quiet = !agen_busy && outstanding == '0 && mem_valid_r == '0;
-  assign row_ok = run_valid_r && !run_dropped_r && mshr_free >= (MSHR_W + 1)'(PF_RESERVE)
+  assign row_ok = run_valid_r && !run_dropped_r
+      && int'(mshr_free) >= PF_RESERVE + int'(claimed) + int'(take_need)
       && POS_W'(row.pos) == run_taken_r && run_taken_r < run_limit_r
       && (!DATA || row.row == element(run_id_r, run_cmd_r, row.pos)) && !row_read_open;
   assign req_rise_ok = run_valid_r && (!run_failed_r || fail_end_d1_r) && (!run_dropped_r || flush);
@@ -649,6 +711,19 @@ module nh_fv_pf
   assign sectors_ok = sectors_unit >= sectors_unit_ended
       && sectors_unit - sectors_unit_ended == (OUT_W + 1)'(outstanding);
 
+  // The unit's claim also lags: flushed and decided sectors leave it a cycle
+  // after they leave the harness's count
+  logic [OUT_W:0] claim_lag;
+
+  always_comb begin
+    claim_lag = (OUT_W + 1)'(acct_d1_r.sectors_flushed);
+    for (int b = 0; b < CACHE_BANKS; b++) begin
+      claim_lag += (OUT_W + 1)'(outcome_valid_d1_r[b]);
+    end
+  end
+
+  assign claim_ok = (OUT_W + 1)'(u_dut.claim_r) == claimed + claim_lag;
+
 `ifdef FORMAL
   // Reset in the first cycle
   logic first_r = 1'b1;
@@ -665,6 +740,7 @@ module nh_fv_pf
     // nh_qmgr hands off only a list aligned to its element size
     m_list_aligned : assume (!i_cmd_valid || i_cmd.list_addr[1:0] == '0 && (!i_cmd.idx64 || !i_cmd.list_addr[2]));
     m_mshr_free : assume (i_mshr_free <= (MSHR_W + 1)'(NUM_MSHRS));
+    m_tdesc : assume (!i_cmd_valid || tdesc_ok(i_cmd.tdesc));
   end
 
   always_comb begin
@@ -694,6 +770,7 @@ module nh_fv_pf
 
       // Hint sectors
       a_sectors : assert (sectors_ok);
+      a_claim : assert (claim_ok);
       a_counts : assert (count.rows == count_d2_r.rows && count.skipped == count_d2_r.skipped
           && count.present == count_d2_r.present && count.fetched == count_d2_r.fetched
           && count.dropped == count_d2_r.dropped);
@@ -740,6 +817,24 @@ module nh_fv_pf
           + 8'(u_dut.in_count_r != '0) + 8'(u_dut.run_valid_r);
       for (int q = 0; q < NUM_QUEUES; q++) begin
         owed_items += 8'(u_dut.pend_valid_r[q]) + 8'(u_dut.drop_mask_r[q]);
+      end
+    end
+
+    // Descriptors of pending commands, and the rows nh_agen holds
+    logic pend_tdesc_ok;
+    logic agen_rows_ok;
+
+    always_comb begin
+      pend_tdesc_ok = 1'b1;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        pend_tdesc_ok &= !pend_valid_r[q] || tdesc_ok(pend_cmd_r[q].tdesc);
+      end
+      agen_rows_ok = 1'b1;
+      for (int e = 0; e < AGEN_ROWS; e++) begin
+        if (3'(e) < agen_rows_r) begin
+          agen_rows_ok &= agen_need_r[e] <= AGEN_W'(33) && (agen_skip_r[e] ? agen_need_r[e] == '0
+              : agen_need_r[e] != '0);
+        end
       end
     end
 
@@ -945,6 +1040,10 @@ module nh_fv_pf
       if (i_rst_n) begin
         // Pending table and hand-off order
         h_pending : assert (u_dut.pend_valid_r == pend_valid_r);
+        h_pending_tdesc : assert (pend_tdesc_ok);
+
+        // Rows nh_agen holds
+        h_agen_rows : assert (agen_rows_ok);
 
         // Running command
         h_run : assert (u_dut.run_valid_r == run_valid_r && u_dut.flush_r == flush_due_r
@@ -953,7 +1052,8 @@ module nh_fv_pf
           h_run_state : assert (u_dut.dropped_r == run_dropped_r && u_dut.run_ctx_r == run_ctx
               && u_dut.run_count_r == run_cmd_r.count && u_dut.u_list.active_r
               && u_dut.u_list.idx64_r == run_cmd_r.idx64 && run_cmd_r.list_addr[1:0] == '0
-              && (!run_cmd_r.idx64 || !run_cmd_r.list_addr[2]) && run_cmd_r.count <= PF_COUNT_W'(COUNT_MAX));
+              && (!run_cmd_r.idx64 || !run_cmd_r.list_addr[2]) && run_cmd_r.count <= PF_COUNT_W'(COUNT_MAX)
+              && tdesc_ok(run_cmd_r.tdesc));
           h_run_rows : assert (POS_W'(u_dut.taken_r) == run_taken_r
               && POS_W'(u_dut.reported_r) + POS_W'(u_dut.acct_r.looked_up || u_dut.acct_r.skipped)
               == run_reported_r && run_reported_r + POS_W'(agen_rows_r) == run_taken_r
@@ -999,7 +1099,7 @@ module nh_fv_pf
             && 1'(u_dut.u_list.u_rows.write_ptr_r) == 1'(fifo_head + 2'(fifo_count)));
 
         // The harness's own environment stays within its counters
-        h_env : assert (agen_rows_r <= 3'(AGEN_ROWS) && agen_sectors_r <= 6'd63
+        h_env : assert (agen_rows_r <= 3'(AGEN_ROWS) && agen_sectors_r <= AGEN_W'(AGEN_CAP + 33)
             && (OUT_W + 1)'(bank_sectors_r) + (OUT_W + 1)'(mshr_sectors_r) <= (OUT_W + 1)'(OUT_CAP + 1));
 
         // Rows owed, registered inputs and counter increments
@@ -1062,6 +1162,11 @@ module nh_fv_pf
       i_cmd_valid |-> i_cmd.list_addr[1:0] == '0 && (!i_cmd.idx64 || !i_cmd.list_addr[2]))
   else $error("nh_fv_pf: list address %h not aligned to its elements", $sampled(i_cmd.list_addr));
 
+  m_tdesc :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> tdesc_ok(i_cmd.tdesc))
+  else $error("nh_fv_pf: descriptor with format %0d and D %0d handed off", $sampled(i_cmd.tdesc.fmt),
+              $sampled(i_cmd.tdesc.dim));
+
   a_start_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dut_start |-> $onehot(dut_start_pick) && (oldest & dut_start_pick) != '0 && !run_valid_r)
@@ -1116,17 +1221,24 @@ module nh_fv_pf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_valid |-> row_ok)
   else
     $error(
-        "nh_fv_pf: row %h at position %0d, expected %h at %0d below %0d",
+        "nh_fv_pf: row %h at position %0d, expected %h at %0d below %0d, %0d MSHRs free for %0d sectors",
         $sampled(row.row),
         $sampled(row.pos),
         $sampled(element(run_id_r, run_cmd_r, row.pos)),
         $sampled(run_taken_r),
-        $sampled(run_limit_r)
+        $sampled(run_limit_r),
+        $sampled(mshr_free),
+        $sampled(claimed) + $sampled(take_need)
     );
 
   a_sectors :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sectors_ok)
   else $error("nh_fv_pf: unit counts hint sectors wrongly, %0d outstanding", $sampled(outstanding));
+
+  a_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_ok)
+  else $error("nh_fv_pf: unit claims %0d hint sectors, expected %0d", $sampled(u_dut.claim_r), $sampled(
+      claimed + claim_lag));
 
   a_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
