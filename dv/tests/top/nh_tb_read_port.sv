@@ -26,12 +26,15 @@ module nh_tb_read_port
     output logic [            1:0] o_rresp,
     output logic                   o_rlast,
 
-    // Settings: chances out of 65,536 per cycle, and the accepted count at
-    // which ARREADY is held low
+    // Settings: chances out of 65,536 per cycle, the accepted count at which
+    // ARREADY is held low, and a window of cycles in which it is held low
     input logic [16:0] i_ready_chance,
     input logic [16:0] i_valid_chance,
     input logic        i_block,
     input logic [31:0] i_block_at,
+    input logic        i_hold,
+    input logic [63:0] i_hold_from,
+    input logic [31:0] i_hold_cycles,
     input logic        i_in_order,
 
     // {accepted count, id, address} of the last accepted read; the count
@@ -44,6 +47,9 @@ module nh_tb_read_port
     output logic [                                31:0] o_outstanding,
     // {count, id} of the last response taken; the count starts from zero at reset
     output logic [                     32+READ_ID_W-1:0] o_taken,
+    // {count, id} of the last response first presented on R; the count
+    // starts from zero at reset
+    output logic [                     32+READ_ID_W-1:0] o_offered,
     output int                                          o_errors
 );
 
@@ -82,6 +88,9 @@ module nh_tb_read_port
   logic [31:0] answered;
   logic [31:0] taken;
   logic [READ_ID_W-1:0] taken_id;
+  logic [31:0] offered;
+  logic [READ_ID_W-1:0] offered_id;
+  logic held;
   logic [READ_ID_W-1:0] accept_id;
   logic [ADDR_W-1:0] accept_address;
   int errors;
@@ -90,6 +99,8 @@ module nh_tb_read_port
   assign stray = i_stray;
   assign o_accept = {accepted, accept_id, accept_address};
   assign o_taken = {taken, taken_id};
+  assign o_offered = {offered, offered_id};
+  assign held = i_hold && i_cycle >= i_hold_from && i_cycle - i_hold_from < 64'(i_hold_cycles);
   assign o_rlast = 1'b1;
   assign o_errors = errors;
 
@@ -111,6 +122,8 @@ module nh_tb_read_port
       accept_id <= '0;
       accept_address <= '0;
       taken_id <= '0;
+      offered <= '0;
+      offered_id <= '0;
       pending.delete();
       presented_stray <= 1'b0;
       foreach (busy[id]) busy[id] = 1'b0;
@@ -161,7 +174,7 @@ module nh_tb_read_port
         holding = 1'b0;
       end
 
-      o_arready <= !(i_block && accepted_next >= i_block_at) && chance(i_ready_chance);
+      o_arready <= !(i_block && accepted_next >= i_block_at) && !held && chance(i_ready_chance);
 
       // Next response: the one presented holds, else a due one, the oldest or at random
       if (!holding && pending.size() != 0 && chance(i_valid_chance)) begin
@@ -178,6 +191,10 @@ module nh_tb_read_port
                 o_rdata <= pending[k].read.data;
                 o_rresp <= pending[k].read.resp;
                 presented_stray <= pending[k].stray;
+                if (!pending[k].stray) begin
+                  offered <= offered + 1'b1;
+                  offered_id <= pending[k].read.id;
+                end
                 pending.delete(k);
                 holding = 1'b1;
                 break;

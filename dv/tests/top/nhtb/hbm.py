@@ -19,6 +19,12 @@ CHANCE_ONE = 1 << 16
 
 @dataclass
 class Read:
+    """One accepted read, with accepted the bench's cycle count just after its AR handshake.
+
+    Once its response is first on R it gets the attribute offered, that
+    cycle, and once taken the attribute answered, the count just after the
+    R handshake.
+    """
     port: int
     rid: int
     address: int
@@ -56,9 +62,13 @@ class HbmPort:
         self.valid_chance = getattr(dut, f"{prefix}_valid_chance")
         self.block = getattr(dut, f"{prefix}_block")
         self.block_at = getattr(dut, f"{prefix}_block_at")
+        self.hold = getattr(dut, f"{prefix}_hold")
+        self.hold_from = getattr(dut, f"{prefix}_hold_from")
+        self.hold_cycles = getattr(dut, f"{prefix}_hold_cycles")
         self.in_order = getattr(dut, f"{prefix}_in_order")
         self.outstanding = getattr(dut, f"{prefix}_outstanding")
         self.taken = getattr(dut, f"{prefix}_taken")
+        self.offered = getattr(dut, f"{prefix}_offered")
         self.stray = getattr(dut, f"{prefix}_stray")
         # Answered reads by ID, until their response is taken
         self.reads = {}
@@ -69,6 +79,7 @@ class HbmPort:
         # Stray responses by ID, until taken
         self.strays = {}
         self.block.value = 0
+        self.hold.value = 0
 
 
 class Hbm:
@@ -91,6 +102,8 @@ class Hbm:
         self.drops = {}
         # sector number -> extra cycles for the next response of it
         self.delays = {}
+        # sector number -> latency of every read of it, in place of the port's
+        self.latencies = {}
         self.log = []
         self.dropped = []
         self.late_allowed = set()
@@ -100,6 +113,7 @@ class Hbm:
         for port in self.ports:
             cocotb.start_soon(self._accept_loop(port))
             cocotb.start_soon(self._taken_loop(port))
+            cocotb.start_soon(self._offered_loop(port))
 
     # Settings
 
@@ -131,6 +145,13 @@ class Hbm:
         else:
             port.block_at.value = port.accepted + count
             port.block.value = 1
+
+    def hold_ar(self, port, start, cycles):
+        """Hold ARREADY low on a port in the cycles start to start + cycles - 1 of the bench's count."""
+        port = self.ports[port]
+        port.hold_from.value = start
+        port.hold_cycles.value = cycles
+        port.hold.value = 1
 
     def outstanding(self):
         return sum(int(port.outstanding.value) for port in self.ports)
@@ -180,7 +201,10 @@ class Hbm:
             address = value & ((1 << ADDR_W) - 1)
             cycle = env.cycle
             sector = address // 64
-            read = Read(port.number, rid, address, cycle, cycle + self._latency() + self.delays.pop(sector, 0),
+            latency = self.latencies.get(sector)
+            if latency is None:
+                latency = self._latency()
+            read = Read(port.number, rid, address, cycle, cycle + latency + self.delays.pop(sector, 0),
                         self.errors.get(sector, 0))
             # Data is taken when the address is accepted, as a memory that serves reads in order would
             read.data = int.from_bytes(env.mem.read(address, 64), "little")
@@ -214,3 +238,19 @@ class Hbm:
             read = port.strays.pop(rid, None) or port.reads.pop(rid, None)
             if read is not None:
                 read.answered = env.cycle
+
+    async def _offered_loop(self, port):
+        env = self.env
+        offered = port.offered
+        count = 0
+        await RisingEdge(env.dut.clk)
+        while True:
+            await offered.value_change
+            value = int(offered.value)
+            if value >> ID_W in (0, count):
+                count = value >> ID_W
+                continue
+            count = value >> ID_W
+            read = port.reads.get(value & ((1 << ID_W) - 1))
+            if read is not None:
+                read.offered = env.cycle
