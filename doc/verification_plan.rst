@@ -1392,6 +1392,17 @@ always ready.
        completion record is reported both ways, with no target.
      -
      - P4
+   * - test_prefetch_slow_memory (``test_prefetch_gate.py``; 400, 200)
+     - After an invalidate-all, one command of all 512 rows of an FP32
+       table (D = 64, STRIDE 256 on sector boundaries, 2,048 sectors) with
+       nothing else running and every read answered 400 (or 200) cycles
+       after its AR. With no demand and no ECC error, only two of the races
+       of the specification's section Rows can drop a hint that has 65 MSHRs
+       free, so PF_DROPPED may be at most 32, and PF_PRESENT must be zero. A
+       job on every row then must miss, and read, exactly the dropped
+       sectors.
+     -
+     -
 
 Commands of several queues waiting behind a running one are tested in
 ``test_prefetch_pending.py``. Queue 0's command of 200 rows, four of them
