@@ -567,8 +567,9 @@ Row errors and timeouts
      - R8
    * - test_read_ports_late_sectors (``test_read_port_faults.py``)
      - After an invalidate-all, four jobs on queues 0, 1 and 2 of 20 bags of
-       4 to 12 random rows (FP32, D = 64, STRIDE 256, 3,000 rows, random
-       pooling and output format), with both ports taking every AR and
+       4 to 12 random rows (FP32, D = 64, STRIDE 256, 3,000 rows, base off
+       a sector boundary, random pooling and output format), with both
+       ports taking every AR and
        answering 10 cycles after it. Both limits are one value from 100 to
        199, and 30 sectors are answered 50 to 150 cycles past it. Only the
        rows of those sectors may fail (ROW_TIMEOUT, one LATE_RESPONSE per
@@ -579,14 +580,15 @@ Row errors and timeouts
      - E7, I3
      -
    * - test_read_ports_error_sectors (``test_read_port_faults.py``)
-     - The jobs of test_read_ports_late_sectors with 60 sectors answered
-       SLVERR or DECERR in time instead. Only their rows may fail, and every
+     - The jobs of test_read_ports_late_sectors with every row in one bag
+       and on sector boundaries, and 60 sectors answered SLVERR or DECERR
+       in time instead of late ones. Only their rows may fail, and every
        other read must be used.
      - E6, E7, I3
      -
    * - test_read_ports_one_ar_blocked (``test_read_port_faults.py``)
-     - The jobs of test_read_ports_late_sectors with every row in one bag
-       and on sector boundaries, so each sector is read once. Limits 100,
+     - The jobs of test_read_ports_error_sectors, so each sector is read
+       once, with no faulty sector. Limits 100,
        latency 1 to 20, R ready 95% of cycles and the working port's AR too.
        The other port takes every AR until 100 of its reads are in, and its
        AR is then held low for 400 to 1,000 cycles. By the specification's

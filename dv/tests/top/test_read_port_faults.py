@@ -135,8 +135,8 @@ async def settle(env, table, jobs):
     return wanted
 
 
-def check_used_in_time(env, limit, exempt):
-    """Fail if a read of a sector not in exempt had its beat taken after A + LIMIT + 1.
+def taken_too_late(env, limit, exempt):
+    """A problem if a read of a sector not in exempt had its beat taken after A + LIMIT + 1, else None.
 
     Memory answers those reads well inside the limit, so such a read was
     retired only because R was not taken in time. The message counts how
@@ -145,15 +145,15 @@ def check_used_in_time(env, limit, exempt):
     missed = [read for read in env.hbm.log if read.address // SECTOR not in exempt
               and row_read_retired(limit, read.accepted, read.accepted, read.answered)]
     if not missed:
-        return
+        return None
     offered = [read for read in missed if getattr(read, "offered", read.answered) <= read.accepted + limit]
-    waits = [read.answered - getattr(read, "offered", read.answered) for read in offered]
+    waits = [read.answered - read.offered for read in missed if hasattr(read, "offered")]
     first = missed[0]
-    env.fail(f"{len(missed)} of {len(env.hbm.log)} reads that memory answered inside the limit of {limit} had "
-             f"their beat taken after A + LIMIT + 1 and were retired; {len(offered)} of them were on R in time "
-             f"and the rest waited behind an answer not taken (longest wait for RREADY {max(waits, default=0)} "
-             f"cycles); first on port {first.port} at {first.address:#x}: AR taken by cycle {first.accepted}, "
-             f"due {first.due}, on R from {getattr(first, 'offered', None)}, taken by {first.answered}")
+    return (f"{len(missed)} of {len(env.hbm.log)} reads that memory answered inside the limit of {limit} had "
+            f"their beat taken after A + LIMIT + 1 and were retired; {len(offered)} of them were on R in time "
+            f"and the rest waited behind an answer not taken (longest wait for RREADY {max(waits, default=0)} "
+            f"cycles); first on port {first.port} at {first.address:#x}: AR taken by cycle {first.accepted}, "
+            f"due {first.due}, on R from {getattr(first, 'offered', None)}, taken by {first.answered}")
 
 
 async def finish(env, log):
@@ -178,16 +178,18 @@ async def test_read_ports_late_sectors(dut):
     # Every read of a late sector is late, also one made again for a later bag
     late_reads = sum(read.address // SECTOR in late for read in env.hbm.log)
     env.expected_late = (late_reads, late_reads)
-    check_used_in_time(env, limit, set(late))
+    problem = taken_too_late(env, limit, set(late))
+    if problem:
+        env.fail(problem)
     await finish(env, log)
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_read_ports_error_sectors(dut):
     """Sixty sectors answered SLVERR or DECERR in time: only their rows fail, every other beat is used."""
-    env, table, tags, limit = await start(dut, 82)
+    env, table, tags, limit = await start(dut, 82, aligned=True)
     env.hbm.set_fixed_latency(LATENCY)
-    jobs = make_jobs(env, tags)
+    jobs = make_jobs(env, tags, unique=True)
     for sector in faulty_sectors(env, table, jobs, 60):
         kind = env.rng.choice([SLVERR, DECERR])
         env.hbm.errors[sector] = kind
@@ -195,7 +197,9 @@ async def test_read_ports_error_sectors(dut):
     log = ErrorLog(env)
     await submit(env, jobs)
     await settle(env, table, jobs)
-    check_used_in_time(env, limit, set())
+    problem = taken_too_late(env, limit, set())
+    if problem:
+        env.fail(problem)
     await finish(env, log)
 
 
@@ -273,10 +277,17 @@ async def test_read_ports_one_ar_blocked(dut):
                   f"{'none' if held is None else f'{held[1]:#x} from cycle {held[0]}'}; reads taken: "
                   f"port 0 {sum(read.port == 0 for read in hbm.log)}, port 1 {sum(read.port == 1 for read in hbm.log)}"
                   f"; {len(failed)} reads failed behind the stalled AR")
+    problems = []
     if len(failed) > BLOCKED_FAILURES:
-        env.fail(f"{len(failed)} reads failed behind the stalled AR, more than the {BLOCKED_FAILURES} that the "
-                 f"specification allows")
-    check_used_in_time(env, limit, exempt)
+        problems.append(f"{len(failed)} reads failed behind the stalled AR, more than the {BLOCKED_FAILURES} that "
+                        f"the specification allows")
+    problem = taken_too_late(env, limit, exempt)
+    if problem:
+        problems.append(problem)
+    if problems:
+        for problem in problems:
+            dut._log.error(problem)
+        env.fail(problems[0])
 
     env.model.row_faults = {sector: Reason.ROW_TIMEOUT for sector in failed}
     for job in [job for jobs in env.scoreboard.jobs.values() for job in jobs if not job.checked]:
