@@ -2,7 +2,9 @@
 // bypass), the waiters linked through their ROB slots, its port, generation
 // and age. Reads issue on the read port with fewer reads outstanding, or on
 // the other one while a port's AR is stuck, and answers (data, error or
-// watchdog retirement) are replayed to every waiter. An R beat answers a read
+// watchdog retirement) are replayed to every waiter. The tag update and hint
+// record of a failed read go out from the MSHR itself, apart from the replay,
+// so a failed read costs its port no more than a good one. An R beat answers a read
 // only on the port the read was issued on, decided in the cycle R takes it,
 // and the age starts again when the read is presented on AR and when AR takes
 // it, so the watchdog's window can be seen at the ports. A prefetch hint's
@@ -94,7 +96,8 @@ module nh_mshr
     M_WAIT,  // read allocated, not answered
     M_PEND,  // retired by the watchdog, error record not yet queued
     M_DONE,  // answered, record queued for replay
-    M_LAND   // replayed, fill not yet written to the data RAM
+    M_LAND,  // replayed, fill not yet written to the data RAM
+    M_FIX    // failed and replayed, tag update not yet done
   } mshr_state_e;
 
   // ---------------------------------------------------------------------------
@@ -124,6 +127,10 @@ module nh_mshr
   logic        [     NUM_MSHRS-1:0]                    landed_nxt;
   logic        [     NUM_MSHRS-1:0]                    tag_done_r;
   logic        [     NUM_MSHRS-1:0]                    tag_done_nxt;
+  logic        [     NUM_MSHRS-1:0]                    fix_rec_r;
+  logic        [     NUM_MSHRS-1:0]                    fix_rec_nxt;
+  logic        [     NUM_MSHRS-1:0]                    fix_tag_r;
+  logic        [     NUM_MSHRS-1:0]                    fix_tag_nxt;
   logic        [     NUM_MSHRS-1:0]                    reserved_r;
   logic        [     NUM_MSHRS-1:0]                    reserved_nxt;
   logic        [     NUM_MSHRS-1:0]                    hint_r;
@@ -148,7 +155,7 @@ module nh_mshr
   logic        [         PORTS-1:0]                    r_match;
   logic        [         PORTS-1:0]                    r_claim;
   rd_err_e     [         PORTS-1:0]                    r_err;
-  logic        [         PORTS-1:0]                    rx_late;
+  logic        [         PORTS-1:0]                    late_want;
   logic        [         PORTS-1:0]                    late_grant;
   logic        [         PORTS-1:0]                    timeout_push;
   logic        [         PORTS-1:0][       MSHR_W-1:0] timeout_mshr;
@@ -157,6 +164,7 @@ module nh_mshr
   logic        [         PORTS-1:0][       MSHR_W-1:0] head_mshr;
   logic        [         PORTS-1:0]                    head_merged;
   logic        [         PORTS-1:0]                    head_landed;
+  logic        [         PORTS-1:0]                    head_fixed;
   logic        [         PORTS-1:0]                    head_pop;
   logic        [         PORTS-1:0]                    head_done;
   logic        [         PORTS-1:0]                    head_to_land;
@@ -164,8 +172,16 @@ module nh_mshr
   logic        [         PORTS-1:0]                    rec_want;
   logic        [         PORTS-1:0]                    rec_grant;
   logic        [         PORTS-1:0][      INDEX_W-1:0] rec_index;
-  logic        [         PORTS-1:0]                    tagop_want;
-  logic        [         PORTS-1:0]                    tagop_grant;
+  logic        [         PORTS-1:0]                    rec_valid_r;
+  logic        [         PORTS-1:0][       MSHR_W-1:0] rec_mshr_r;
+  logic        [   CACHE_BANKS-1:0]                    tagop_valid_r;
+  logic        [   CACHE_BANKS-1:0][       MSHR_W-1:0] tagop_mshr_r;
+  logic        [   CACHE_BANKS-1:0]                    tagop_load;
+  logic        [   CACHE_BANKS-1:0]                    tagop_found;
+  logic        [   CACHE_BANKS-1:0][       MSHR_W-1:0] tagop_pick;
+  logic        [         PORTS-1:0]                    rec_load;
+  logic        [         PORTS-1:0]                    rec_found;
+  logic        [         PORTS-1:0][       MSHR_W-1:0] rec_pick;
   logic        [         PORTS-1:0]                    ar_load;
   logic        [         PORTS-1:0]                    ar_free;
   logic        [         PORTS-1:0]                    direct_valid;
@@ -373,7 +389,45 @@ module nh_mshr
       end
     end
 
-    // The head answer's MSHR, with merges and landings of this cycle
+    // Hint error records waiting on this port, one held for the error port
+    logic [NUM_MSHRS-1:0] rec_vec;
+
+    always_comb begin
+      for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+        rec_vec[mshr] = fix_rec_r[mshr] && port_r[mshr] == 1'(port);
+      end
+    end
+
+    nh_find_first #(
+        .N(NUM_MSHRS)
+    ) u_rec_pick (
+        .i_vec   (rec_vec),
+        .o_found (rec_found[port]),
+        .o_idx   (rec_pick[port]),
+        .o_onehot()
+    );
+
+    assign rec_load[port] = !rec_valid_r[port] || rec_grant[port];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rec_valid_r[port] <= 1'b0;
+      end else if (rec_load[port]) begin
+        rec_valid_r[port] <= rec_found[port];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (rec_load[port]) begin
+        rec_mshr_r[port] <= rec_pick[port];
+      end
+    end
+
+    assign rec_want[port] = rec_valid_r[port];
+    assign rec_index[port] = INDEX_W'({sector_r[rec_mshr_r[port]], SECTOR_OFFSET_W'(0)});
+
+    // The head answer's MSHR, with merges, landings and tag updates of this
+    // cycle
     always_comb begin
       head_merged[port] = 1'b0;
       for (int bank = 0; bank < CACHE_BANKS; bank++) begin
@@ -387,6 +441,12 @@ module nh_mshr
           head_landed[port] = 1'b1;
         end
       end
+      head_fixed[port] = bypass_r[head_mshr[port]] || tag_done_r[head_mshr[port]];
+      for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+        if (i_tagop_done[bank] && i_tagop_done_mshr[bank] == head_mshr[port]) begin
+          head_fixed[port] = 1'b1;
+        end
+      end
     end
 
     // A beat answers a waiting read of this port under the read's generation.
@@ -395,9 +455,6 @@ module nh_mshr
     assign r_match[port] = wait_vec[r_mshr[port]] && port_r[r_mshr[port]] == 1'(port)
         && gen_r[r_mshr[port]] == i_m_rd_rid[port][READ_ID_W-1:MSHR_W];
     assign r_claim[port] = i_m_rd_rvalid[port] && o_m_rd_rready[port] && r_match[port];
-
-    // A hint record names the sector's byte address
-    assign rec_index[port] = INDEX_W'({sector_r[head_mshr[port]], SECTOR_OFFSET_W'(0)});
 
     nh_mshr_port u_port (
         .i_clk,
@@ -430,18 +487,16 @@ module nh_mshr
         .i_timeout_found(timeout_found[port]),
         .i_timeout_mshr (timeout_mshr[port]),
         .o_timeout_push (timeout_push[port]),
-        .o_rx_late      (rx_late[port]),
+        .o_late_want    (late_want[port]),
         .i_late_grant   (late_grant[port]),
         .o_head_valid   (head_valid[port]),
         .o_head_mshr    (head_mshr[port]),
         .o_head_err     (head_err[port]),
-        .i_head_hint    (hint_r[head_mshr[port]]),
         .i_head_count   (count_r[head_mshr[port]]),
         .i_head_slot    (head_r[head_mshr[port]]),
         .i_head_bypass  (bypass_r[head_mshr[port]]),
         .i_head_set     (sector_r[head_mshr[port]][SET_W-1:0]),
         .i_head_way     (way_r[head_mshr[port]]),
-        .i_head_tag_done(tag_done_r[head_mshr[port]]),
         .i_head_landed  (head_landed[port]),
         .i_head_merged  (head_merged[port]),
         .o_head_pop     (head_pop[port]),
@@ -450,10 +505,6 @@ module nh_mshr
         .o_fill_wr_valid(o_fill_wr_valid[port]),
         .i_fill_wr_ready(i_fill_wr_ready[port]),
         .o_fill_wr      (o_fill_wr[port]),
-        .o_tagop_want   (tagop_want[port]),
-        .i_tagop_grant  (tagop_grant[port]),
-        .o_rec_want     (rec_want[port]),
-        .i_rec_grant    (rec_grant[port]),
         .o_fill_valid   (o_fill_valid[port]),
         .i_fill_ready   (i_fill_ready[port]),
         .o_fill         (o_fill[port])
@@ -467,56 +518,77 @@ module nh_mshr
 `endif
   end
 
-  // Tag updates: each bank takes one port's request, ports in turn
-  logic [CACHE_BANKS-1:0] tag_turn_r;
+  // Tag updates of failed reads, one held for each bank. The pick is
+  // registered and its flag cleared as it is loaded, so a held update is never
+  // picked again.
+  for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_tagop
+    logic [NUM_MSHRS-1:0] fix_vec;
 
-  always_comb begin
-    tagop_grant = '0;
-    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
-      logic [PORTS-1:0] want;
-      logic             pick;
-      for (int port = 0; port < PORTS; port++) begin
-        want[port] = tagop_want[port] && sector_r[head_mshr[port]][0] == 1'(bank);
-      end
-      pick = want[1] && (!want[0] || tag_turn_r[bank]);
-      o_tagop_valid[bank] = |want;
-      o_tagop[bank].mshr = head_mshr[pick];
-      o_tagop[bank].set = sector_r[head_mshr[pick]][SET_W-1:1];
-      o_tagop[bank].way = way_r[head_mshr[pick]];
-      if (|want && i_tagop_ready[bank]) begin
-        tagop_grant[pick] = 1'b1;
+    always_comb begin
+      for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+        fix_vec[mshr] = fix_tag_r[mshr] && sector_r[mshr][0] == 1'(bank);
       end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tag_turn_r <= '0;
-    end else begin
-      for (int bank = 0; bank < CACHE_BANKS; bank++) begin
-        if (o_tagop_valid[bank] && i_tagop_ready[bank]) begin
-          tag_turn_r[bank] <= !tag_turn_r[bank];
-        end
+    nh_find_first #(
+        .N(NUM_MSHRS)
+    ) u_tagop_pick (
+        .i_vec   (fix_vec),
+        .o_found (tagop_found[bank]),
+        .o_idx   (tagop_pick[bank]),
+        .o_onehot()
+    );
+
+    assign tagop_load[bank] = !tagop_valid_r[bank] || i_tagop_ready[bank];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tagop_valid_r[bank] <= 1'b0;
+      end else if (tagop_load[bank]) begin
+        tagop_valid_r[bank] <= tagop_found[bank];
       end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (tagop_load[bank]) begin
+        tagop_mshr_r[bank] <= tagop_pick[bank];
+      end
+    end
+
+    assign o_tagop_valid[bank] = tagop_valid_r[bank];
+    assign o_tagop[bank].mshr = tagop_mshr_r[bank];
+    assign o_tagop[bank].set = sector_r[tagop_mshr_r[bank]][SET_W-1:1];
+    assign o_tagop[bank].way = way_r[tagop_mshr_r[bank]];
   end
 
   // ---------------------------------------------------------------------------
   // Hint side: free count, end notices and the error port
 
-  // Hint MSHRs freed: straight from their replay, or when the fill lands
-  // after it
-  localparam int FREE_LANES = PORTS + CACHE_BANKS * HALVES;
+  // Hint MSHRs freed: straight from their replay, when the fill lands after
+  // it, or when the tag update of a failed read is done after it
+  localparam int FREE_LANES = PORTS + CACHE_BANKS * HALVES + CACHE_BANKS;
 
-  logic [FREE_LANES-1:0] hint_free;
+  logic    [FREE_LANES-1:0] hint_free;
+  rd_err_e [     PORTS-1:0] rec_err;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      hint_free[port] = head_done[port] && !head_to_land[port] && hint_r[head_mshr[port]];
+      rec_err[port] = err_r[rec_mshr_r[port]];
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      hint_free[port] = head_done[port] && !head_to_land[port] && hint_r[head_mshr[port]]
+          && (head_err[port] == RD_OK || head_fixed[port]);
     end
     for (int lane = 0; lane < CACHE_BANKS * HALVES; lane++) begin
       hint_free[PORTS+lane] = i_landed_valid[lane] && state_r[i_landed_mshr[lane]] == M_LAND
           && hint_r[i_landed_mshr[lane]];
+    end
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      hint_free[PORTS+CACHE_BANKS*HALVES+bank] = i_tagop_done[bank]
+          && state_r[i_tagop_done_mshr[bank]] == M_FIX && hint_r[i_tagop_done_mshr[bank]];
     end
   end
 
@@ -531,11 +603,11 @@ module nh_mshr
       .o_free_count,
       .i_hint_free (hint_free),
       .o_hint_end,
-      .i_late      (rx_late),
+      .i_late      (late_want),
       .o_late_grant(late_grant),
       .i_rec_want  (rec_want),
       .o_rec_grant (rec_grant),
-      .i_rec_err   (head_err),
+      .i_rec_err   (rec_err),
       .i_rec_index (rec_index),
       .i_pf_ctx,
       .o_err_valid,
@@ -560,6 +632,8 @@ module nh_mshr
       on_ar_nxt[mshr] = on_ar_r[mshr];
       landed_nxt[mshr] = landed_r[mshr];
       tag_done_nxt[mshr] = tag_done_r[mshr];
+      fix_rec_nxt[mshr] = fix_rec_r[mshr];
+      fix_tag_nxt[mshr] = fix_tag_r[mshr];
       reserved_nxt[mshr] = reserved_r[mshr];
       hint_nxt[mshr] = hint_r[mshr];
       head_nxt[mshr] = head_r[mshr];
@@ -601,6 +675,8 @@ module nh_mshr
         on_ar_nxt[i_alloc[bank].mshr] = direct_go[bank] || ahead_on_ar[bank];
         landed_nxt[i_alloc[bank].mshr] = 1'b0;
         tag_done_nxt[i_alloc[bank].mshr] = 1'b0;
+        fix_rec_nxt[i_alloc[bank].mshr] = 1'b0;
+        fix_tag_nxt[i_alloc[bank].mshr] = 1'b0;
         reserved_nxt[i_alloc[bank].mshr] = 1'b0;
         hint_nxt[i_alloc[bank].mshr] = i_alloc[bank].hint;
         head_nxt[i_alloc[bank].mshr] = i_alloc[bank].rob_slot;
@@ -627,15 +703,37 @@ module nh_mshr
         on_ar_nxt[ar_mshr_r[port]] = 1'b0;
       end
 
-      // Answers
+      // Answers. A failed one starts its hint record, or else its tag update.
       if (r_claim[port]) begin
         state_nxt[r_mshr[port]] = M_DONE;
         err_nxt[r_mshr[port]]   = r_err[port];
         issue_nxt[r_mshr[port]] = 1'b0;
+        if (r_err[port] != RD_OK) begin
+          fix_rec_nxt[r_mshr[port]] = hint_r[r_mshr[port]];
+          fix_tag_nxt[r_mshr[port]] = !hint_r[r_mshr[port]] && !bypass_r[r_mshr[port]];
+        end
       end
       if (timeout_push[port]) begin
-        state_nxt[timeout_mshr[port]] = M_DONE;
-        err_nxt[timeout_mshr[port]]   = RD_TIMEOUT;
+        state_nxt[timeout_mshr[port]]   = M_DONE;
+        err_nxt[timeout_mshr[port]]     = RD_TIMEOUT;
+        fix_rec_nxt[timeout_mshr[port]] = hint_r[timeout_mshr[port]];
+        fix_tag_nxt[timeout_mshr[port]] = !hint_r[timeout_mshr[port]]
+            && !bypass_r[timeout_mshr[port]];
+      end
+
+      // The hint record goes out ahead of the tag update, so that the MSHR
+      // ends, and its end notice leaves, after its record
+      if (rec_load[port] && rec_found[port]) begin
+        fix_rec_nxt[rec_pick[port]] = 1'b0;
+      end
+      if (rec_grant[port]) begin
+        fix_tag_nxt[rec_mshr_r[port]] = !bypass_r[rec_mshr_r[port]];
+      end
+    end
+
+    for (int bank = 0; bank < CACHE_BANKS; bank++) begin
+      if (tagop_load[bank] && tagop_found[bank]) begin
+        fix_tag_nxt[tagop_pick[bank]] = 1'b0;
       end
     end
 
@@ -669,13 +767,23 @@ module nh_mshr
     for (int bank = 0; bank < CACHE_BANKS; bank++) begin
       if (i_tagop_done[bank]) begin
         tag_done_nxt[i_tagop_done_mshr[bank]] = 1'b1;
+        if (state_r[i_tagop_done_mshr[bank]] == M_FIX) begin
+          state_nxt[i_tagop_done_mshr[bank]] = M_FREE;
+        end
       end
     end
 
-    // Replay finished
+    // Replay finished. A failed read whose tag update is not yet done waits
+    // for it in M_FIX, where it takes no merge.
     for (int port = 0; port < PORTS; port++) begin
       if (head_done[port]) begin
-        state_nxt[head_mshr[port]] = head_to_land[port] ? M_LAND : M_FREE;
+        if (head_to_land[port]) begin
+          state_nxt[head_mshr[port]] = M_LAND;
+        end else if (head_err[port] != RD_OK && !head_fixed[port]) begin
+          state_nxt[head_mshr[port]] = M_FIX;
+        end else begin
+          state_nxt[head_mshr[port]] = M_FREE;
+        end
       end
     end
   end
@@ -695,6 +803,8 @@ module nh_mshr
       on_ar_r <= '0;
       landed_r <= '0;
       tag_done_r <= '0;
+      fix_rec_r <= '0;
+      fix_tag_r <= '0;
       reserved_r <= '0;
       hint_r <= '0;
     end else begin
@@ -711,6 +821,8 @@ module nh_mshr
       on_ar_r <= on_ar_nxt;
       landed_r <= landed_nxt;
       tag_done_r <= tag_done_nxt;
+      fix_rec_r <= fix_rec_nxt;
+      fix_tag_r <= fix_tag_nxt;
       reserved_r <= reserved_nxt;
       hint_r <= hint_nxt;
     end
@@ -775,8 +887,15 @@ module nh_mshr
 
     a_landed_from_land :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_tagop_done[bank] |-> state_r[i_tagop_done_mshr[bank]] == M_DONE)
+        i_tagop_done[bank] |-> state_r[i_tagop_done_mshr[bank]] inside {M_DONE, M_FIX})
     else $error("nh_mshr: tag update done for an MSHR not in its error fill");
+
+    a_tagop_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_tagop_valid[bank] && !i_tagop_ready[bank] |=> o_tagop_valid[bank] && $stable(
+        o_tagop[bank]
+    ))
+    else $error("nh_mshr: tag update changed before it was taken");
   end
 
   a_waiters_bounded :

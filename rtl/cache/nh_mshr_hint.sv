@@ -66,7 +66,7 @@ module nh_mshr_hint
   assign o_free_count = free_count_r;
 
   // ---------------------------------------------------------------------------
-  // End notices. Up to six hint MSHRs can free in a cycle and the notice
+  // End notices. Up to eight hint MSHRs can free in a cycle and the notice
   // carries three, so the rest wait in a count. The notice is registered, a
   // cycle after the free.
 

@@ -1,10 +1,11 @@
 // One read port of nh_mshr: the AR register, the R skid, and the queue of
 // answers waiting for replay. Whether a beat answers a read is decided by
 // nh_mshr in the cycle R hands it over, and the skid carries that decision
-// with the beat. The head answer sends its fill write or error tag update
-// once, then one waiter a cycle to the ROB, and ends in a cycle with no merge
-// for its MSHR. A failed hint read also waits for its own error record to go
-// out before it ends. MSHR state stays in nh_mshr.
+// with the beat. The head answer sends its fill write once, replays one
+// waiter a cycle to the ROB, and ends in a cycle with no merge for its MSHR.
+// A failed answer only replays its waiters here, because nh_mshr sends its
+// tag update and hint record on its own, so R keeps its rate whatever the
+// answers are.
 module nh_mshr_port
   import nh_pkg::*;
   import nh_cache_pkg::*;
@@ -45,36 +46,28 @@ module nh_mshr_port
     input  logic              i_timeout_found,
     input  logic [MSHR_W-1:0] i_timeout_mshr,
     output logic              o_timeout_push,
-    output logic              o_rx_late,
+    output logic              o_late_want,
     input  logic              i_late_grant,
 
     // Head answer and its MSHR
     output logic                         o_head_valid,
     output logic    [        MSHR_W-1:0] o_head_mshr,
     output rd_err_e                      o_head_err,
-    input  logic                         i_head_hint,
     input  logic    [WAITER_COUNT_W-1:0] i_head_count,
     input  logic    [    ROB_SLOT_W-1:0] i_head_slot,
     input  logic                         i_head_bypass,
     input  logic    [         SET_W-1:0] i_head_set,
     input  logic    [         WAY_W-1:0] i_head_way,
-    input  logic                         i_head_tag_done,
     input  logic                         i_head_landed,
     input  logic                         i_head_merged,
     output logic                         o_head_pop,
     output logic                         o_head_done,
     output logic                         o_head_to_land,
 
-    // Fill write to the cache and error-fill tag update
+    // Fill write to the cache
     output logic        o_fill_wr_valid,
     input  logic        i_fill_wr_ready,
     output fill_write_t o_fill_wr,
-    output logic        o_tagop_want,
-    input  logic        i_tagop_grant,
-
-    // Error record of a failed hint read
-    output logic o_rec_want,
-    input  logic i_rec_grant,
 
     // Replay into the ROB
     output logic       o_fill_valid,
@@ -146,6 +139,8 @@ module nh_mshr_port
   // ---------------------------------------------------------------------------
   // R into a skid register
 
+  localparam int LATE_COUNT_W = 8;
+
   logic                      rx_valid;
   logic                      rx_answer;
   logic    [     MSHR_W-1:0] rx_mshr;
@@ -153,6 +148,7 @@ module nh_mshr_port
   logic    [            1:0] rx_resp;
   rd_err_e                   rx_err;
   logic                      rx_accept;
+  logic                      rx_late;
   logic                      rx_pop;
   logic                      unused_rlast;
   logic                      skid_ready;
@@ -186,19 +182,38 @@ module nh_mshr_port
   assign o_rerr = resp_err(i_rresp);
   assign rx_err = resp_err(rx_resp);
 
-  // ---------------------------------------------------------------------------
-  // Answers queue; timeout records go first, they are rare and short
+  // Late beats are dropped at once and only counted here until the error port
+  // takes their events, so a busy error port does not hold R.
+  logic [LATE_COUNT_W-1:0] late_count_r;
+  logic                    late_room;
 
-  logic    rec_push;
-  record_t rec_push_data;
-  logic    rec_push_ready;
-  record_t rec_head;
+  assign late_room = late_count_r != '1;
+  assign rx_late = rx_valid && !rx_answer && late_room;
+  assign o_late_want = late_count_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_count_r <= '0;
+    end else if (rx_late && !i_late_grant) begin
+      late_count_r <= late_count_r + 1'b1;
+    end else if (!rx_late && i_late_grant) begin
+      late_count_r <= late_count_r - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Answers queue. Beats go first, and a timeout record takes a cycle with no
+  // beat to push, because a beat held back here can expire in turn.
+
+  logic       rec_push;
+  record_t    rec_push_data;
+  logic       rec_push_ready;
+  record_t    rec_head;
   logic [1:0] unused_count;
 
-  assign o_timeout_push = i_timeout_found && rec_push_ready;
-  assign rx_accept = rx_valid && rx_answer && rec_push_ready && !i_timeout_found;
-  assign o_rx_late = rx_valid && !rx_answer;
-  assign rx_pop = rx_accept || (o_rx_late && i_late_grant);
+  assign rx_accept = rx_valid && rx_answer && rec_push_ready;
+  assign rx_pop = rx_accept || rx_late;
+  assign o_timeout_push = i_timeout_found && rec_push_ready && !(rx_valid && rx_answer);
 
   assign rec_push = o_timeout_push || rx_accept;
   assign rec_push_data.mshr = o_timeout_push ? i_timeout_mshr : rx_mshr;
@@ -227,11 +242,7 @@ module nh_mshr_port
 
   logic head_ok;
   logic fill_sent_r;
-  logic tagop_sent_r;
   logic fill_wr_done;
-  logic tag_ready;
-  logic rec_sent_r;
-  logic rec_ready;
 
   assign o_head_mshr = rec_head.mshr;
   assign o_head_err = rec_head.err;
@@ -245,14 +256,6 @@ module nh_mshr_port
   assign o_fill_wr.data = rec_head.data;
   assign fill_wr_done = fill_sent_r || (o_fill_wr_valid && i_fill_wr_ready);
 
-  // Error-fill tag update, once
-  assign o_tagop_want = o_head_valid && !head_ok && !i_head_bypass && !tagop_sent_r;
-  assign tag_ready = head_ok || i_head_bypass || i_head_tag_done;
-
-  // Hint error record, once
-  assign o_rec_want = o_head_valid && !head_ok && i_head_hint && !rec_sent_r;
-  assign rec_ready = head_ok || !i_head_hint || rec_sent_r || i_rec_grant;
-
   // One waiter a cycle
   assign o_fill_valid = o_head_valid && i_head_count != '0;
   assign o_fill.slot = i_head_slot;
@@ -263,22 +266,16 @@ module nh_mshr_port
   // Done once the list is empty with no merge arriving in this cycle
   assign o_head_done = o_head_valid && !i_head_merged
       && (i_head_count == (o_head_pop ? WAITER_COUNT_W'(1) : '0))
-      && (head_ok ? (i_head_bypass || fill_wr_done) : tag_ready) && rec_ready;
+      && (!head_ok || i_head_bypass || fill_wr_done);
   assign o_head_to_land = head_ok && !i_head_bypass && !i_head_landed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fill_sent_r  <= 1'b0;
-      tagop_sent_r <= 1'b0;
-      rec_sent_r   <= 1'b0;
+      fill_sent_r <= 1'b0;
     end else if (o_head_done) begin
-      fill_sent_r  <= 1'b0;
-      tagop_sent_r <= 1'b0;
-      rec_sent_r   <= 1'b0;
+      fill_sent_r <= 1'b0;
     end else begin
-      fill_sent_r  <= fill_wr_done;
-      tagop_sent_r <= tagop_sent_r || i_tagop_grant;
-      rec_sent_r   <= rec_sent_r || i_rec_grant;
+      fill_sent_r <= fill_wr_done;
     end
   end
 
@@ -322,18 +319,14 @@ module nh_mshr_port
   ))
   else $error("nh_mshr_port: fill write changed before it was taken");
 
-  a_rec_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_grant |-> o_rec_want)
-  else $error("nh_mshr_port: hint error record granted without a request");
-
-  a_rec_before_end :
+  a_answer_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_head_done && i_head_hint && !head_ok |-> rec_sent_r || i_rec_grant)
-  else $error("nh_mshr_port: failed hint read ended without its record");
+      o_timeout_push |-> !(rx_valid && rx_answer))
+  else $error("nh_mshr_port: timeout record pushed ahead of an answer");
 
-  a_tagop_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tagop_grant |-> o_tagop_want)
-  else $error("nh_mshr_port: tag update granted without a request");
+  a_late_grant_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_late_grant |-> o_late_want)
+  else $error("nh_mshr_port: late event granted with none counted");
 `endif
 
 endmodule
