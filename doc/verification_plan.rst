@@ -2112,6 +2112,13 @@ fixed seed of its own.
      - A read answered after 350 cycles at a 400-cycle limit, among 700 fast
        reads on reused MSHRs, is used and not retired.
      - R8
+   * - test_failed_reads_keep_r_flowing
+     - At a limit of 100 cycles and a 10-cycle memory, 1,600 misses of which
+       60 are answered SLVERR or DECERR and 30 after 150 to 250 cycles, all
+       in the first 400. Only those sectors fail, apart from good reads that
+       the memory model itself offered too late, RREADY is never low for more
+       than four cycles under a beat, and every late beat is counted.
+     - R8
    * - test_watchdog_window
      - At a limit of 200 cycles, a response 192 cycles after its AR is used
        and one 203 cycles after is late, with a timeout and one late count.

@@ -79,6 +79,7 @@ class Read:
     resp: int
     data: int
     dropped: bool = False
+    offered: int = -1
 
 
 @dataclass
@@ -89,6 +90,7 @@ class PortModel:
     pending: list = field(default_factory=list)
     current: Read = None
     stall_start: int = None
+    r_stall: int = 0
 
 
 class CacheBench:
@@ -128,6 +130,7 @@ class CacheBench:
         self.rob_ready_prob = 1.0
         self.err_ready = 3
         self.late_events = 0
+        self.longest_r_stall = 0
         self.cache_events = []
         self.ecc = {name: 0 for name in ("tag_single", "tag_double", "lru_single", "lru_double",
                                          "data_single", "data_double")}
@@ -359,6 +362,7 @@ class CacheBench:
                     if due:
                         port.current = self.rng.choice(due)
                         port.pending.remove(port.current)
+                        port.current.offered = self.cycle
                 if port.current is not None:
                     rvalid |= 1 << port.index
                     rid[port.index].value = port.current.rid
@@ -403,6 +407,10 @@ class CacheBench:
                 if port.current is not None and (rready >> port.index) & 1:
                     self.r_sent.append((self.cycle, port.current))
                     port.current = None
+                    port.r_stall = 0
+                elif port.current is not None:
+                    port.r_stall += 1
+                    self.longest_r_stall = max(self.longest_r_stall, port.r_stall)
             self._check_steering(arvalid, arready)
 
             # Error events and ECC counts

@@ -437,6 +437,51 @@ async def test_slow_read_among_fast(dut):
 
 
 @cocotb.test()
+async def test_failed_reads_keep_r_flowing(dut):
+    """Reads that fail or come back late cost their port no more than good ones:
+    every beat offered in time is taken within a few cycles and used, and only
+    the failed and late sectors fail."""
+    bench = await start(dut, seed=59)
+    limit = 100
+    bench.set_watchdog(limit)
+    bench.latency = (10, 10)
+    sectors = [0x70000 + k for k in range(1600)]
+    # Faults crowd into the first few hundred reads, so that any cost they put
+    # on R adds up and the reads behind them expire in turn
+    faulty = bench.rng.sample(sectors[:400], 90)
+    expected = {sector: RD_OK for sector in sectors}
+    for k, sector in enumerate(faulty):
+        if k < 30:
+            bench.set_fate(sector, ("delay", limit + bench.rng.randint(50, 150)))
+            expected[sector] = RD_TIMEOUT
+        else:
+            fate = bench.rng.choice(["slverr", "decerr"])
+            bench.set_fate(sector, fate)
+            expected[sector] = RD_SLVERR if fate == "slverr" else RD_DECERR
+    slots = await bench.run_requests(sectors, limit=40_000)
+
+    # The memory model answers due reads one a cycle in random order, so a
+    # good read can still be offered too late, and then it rightly fails
+    def offered_late(sector):
+        return all(read.offered > read.accepted + limit for read in bench.reads_of(sector))
+
+    mine = set(slots)
+    wrong = []
+    offered_too_late = 0
+    for req, _, err, _ in bench.results:
+        if req.slot not in mine or err == expected[req.sector]:
+            continue
+        if err == RD_TIMEOUT and offered_late(req.sector):
+            offered_too_late += 1
+        else:
+            wrong.append((req.sector, err))
+    assert not wrong, f"{len(wrong)} requests ended wrongly, first {wrong[:8]}"
+    dut._log.info(f"longest RREADY stall under a beat: {bench.longest_r_stall} cycles")
+    assert bench.longest_r_stall <= 4, f"RREADY held low for {bench.longest_r_stall} cycles"
+    assert bench.late_events == 30 + offered_too_late
+
+
+@cocotb.test()
 async def test_watchdog_window(dut):
     """A response well inside LIMIT is used; one at LIMIT + 3 after AR is late."""
     bench = await start(dut, seed=19)
