@@ -2387,10 +2387,18 @@ this gives the following outcomes:
 
 For example, with LIMIT 64 a read accepted in cycle 1,000 uses a beat
 handshaked in cycle 1,065 and fails with ROW_TIMEOUT if its beat is
-handshaked in cycle 1,066. The engine may hold RREADY low while the earlier
-answers of a port wait to be replayed (for example while the gather buffer is
-full). The read keeps ageing meanwhile, and only the cycle of the handshake
-counts.
+handshaked in cycle 1,066. A read port holds RREADY low only while two
+beats wait in its input register, the first of them an answer behind a full
+queue of two answers, or a late response while 255 late responses of the port
+wait for the error port. The answer at the head of the queue leaves once it
+has replayed its data or error to its waiters, one waiter a cycle (waiters
+that join meanwhile included), and an OKAY answer has also passed its line to
+the cache. An error answer or the record of a retired read takes no longer
+than an OKAY answer, because its tag update (and a hint's error record) is
+sent apart from the queue. So RREADY stays low no longer than the answers
+ahead of the beat take to replay, plus two cycles, provided the ROB and the
+cache take those writes. The read keeps ageing meanwhile, and only the cycle
+of the handshake counts.
 
 Retirement advances the generation of the transaction's ID (8 bits). A
 response whose ID does not name a transaction waiting for it is dropped and
