@@ -189,7 +189,7 @@ module nh_mshr_port
 
   assign late_room = late_count_r != '1;
   assign rx_late = rx_valid && !rx_answer && late_room;
-  assign o_late_want = late_count_r != '0;
+  assign o_late_want = late_count_r != '0 || rx_late;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
