@@ -96,6 +96,7 @@ Benches
      - SECDED at several widths with every single and double flip, both RAM
        wrappers with macro tiling, FIFOs, the skid buffer, both arbiters,
        find-first and popcount, error injection through a protected RAM
+       with bit numbers in the word, past it and beyond the RAM's bit field
    * - fp
      - ``tb_fp``: eight copies of each FP32 datapath module
      - softfloatpy and exact integer arithmetic (``fp_model.py``)
@@ -155,8 +156,9 @@ Benches
      - the tokens of each bag and the outcome worked out in the test from
        the job's lists (``test_csr.py``)
      - UPDATE jobs: gradient and row bags, the row-list checks of the first
-       pass, early ends on an entry boundary, and the rate of entries of one
-       contribution (see `nh_csr bench`_)
+       pass, early ends on an entry boundary, the rate of entries of one
+       contribution, and error injection into the read buffer (see
+       `nh_csr bench`_)
    * - cache
      - ``nh_cache_tb``: ``nh_cache`` and ``nh_mshr`` wired together
      - a memory that keeps a version of every sector (``cache_env.py``), a
@@ -1953,10 +1955,12 @@ Unit test cases
      - X1, X4, X6 to X9, T3, E8, E9
    * - red
      - modes_and_dims, slot_patterns, one_row_bags, ecc_injection,
-       acc_error_behind_row_causes, throughput, reset_midstream
+       ecc_injection_past_word, acc_error_behind_row_causes, throughput,
+       reset_midstream
      - index-order pooling with eight bags open, has-data on skipped rows,
-       accumulator single and double errors with their events, ACC_ECC
-       ranked behind the row causes of its bag, at least 0.85 beats per cycle
+       accumulator single and double errors with their events, no flip for
+       a BIT past the accumulator word, ACC_ECC ranked behind the row causes
+       of its bag, at least 0.85 beats per cycle
      - X7, X9, E2, E4
    * - fin
      - formats_and_pools, mean_cases, random_jobs, throughput,
@@ -2437,10 +2441,14 @@ taken for 20,000 cycles or an expected beat has not come out after 50,000.
      - poisoned G, poisoned W, a no-row W (ABORTED) and both poisoned. No
        row is written, and the first cause is G's before W's
    * - unit_buffer_errors
-     - four single errors in G and W words (one past the word width, so
-       taken modulo it) corrected and counted, then a double error in a G
-       word and one in a W word: counted, one ACC_ECC record with BAG,
-       ROW_BAG and the job's queue, tag and table, and the row not written
+     - four single errors in G and W words (one in the last bit of the
+       word) corrected and counted, then a double error in a G word and one
+       in a W word: counted, one ACC_ECC record with BAG, ROW_BAG and the
+       job's queue, tag and table, and the row not written
+   * - unit_buffer_bit_past_word
+     - single and double injections with a BIT past the 1,152-bit word, in
+       G and W words. Nothing is flipped, counted or recorded, and the rows
+       match the model
    * - unit_buffer_errors_in_one_entry
      - double errors in two G words of one entry give two records, and
        double errors in the G and W words of one chunk give G's record
@@ -2496,6 +2504,11 @@ row r with ROW_BAG set. A forward job runs between UPDATEs.
      - 4,096 entries of one contribution over 256 gradient rows with
        control reads answered after 200 cycles, every token checked, and
        the cycles per entry logged
+   * - test_ecc_inject_bit
+     - injections into the read buffer's 288-bit word, each followed by a
+       forward job. A BIT whose low nine bits address the word is corrected
+       and counted once, and one whose low bits lie past it (288, 300,
+       1,000, 2,046 double, 2,047) flips and counts nothing
 
 Requirements and test cases
 ---------------------------

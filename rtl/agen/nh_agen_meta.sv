@@ -36,7 +36,6 @@ module nh_agen_meta
   localparam int DATA_W = $bits(meta_data_t);
   localparam int CODE_W = DATA_W + nh_secded_pkg::nh_secded_check_w(DATA_W);
   localparam int PTR_W = $clog2(META_DEPTH);
-  localparam int INJECT_BIT_W = $clog2(CODE_W);
   localparam int AHEAD_DEPTH = 4;
   localparam int AHEAD_COUNT_W = $clog2(AHEAD_DEPTH + 1);
   localparam int ERR_DEPTH = 2;
@@ -61,7 +60,6 @@ module nh_agen_meta
   logic       [                 PTR_W:0] read_ptr_r;
   logic       [              CODE_W-1:0] write_code;
   logic       [              CODE_W-1:0] inject_flip;
-  logic       [        INJECT_BIT_W-1:0] inject_bit;
   logic                                  read;
   logic       [              CODE_W-1:0] read_code;
   logic                                  t1_valid_r;
@@ -135,18 +133,6 @@ module nh_agen_meta
       .o_code(write_code)
   );
 
-  // The bit number wraps at the code width
-  always_comb begin
-    logic [10:0] bit_pos;
-    bit_pos = i_ecc_inject.bit_pos;
-    for (int step = 4; step >= 0; step--) begin
-      if (bit_pos >= 11'(CODE_W << step)) begin
-        bit_pos = bit_pos - 11'(CODE_W << step);
-      end
-    end
-    inject_bit = INJECT_BIT_W'(bit_pos);
-  end
-
   nh_ecc_inject #(
       .WIDTH(CODE_W)
   ) u_inject (
@@ -154,7 +140,7 @@ module nh_agen_meta
       .i_rst_n (i_rst_n),
       .i_arm   (i_ecc_inject.arm[RAM_META]),
       .i_double(i_ecc_inject.double),
-      .i_bit   (inject_bit),
+      .i_bit   (i_ecc_inject.bit_pos),
       .i_we    (push),
       .o_flip  (inject_flip),
       .o_done  (o_ecc_inject_done)

@@ -321,7 +321,7 @@ module nh_cache
       .i_rst_n,
       .i_arm   (i_ecc_inject.arm[RAM_TAG]),
       .i_double(i_ecc_inject.double),
-      .i_bit   (i_ecc_inject.bit_pos[$clog2(TAG_FLIP_W)-1:0]),
+      .i_bit   (i_ecc_inject.bit_pos),
       .i_we    (|bank_tag_we),
       .o_flip  (tag_flip),
       .o_done  (o_ecc_inject_done[0])
@@ -334,7 +334,7 @@ module nh_cache
       .i_rst_n,
       .i_arm   (i_ecc_inject.arm[RAM_LRU]),
       .i_double(i_ecc_inject.double),
-      .i_bit   (i_ecc_inject.bit_pos[$clog2(LRU_FLIP_W)-1:0]),
+      .i_bit   (i_ecc_inject.bit_pos),
       .i_we    (|bank_lru_we),
       .o_flip  (lru_flip),
       .o_done  (o_ecc_inject_done[1])
@@ -347,7 +347,7 @@ module nh_cache
       .i_rst_n,
       .i_arm   (i_ecc_inject.arm[RAM_DATA]),
       .i_double(i_ecc_inject.double),
-      .i_bit   (i_ecc_inject.bit_pos[$clog2(DATA_FLIP_W)-1:0]),
+      .i_bit   (i_ecc_inject.bit_pos),
       .i_we    (|bank_data_we),
       .o_flip  (data_flip),
       .o_done  (o_ecc_inject_done[2])

@@ -41,7 +41,6 @@ module nh_csr_reads
     input logic [   JOB_SLOT_W-1:0] i_eoj_job
 );
 
-  localparam int INJECT_BIT_W = $clog2(CODE_W);
 
   // Requests and tags
   logic         [        READERS-1:0] reader_grant;
@@ -63,7 +62,6 @@ module nh_csr_reads
   tag_entry_t                         rsp_tag;
   logic         [         CODE_W-1:0] rsp_code;
   logic         [         CODE_W-1:0] inject_flip;
-  logic         [   INJECT_BIT_W-1:0] inject_bit;
   logic                               land_valid_r;
   land_t                              land_r;
 
@@ -154,18 +152,6 @@ module nh_csr_reads
       .o_code(rsp_code)
   );
 
-  // The bit number wraps at the code width
-  always_comb begin
-    logic [10:0] bit_pos;
-    bit_pos = i_ecc_inject.bit_pos;
-    for (int step = 2; step >= 0; step--) begin
-      if (bit_pos >= 11'(CODE_W << step)) begin
-        bit_pos = bit_pos - 11'(CODE_W << step);
-      end
-    end
-    inject_bit = INJECT_BIT_W'(bit_pos);
-  end
-
   nh_ecc_inject #(
       .WIDTH(CODE_W)
   ) u_inject (
@@ -173,7 +159,7 @@ module nh_csr_reads
       .i_rst_n (i_rst_n),
       .i_arm   (i_ecc_inject.arm[RAM_CSRBUF]),
       .i_double(i_ecc_inject.double),
-      .i_bit   (inject_bit),
+      .i_bit   (i_ecc_inject.bit_pos),
       .i_we    (rsp_valid_r),
       .o_flip  (inject_flip),
       .o_done  (o_ecc_inject_done)

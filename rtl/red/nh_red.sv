@@ -43,7 +43,6 @@ module nh_red
   );
   localparam int ACC_GRANULES = nh_secded_pkg::nh_secded_granules(ACC_DATA_W, ACC_GRANULE_W);
   localparam int SINGLE_COUNT_W = $clog2(ACC_GRANULES + 1);
-  localparam int INJECT_BIT_W = $clog2(ACC_CODE_W);
   localparam int CLOSE_COUNT_W = $clog2(CLOSE_QUEUE_DEPTH + 1);
   localparam int ERR_COUNT_W = $clog2(ERR_QUEUE_DEPTH + 1);
 
@@ -511,9 +510,8 @@ module nh_red
   end
 
   // Write-back with SECDED and error injection
-  logic [  ACC_CODE_W-1:0] acc_encoded;
-  logic [  ACC_CODE_W-1:0] inject_flip;
-  logic [INJECT_BIT_W-1:0] inject_bit;
+  logic [ACC_CODE_W-1:0] acc_encoded;
+  logic [ACC_CODE_W-1:0] inject_flip;
 
   nh_secded_enc_wide #(
       .DATA_W   (ACC_DATA_W),
@@ -523,14 +521,6 @@ module nh_red
       .o_code(acc_encoded)
   );
 
-  // The injected bit position is taken modulo the word width
-  always_comb begin
-    inject_bit = i_ecc_inject.bit_pos;
-    if (i_ecc_inject.bit_pos >= 11'(ACC_CODE_W)) begin
-      inject_bit = i_ecc_inject.bit_pos - 11'(ACC_CODE_W);
-    end
-  end
-
   nh_ecc_inject #(
       .WIDTH(ACC_CODE_W)
   ) u_inject (
@@ -538,7 +528,7 @@ module nh_red
       .i_rst_n (i_rst_n),
       .i_arm   (i_ecc_inject.arm[RAM_ACC]),
       .i_double(i_ecc_inject.double),
-      .i_bit   (inject_bit),
+      .i_bit   (i_ecc_inject.bit_pos),
       .i_we    (acc_we),
       .o_flip  (inject_flip),
       .o_done  (o_ecc_inject_done)

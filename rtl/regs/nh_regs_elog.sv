@@ -48,7 +48,6 @@ module nh_regs_elog
   localparam int PTR_W = 5;
   localparam int REC_W = $bits(err_event_t);
   localparam int CODE_W = REC_W + nh_secded_check_w(REC_W);
-  localparam int BIT_W = $clog2(CODE_W);
 
   logic [NUM_ERR_SRCS-1:0] grant;
   logic grant_any;
@@ -161,7 +160,7 @@ module nh_regs_elog
       .i_rst_n,
       .i_arm(i_inject_arm),
       .i_double(i_inject_double),
-      .i_bit(i_inject_bit[BIT_W-1:0]),
+      .i_bit(i_inject_bit),
       .i_we(log_write),
       .o_flip(flip),
       .o_done(o_inject_done)
@@ -244,10 +243,6 @@ module nh_regs_elog
   assign o_err_count = err_count_r;
   assign o_ecc_single = ecc_single_r;
   assign o_ecc_double = ecc_double_r;
-
-  // Only the bits that address the stored word are used
-  logic unused_ok;
-  assign unused_ok = ^i_inject_bit[10:BIT_W];
 
 `ifndef SYNTHESIS
   // Assertions

@@ -50,7 +50,6 @@ module nh_regs_tdesc
 
   localparam int DESC_W = $bits(table_desc_t);
   localparam int CODE_W = DESC_W + nh_secded_check_w(DESC_W);
-  localparam int BIT_W = $clog2(CODE_W);
   localparam logic [48:0] ADDR_LIMIT = 49'h1_0000_0000_0000;
 
   typedef enum logic [1:0] {
@@ -211,7 +210,7 @@ module nh_regs_tdesc
       .i_rst_n,
       .i_arm(i_inject_arm),
       .i_double(i_inject_double),
-      .i_bit(i_inject_bit[BIT_W-1:0]),
+      .i_bit(i_inject_bit),
       .i_we(ram_we),
       .o_flip(flip),
       .o_done(o_inject_done)
@@ -301,10 +300,6 @@ module nh_regs_tdesc
     o_ecc_count.single = {1'b0, lookup_valid_s2_r && dec_single};
     o_ecc_count.double = {1'b0, lookup_valid_s2_r && dec_double};
   end
-
-  // Only the bits that address the stored word are used
-  logic unused_ok;
-  assign unused_ok = ^i_inject_bit[10:BIT_W];
 
 `ifndef SYNTHESIS
   // Assertions

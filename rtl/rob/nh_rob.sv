@@ -50,21 +50,6 @@ module nh_rob
   localparam int CODE_W = SECTOR_W + nh_secded_wide_check_w(SECTOR_W, GRANULE_W);
   localparam int GRANULES = nh_secded_granules(SECTOR_W, GRANULE_W);
   localparam int GRANULE_COUNT_W = $clog2(GRANULES + 1);
-  localparam int INJECT_BIT_W = $clog2(CODE_W);
-  localparam int INJECT_POS_W = $bits(i_ecc_inject.bit_pos);
-  localparam int INJECT_WRAPS = ((1 << INJECT_POS_W) - 1) / CODE_W;
-
-  // Injection bit modulo the code width, by repeated subtraction
-  function automatic logic [INJECT_BIT_W-1:0] inject_bit(input logic [INJECT_POS_W-1:0] bit_pos);
-    logic [INJECT_POS_W-1:0] reduced;
-    reduced = bit_pos;
-    for (int wrap = 0; wrap < INJECT_WRAPS; wrap++) begin
-      if (int'(reduced) >= CODE_W) begin
-        reduced = reduced - INJECT_POS_W'(CODE_W);
-      end
-    end
-    return INJECT_BIT_W'(reduced);
-  endfunction
 
   logic running_r;
 
@@ -170,7 +155,7 @@ module nh_rob
       .i_rst_n,
       .i_arm   (i_ecc_inject.arm[RAM_ROB]),
       .i_double(i_ecc_inject.double),
-      .i_bit   (inject_bit(i_ecc_inject.bit_pos)),
+      .i_bit   (i_ecc_inject.bit_pos),
       .i_we    (any_we),
       .o_flip  (inject_flip),
       .o_done  (o_ecc_inject_done)

@@ -32,13 +32,11 @@ module nh_upd_buf
 );
 
   localparam int CODE_W = DATA_W + nh_secded_wide_check_w(DATA_W, GRANULE_W);
-  localparam int INJECT_BIT_W = $clog2(CODE_W);
 
-  logic [      CODE_W-1:0] write_code;
-  logic [      CODE_W-1:0] inject_flip;
-  logic [INJECT_BIT_W-1:0] inject_bit;
-  logic [      CODE_W-1:0] grad_code;
-  logic [      CODE_W-1:0] row_code;
+  logic [CODE_W-1:0] write_code;
+  logic [CODE_W-1:0] inject_flip;
+  logic [CODE_W-1:0] grad_code;
+  logic [CODE_W-1:0] row_code;
 
   nh_secded_enc_wide #(
       .DATA_W   (DATA_W),
@@ -48,14 +46,6 @@ module nh_upd_buf
       .o_code(write_code)
   );
 
-  // The injected bit position is taken modulo the word width
-  always_comb begin
-    inject_bit = INJECT_BIT_W'(i_ecc_inject.bit_pos);
-    if (i_ecc_inject.bit_pos >= 11'(CODE_W)) begin
-      inject_bit = INJECT_BIT_W'(i_ecc_inject.bit_pos - 11'(CODE_W));
-    end
-  end
-
   nh_ecc_inject #(
       .WIDTH(CODE_W)
   ) u_inject (
@@ -63,7 +53,7 @@ module nh_upd_buf
       .i_rst_n (i_rst_n),
       .i_arm   (i_ecc_inject.arm[RAM_UPD]),
       .i_double(i_ecc_inject.double),
-      .i_bit   (inject_bit),
+      .i_bit   (i_ecc_inject.bit_pos),
       .i_we    (i_grad_we || i_row_we),
       .o_flip  (inject_flip),
       .o_done  (o_ecc_inject_done)

@@ -13,6 +13,7 @@ module tb_ecc_inject #(
 
   localparam int CODE_W = DATA_W + nh_secded_pkg::nh_secded_check_w(DATA_W);
   localparam int BIT_W = $clog2(CODE_W);
+  localparam int FIELD_W = 11;
   localparam int ADDR_W = $clog2(DEPTH);
 
   typedef enum int {
@@ -21,22 +22,22 @@ module tb_ecc_inject #(
     DOUBLE
   } damage_e;
 
-  logic              rst_n;
-  logic              arm;
-  logic              flip_two;
-  logic [ BIT_W-1:0] flip_bit;
-  logic              we;
-  logic [ADDR_W-1:0] waddr;
-  logic [DATA_W-1:0] wdata;
-  logic [CODE_W-1:0] flip;
-  logic              done;
-  logic [CODE_W-1:0] wcode;
-  logic              re;
-  logic [ADDR_W-1:0] raddr;
-  logic [CODE_W-1:0] rcode;
-  logic [DATA_W-1:0] rdata;
-  logic              single;
-  logic              uncorrectable;
+  logic               rst_n;
+  logic               arm;
+  logic               flip_two;
+  logic [FIELD_W-1:0] flip_bit;
+  logic               we;
+  logic [ ADDR_W-1:0] waddr;
+  logic [ DATA_W-1:0] wdata;
+  logic [ CODE_W-1:0] flip;
+  logic               done;
+  logic [ CODE_W-1:0] wcode;
+  logic               re;
+  logic [ ADDR_W-1:0] raddr;
+  logic [ CODE_W-1:0] rcode;
+  logic [ DATA_W-1:0] rdata;
+  logic               single;
+  logic               uncorrectable;
 
   nh_ecc_inject #(
       .WIDTH(CODE_W)
@@ -95,12 +96,28 @@ module tb_ecc_inject #(
     if (o_errors <= 10) $display("ERROR tb_ecc_inject CODE_W=%0d: %s", CODE_W, what);
   endtask
 
+  // Only the low bits of the field address the word, and past the word nothing flips
   function automatic logic [CODE_W-1:0] model_flip();
     logic [CODE_W-1:0] mask;
+    int word_bit;
     mask = '0;
-    mask[flip_bit] = 1'b1;
-    if (flip_two) mask[(int'(flip_bit)+1)%CODE_W] = 1'b1;
+    word_bit = int'(flip_bit[BIT_W-1:0]);
+    if (word_bit < CODE_W) begin
+      mask[word_bit] = 1'b1;
+      if (flip_two) mask[(word_bit+1)%CODE_W] = 1'b1;
+    end
     return mask;
+  endfunction
+
+  // Mostly bits in the word, then low bits past it and any field value
+  function automatic logic [FIELD_W-1:0] pick_bit();
+    logic [FIELD_W-1:0] field;
+    field = FIELD_W'($urandom_range((1 << FIELD_W) - 1));
+    if (chance(60)) return FIELD_W'($urandom_range(CODE_W - 1));
+    if (chance(50) && (1 << BIT_W) > CODE_W) begin
+      field[BIT_W-1:0] = BIT_W'($urandom_range((1 << BIT_W) - 1, CODE_W));
+    end
+    return field;
   endfunction
 
   initial begin
@@ -147,7 +164,7 @@ module tb_ecc_inject #(
         if (chance(10)) begin
           arm = 1'b1;
           flip_two = chance(50);
-          flip_bit = BIT_W'($urandom_range(CODE_W - 1));
+          flip_bit = pick_bit();
           used = 1'b0;
           wait_cycles = -1;
         end
@@ -183,7 +200,8 @@ module tb_ecc_inject #(
       if (we) begin
         model_data[waddr] = wdata;
         written[waddr] = 1'b1;
-        model_damage[waddr] = !done_due ? CLEAN : (flip_two ? DOUBLE : SINGLE);
+        if (!done_due || model_flip() == '0) model_damage[waddr] = CLEAN;
+        else model_damage[waddr] = flip_two ? DOUBLE : SINGLE;
       end
     end
 

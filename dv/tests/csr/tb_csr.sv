@@ -66,7 +66,15 @@ module tb_csr
     output logic               o_err_valid,
     input  logic               i_err_ready,
     output logic [        4:0] o_err_reason,
-    output logic [INDEX_W-1:0] o_err_index
+    output logic [INDEX_W-1:0] o_err_index,
+
+    // Error injection into the read buffer
+    input  logic        i_inject_arm,
+    input  logic        i_inject_double,
+    input  logic [10:0] i_inject_bit,
+    output logic        o_inject_done,
+    output logic [ 1:0] o_ecc_single,
+    output logic [ 1:0] o_ecc_double
 );
 
   job_ctx_t     [NUM_JOB_SLOTS-1:0] ctx_r;
@@ -76,8 +84,8 @@ module tb_csr
   token_t                           token;
   job_end_t     [NUM_JOB_SLOTS-1:0] job_end;
   err_event_t                       err_event;
-  ecc_count_t                       unused_ecc_count;
-  logic                             unused_inject_done;
+  ecc_count_t                       ecc_count;
+  ecc_inject_t                      ecc_inject;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -105,6 +113,10 @@ module tb_csr
     rd_rsp.tag = i_rd_rsp_tag;
     rd_rsp.last = i_rd_rsp_last;
     rd_rsp.err = rd_err_e'(i_rd_rsp_err);
+    ecc_inject = '0;
+    ecc_inject.arm[RAM_CSRBUF] = i_inject_arm;
+    ecc_inject.double = i_inject_double;
+    ecc_inject.bit_pos = i_inject_bit;
   end
 
   nh_csr u_dut (
@@ -128,9 +140,9 @@ module tb_csr
       .o_err_valid        (o_err_valid),
       .i_err_ready        (i_err_ready),
       .o_err_event        (err_event),
-      .o_ecc_count        (unused_ecc_count),
-      .i_ecc_inject       ('0),
-      .o_ecc_inject_done  (unused_inject_done)
+      .o_ecc_count        (ecc_count),
+      .i_ecc_inject       (ecc_inject),
+      .o_ecc_inject_done  (o_inject_done)
   );
 
   assign o_rd_req_addr = rd_req.addr;
@@ -153,5 +165,7 @@ module tb_csr
   assign o_end_bags = job_end[i_end_slot].bags;
   assign o_err_reason = err_event.reason;
   assign o_err_index = err_event.index;
+  assign o_ecc_single = ecc_count.single;
+  assign o_ecc_double = ecc_count.double;
 
 endmodule

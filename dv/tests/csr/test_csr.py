@@ -69,12 +69,15 @@ class Bench:
         self.cycle = 0
         self.first_token = {}
         self.last_token = {}
+        self.inject_done = 0
+        self.ecc_single = 0
+        self.ecc_double = 0
 
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
         for name in ("i_ctx_we", "i_dispatch_valid", "i_abort_valid", "i_rd_rsp_valid",
-                     "i_token_ready", "i_err_ready"):
+                     "i_token_ready", "i_err_ready", "i_inject_arm", "i_inject_double", "i_inject_bit"):
             getattr(dut, name).value = 0
         dut.i_rd_req_ready.value = 1
         dut.i_end_slot.value = 0
@@ -127,6 +130,12 @@ class Bench:
                 self.last_token[token["job"]] = self.cycle
             if dut.o_err_valid.value:
                 self.records.append((int(dut.o_err_reason.value), int(dut.o_err_index.value)))
+            # The register block disarms once the flip is done
+            if dut.o_inject_done.value:
+                self.inject_done += 1
+                dut.i_inject_arm.value = 0
+            self.ecc_single += int(dut.o_ecc_single.value)
+            self.ecc_double += int(dut.o_ecc_double.value)
 
     async def run(self, slot, job, abort_after=None):
         """Loads the slot's context, dispatches the job and waits for its end-of-job token."""
@@ -439,3 +448,28 @@ async def test_update_one_contribution_rate(dut):
     span = bench.last_token[0] - bench.first_token[0]
     dut._log.info("%d entries of one contribution: %d cycles from dispatch, %.2f cycles per entry "
                   "while tokens flow", entries, cycles, span / entries)
+
+
+@cocotb.test()
+async def test_ecc_inject_bit(dut):
+    """Read buffer injection uses the low bits of BIT, and a BIT whose low bits lie past the word
+    flips nothing."""
+    bench = Bench(dut)
+    await bench.start()
+    # BIT, DOUBLE, corrected words counted. The word is 288 bits, addressed by the low 9 bits of BIT.
+    cases = [(31, False, 1), (512 + 31, False, 1), (288, False, 0), (300, False, 0), (1000, False, 0),
+             (2047, False, 0), (2046, True, 0), (510, True, 0)]
+    for number, (bit, double, singles) in enumerate(cases):
+        forward = ForwardJob(bench, 0x100000 * (number + 1), [0, 3, 3, 12, 13], list(range(100, 113)))
+        done, single, double_count = bench.inject_done, bench.ecc_single, bench.ecc_double
+        await FallingEdge(dut.i_clk)
+        dut.i_inject_bit.value = bit
+        dut.i_inject_double.value = int(double)
+        dut.i_inject_arm.value = 1
+        outcome, tokens, _ = await bench.run(number % 4, forward)
+        await ClockCycles(dut.i_clk, 8)
+        assert bench.inject_done == done + 1, f"BIT {bit}: the armed injection was not used once"
+        compare(tokens, forward.expected())
+        assert outcome["status"] == STATUS_OK and outcome["bags"] == 4, f"BIT {bit}: {outcome}"
+        assert bench.ecc_single - single == singles, f"BIT {bit}: {bench.ecc_single - single} corrected"
+        assert bench.ecc_double == double_count, f"BIT {bit}: {bench.ecc_double - double_count} uncorrectable"

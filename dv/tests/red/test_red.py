@@ -19,6 +19,12 @@ from nh_structs import (
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", os.environ.get("RED_SEED", "1")))
 ACC_CODE_W = 1152
+# ECC_INJECT uses the low bits of BIT that address the word, and a bit past the word flips nothing
+ACC_BIT_MASK = (1 << (ACC_CODE_W - 1).bit_length()) - 1
+
+
+def flips(bit):
+    return (bit & ACC_BIT_MASK) < ACC_CODE_W
 
 
 async def start(dut):
@@ -195,7 +201,9 @@ async def run_stream(dut, rng, jobs, open_bags=8, injects=None, interleave=False
                 done_before = run.inject_done
                 await run.send(beat)
                 await run.disarm_after_done(done_before)
-                if double:
+                if not flips(bit):
+                    pass
+                elif double:
                     bag.ecc_poison = True
                     doubles += 1
                 else:
@@ -304,6 +312,34 @@ async def ecc_injection(dut):
 
 
 @cocotb.test()
+async def ecc_injection_past_word(dut):
+    """A BIT past the accumulator word, single or double, flips nothing: no count, no record, exact results."""
+    await start(dut)
+    rng = random.Random(SEED + 11)
+    jobs = make_jobs(rng, 2, dims=[32, 64, 96], pools=[rm.POOL_SUM, rm.POOL_MAX], rows=(1, 4), special_rate=0.0)
+    order, _ = rm.window_order(jobs, random.Random(0))
+    row_beats = []
+    number = 0
+    for entry in order:
+        for _ in rm.beats_of(entry):
+            if entry[0] != "eoj" and entry[1].kind == "row":
+                row_beats.append(number)
+            number += 1
+    bits = [ACC_CODE_W, ACC_CODE_W + 1, 2046, 2047] + [rng.randrange(ACC_CODE_W, 2048) for _ in range(4)]
+    targets = {}
+    for beat_number, bit in zip(rng.sample(row_beats, min(len(bits), len(row_beats))), bits):
+        targets[beat_number] = (bit % 2 == 0 and len(targets) % 2 == 1, bit)
+    assert targets
+    run, _, singles, doubles = await run_stream(
+        dut, random.Random(0), jobs, injects=targets, gap_rate=0.1, ready_rate=0.7, err_ready_rate=0.3
+    )
+    assert singles == doubles == 0
+    assert run.inject_done == len(targets), f"{run.inject_done} injections used, {len(targets)} armed"
+    assert run.single == 0 and run.double == 0, f"ECC counts {run.single} single, {run.double} double"
+    assert not run.errors, f"error events {run.errors}"
+
+
+@cocotb.test()
 async def acc_error_behind_row_causes(dut):
     """A double error read by a later row of a bag that also has row causes: ACC_ECC is the bag's cause only alone."""
     await start(dut)
@@ -328,7 +364,7 @@ async def acc_error_behind_row_causes(dut):
     for entry in order:
         beats = rm.beats_of(entry)
         if entry[0] != "eoj" and entry[1] is entry[0].tokens[1]:
-            targets[number + rng.randrange(len(beats))] = (True, rng.randrange(0, 2048) & ~1)
+            targets[number + rng.randrange(len(beats))] = (True, rng.randrange(0, ACC_CODE_W) & ~1)
         number += len(beats)
     run, bags, _, doubles = await run_stream(
         dut, random.Random(0), [job], injects=targets, gap_rate=0.1, ready_rate=0.7, err_ready_rate=0.3
@@ -456,7 +492,7 @@ async def copy_bag_acc_ecc(dut):
         if entry[0] != "eoj" and entry[0].number % 2 == 0:
             if entry[0].row_bag or entry[1] is entry[0].tokens[1]:
                 if entry[0].row_bag == (entry[0].number % 4 == 0):
-                    targets[number + rng.randrange(len(beats))] = (True, rng.randrange(0, 2048) & ~1)
+                    targets[number + rng.randrange(len(beats))] = (True, rng.randrange(0, ACC_CODE_W) & ~1)
         number += len(beats)
     run, bags, _, doubles = await run_stream(
         dut, random.Random(0), [job], injects=targets, gap_rate=0.1, ready_rate=0.7, err_ready_rate=0.3

@@ -16,6 +16,8 @@ LANES = 32
 NUM_JOB_SLOTS = 4
 RAM_UPD = 9
 CODE_W = 1152
+# ECC_INJECT uses the low bits of BIT that address the word, and a bit past the word flips nothing
+BIT_MASK = (1 << (CODE_W - 1).bit_length()) - 1
 ENTRY_SLOTS = 16
 
 ERR_NONE = 0
@@ -443,7 +445,8 @@ async def buffer_error(bench, double, row_word, bit, bag):
     rng = bench.rng
     dut = bench.dut
     entry = random_entries(rng, 3, 96, 1, 0.0, first_bag=bag)[0]
-    inputs, expected = stream(rng, [entry], ecc_causes={0: int(row_word)} if double else None)
+    flipped = (bit & BIT_MASK) < CODE_W
+    inputs, expected = stream(rng, [entry], ecc_causes={0: int(row_word)} if double and flipped else None)
     grad_beats = len(entry.beats(rng, False))
     first = len(bench.outputs)
     done_before = bench.inject_done
@@ -471,7 +474,7 @@ async def unit_buffer_errors(dut):
     bench = Bench(dut, rng, ready_rate=0.9)
     await bench.start()
     bench.set_job(3, 96, queue=5, tag=0x1234, table_id=17)
-    for number, (row_word, bit) in enumerate([(False, 0), (True, 700), (False, 1100), (True, 1151 + 40)]):
+    for number, (row_word, bit) in enumerate([(False, 0), (True, 700), (False, 1100), (True, 1151)]):
         await buffer_error(bench, False, row_word, bit, number)
     assert bench.single == 4 and bench.double == 0, f"singles {bench.single}, doubles {bench.double}"
     assert not bench.errors, f"records for single errors: {bench.errors}"
@@ -483,6 +486,22 @@ async def unit_buffer_errors(dut):
         want = dict(reason=ERR_ACC_ECC, queue=5, job_tag=0x1234, bag=4 + number, table_id=17, index=0,
                     row_bag=int(row_word))
         assert record == want, f"record {record}, expected {want}"
+    bench.stop()
+
+
+@cocotb.test()
+async def unit_buffer_bit_past_word(dut):
+    """A BIT past the buffer word, single or double, in G's word or W's, flips nothing and counts nothing."""
+    rng = random.Random(SEED + 19)
+    bench = Bench(dut, rng, ready_rate=0.9)
+    await bench.start()
+    bench.set_job(3, 96, queue=5, tag=0x1234, table_id=17)
+    cases = [(False, False, CODE_W), (True, True, CODE_W + 40), (False, True, 2047), (True, False, 2046)]
+    for number, (double, row_word, bit) in enumerate(cases):
+        await buffer_error(bench, double, row_word, bit, number)
+    assert bench.inject_done == len(cases), f"{bench.inject_done} injections used"
+    assert bench.single == 0 and bench.double == 0, f"singles {bench.single}, doubles {bench.double}"
+    assert not bench.errors, f"records: {bench.errors}"
     bench.stop()
 
 
