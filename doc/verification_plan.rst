@@ -1977,7 +1977,8 @@ Unit test cases
        prefetch_counters, counter_wrap, status_pf_busy, ways_write_pulse,
        commit_pulse, table_bad_marks, update_fields, bad_marks, end_at_limit,
        error_counters_wrap, overflow_counter_wraps, ecc_counters_wrap,
-       cache_counters_wrap, prefetch_counter_clear_at_top
+       cache_counters_wrap, prefetch_counter_clear_at_top,
+       ecc_inject_bit_past_word
      - each commit check on its own, a table ending exactly at 2^48, DISABLE,
        unwritten tables, a single error counted on every lookup until the
        next commit, a double error counted once and then TABLE_INVALID, no
@@ -2006,7 +2007,10 @@ Unit test cases
        meets the commit's write stays. The lookup flags a table whose last
        row ends at 2^48. VERSION reads 0x00010300, ELOG_HEAD1 shows ROW_BAG
        in bit 22, ROWS_BAD and TABLE_BAD count in ERR_COUNT, and RAM 9
-       counts in ECC_SINGLE and ECC_DOUBLE and is armed by ECC_INJECT
+       counts in ECC_SINGLE and ECC_DOUBLE and is armed by ECC_INJECT.
+       ECC_INJECT of RAMs 0 and 1 with a BIT whose low seven bits lie past
+       the word (2,047, 2,046 double, 127, 120) is taken by the next commit
+       or record and flips and counts nothing, while BIT 132 flips bit 4
      - E2, E5
    * - upd
      - the eight tests of `Update arithmetic bench`_

@@ -512,3 +512,69 @@ async def update_fields(dut):
     assert value == 1 << 31 | bit << 16 | 1 << 8 | RAM_UPD, f"ECC_INJECT reads {value:#x}"
     assert await bench.write(REG_ECC_INJECT, 1 << 31 | NUM_RAMS) == RESP_OKAY
     assert ECC_INJECT.unpack(dut.o_ecc_inject.value.to_unsigned())["arm"] == 0
+
+
+RAM_DESC, RAM_ERRLOG = 0, 1
+SRC_QMGR = 0
+
+
+async def push_event(bench, event):
+    dut = bench.dut
+    dut.i_err_event.value = ERR_EVENT.pack(**event) << (ERR_EVENT.width * SRC_QMGR)
+    dut.i_err_valid.value = 1 << SRC_QMGR
+    while True:
+        await RisingEdge(dut.i_clk)
+        taken = dut.o_err_ready.value.to_unsigned() >> SRC_QMGR & 1
+        await FallingEdge(dut.i_clk)
+        if taken:
+            break
+    dut.i_err_valid.value = 0
+    for _ in range(8):
+        await FallingEdge(dut.i_clk)
+
+
+async def ecc_counts(bench, ram):
+    single, _ = await bench.read(REG_ECC_COUNT + 8 * ram)
+    double, _ = await bench.read(REG_ECC_COUNT + 8 * ram + 4)
+    return single, double
+
+
+@cocotb.test()
+async def ecc_inject_bit_past_word(dut):
+    """ECC_INJECT of RAMs 0 and 1 with BIT values whose low bits lie past the word: the write takes the arming,
+    and nothing is flipped or counted. A BIT whose low bits address the word flips that bit."""
+    bench = await start(dut)
+    desc = dict(base=0x20000, last_row=100, stride=64, dim=16, fmt=FMT_FP32)
+    await stage_table(bench, desc)
+
+    # The descriptor word has 117 bits and the record word 119, each addressed by the low 7 bits of BIT
+    cases = [(2047, 0, 0), (2046, 1, 0), (127, 0, 0), (120, 0, 0), (128 + 4, 0, 1)]
+    for bit, double, corrected in cases:
+        # Descriptor RAM: commit, then look the table up
+        table = bit % 64
+        assert await bench.write(REG_ECC_INJECT, 1 << 31 | bit << 16 | double << 8 | RAM_DESC) == RESP_OKAY
+        assert await bench.write(REG_TD_COMMIT, table) == RESP_OKAY
+        for _ in range(4):
+            await FallingEdge(dut.i_clk)
+        value, _ = await bench.read(REG_ECC_INJECT)
+        assert value >> 31 == 0, f"RAM 0, BIT {bit}: ECC_INJECT still armed ({value:#x})"
+        rsp = await lookup(bench, table)
+        assert rsp["ok"] == 1, f"RAM 0, BIT {bit}: lookup {rsp}"
+        single, double_count = await ecc_counts(bench, RAM_DESC)
+        assert (single > 0, double_count) == (corrected > 0, 0), f"RAM 0, BIT {bit}: counts {single}, {double_count}"
+        assert await bench.write(REG_ECC_COUNT + 8 * RAM_DESC, 0) == RESP_OKAY
+        assert await bench.write(REG_TD_COMMIT, table) == RESP_OKAY
+
+        # Error log RAM: one record, read and popped
+        assert await bench.write(REG_ECC_INJECT, 1 << 31 | bit << 16 | double << 8 | RAM_ERRLOG) == RESP_OKAY
+        await push_event(bench, dict(reason=ERR_ROWS_BAD, queue=2, job_tag=bit, index=5, table_id=table))
+        value, _ = await bench.read(REG_ECC_INJECT)
+        assert value >> 31 == 0, f"RAM 1, BIT {bit}: ECC_INJECT still armed ({value:#x})"
+        head1, _ = await bench.read(REG_ELOG_HEAD1)
+        assert head1 == 1 << 31 | table << 16, f"RAM 1, BIT {bit}: ELOG_HEAD1 {head1:#x}"
+        assert await bench.write(REG_ELOG_POP, 0) == RESP_OKAY
+        for _ in range(4):
+            await FallingEdge(dut.i_clk)
+        single, double_count = await ecc_counts(bench, RAM_ERRLOG)
+        assert (single > 0, double_count) == (corrected > 0, 0), f"RAM 1, BIT {bit}: counts {single}, {double_count}"
+        assert await bench.write(REG_ECC_COUNT + 8 * RAM_ERRLOG, 0) == RESP_OKAY
