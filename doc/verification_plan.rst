@@ -2508,6 +2508,11 @@ row r with ROW_BAG set. A forward job runs between UPDATEs.
      - 4,096 entries of one contribution over 256 gradient rows with
        control reads answered after 200 cycles, every token checked, and
        the cycles per entry logged
+   * - test_skip_check_after_rejected_update
+     - an UPDATE rejected with ROWS_BAD at 2, and one rejected with
+       OFFSET_ORDER at 4, each followed in its slot by an UPDATE with U = 0
+       or a forward job with B = 0. The second job completes OK with no
+       tokens and no record
    * - test_ecc_inject_bit
      - injections into the read buffer's 288-bit word, each followed by a
        forward job. A BIT whose low nine bits address the word is corrected

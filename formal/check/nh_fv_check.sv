@@ -263,6 +263,7 @@ module nh_fv_check
       assert (u_dut.state_r == CHECK_RUN || u_dut.state_r == CHECK_DRAIN || !stream_busy_r
           || left_r == '0);
       h_idle_pipe : assert (u_dut.state_r != CHECK_IDLE || !u_dut.beat_valid_r && !u_dut.result_valid_r);
+      h_idle_clean : assert (u_dut.state_r != CHECK_IDLE || !u_dut.offsets_all_r);
       h_stage1 : assert (!ref_fail_r || ending || ref_age_r != 2'd0 || u_dut.beat_valid_r);
       h_stage2 :
       assert (!ref_fail_r || ending || ref_age_r != 2'd1 || u_dut.result_valid_r

@@ -275,6 +275,7 @@ module nh_csr
       .i_idx64      (dispatch_ctx.idx64),
       .i_last_row   (dispatch_ctx.tdesc.last_row),
       .i_ending     (ending_r),
+      .i_done       (check_done_valid && checked_push_ready),
       .o_busy       (rows_busy),
       .o_req_valid  (rows_req_valid),
       .i_req_take   (commit && reader_grant[READER_ROWS]),

@@ -99,8 +99,10 @@ module nh_csr_check
   logic                                rows_first;
   logic                                offsets_all;
   logic                                fail_now;
+  logic                                hand_off;
 
   assign ending = i_ending[job_r];
+  assign hand_off = state_r == CHECK_DONE && i_done_ready;
 
   // Take every beat as it comes, and drop them once the job ends
   assign o_beat_ready = (state_r == CHECK_RUN) || (state_r == CHECK_DRAIN);
@@ -249,7 +251,10 @@ module nh_csr_check
       if (offsets_all) begin
         offsets_all_r <= 1'b1;
       end
-      if (i_start) begin
+      // Clear the outcome as the job is handed on. A job that skips the check
+      // (no bags, or rejected) can take the same slot next, and a failure
+      // still held here would end it.
+      if (hand_off) begin
         held_r <= 1'b0;
         passed_r <= '0;
         offsets_all_r <= 1'b0;
@@ -314,6 +319,15 @@ module nh_csr_check
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == CHECK_IDLE)
   else $error("nh_csr_check: start while busy");
+
+  a_end_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end.valid |-> state_r == CHECK_RUN)
+  else $error("nh_csr_check: end request for job %0d outside its check", job_r);
+
+  a_idle_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == CHECK_IDLE |-> !held_r && !offsets_all_r && !i_rows_fail)
+  else $error("nh_csr_check: idle with the last job's outcome still held");
 
   a_done_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,7 +2,8 @@
 // row numbers beside the offsets, and each beat is checked whole in one
 // cycle: every row in 0 to LAST_ROW and above the one before it. We report
 // how many rows have passed and the first failing position, and nh_csr_check
-// weighs that against the offsets, since the lower position wins.
+// weighs that against the offsets, since the lower position wins. The outcome
+// holds until the check hands the job on (i_done).
 module nh_csr_rows
   import nh_pkg::*;
   import nh_csr_pkg::*;
@@ -18,6 +19,7 @@ module nh_csr_rows
     input  logic                     i_idx64,
     input  logic [    ROW_NUM_W-1:0] i_last_row,
     input  logic [NUM_JOB_SLOTS-1:0] i_ending,
+    input  logic                     i_done,
     output logic                     o_busy,
 
     // Burst requests
@@ -203,8 +205,10 @@ module nh_csr_rows
         idx64_r <= i_idx64;
         last_row_r <= i_last_row;
         has_prev_r <= 1'b0;
+      end
+      if (i_done) begin
         passed_r <= '0;
-        fail_r <= 1'b0;
+        fail_r   <= 1'b0;
       end
     end
   end

@@ -473,3 +473,34 @@ async def test_ecc_inject_bit(dut):
         assert outcome["status"] == STATUS_OK and outcome["bags"] == 4, f"BIT {bit}: {outcome}"
         assert bench.ecc_single - single == singles, f"BIT {bit}: {bench.ecc_single - single} corrected"
         assert bench.ecc_double == double_count, f"BIT {bit}: {bench.ecc_double - double_count} uncorrectable"
+
+
+@cocotb.test()
+async def test_skip_check_after_rejected_update(dut):
+    """A job without bags (U = 0 or B = 0) in the slot of an UPDATE rejected in its first pass completes
+    OK with no record. The rows fail at 2 in one UPDATE, and the offsets at the last position in another."""
+    bench = Bench(dut)
+    await bench.start()
+    rejected = [([1, 2, 1, 4], [0, 1, 2, 3, 4], ERR_ROWS_BAD, 2),
+                ([1, 2, 3, 4], [0, 1, 2, 3, 2], ERR_OFFSET_ORDER, 4)]
+    number = 0
+    for rows, offsets, reason, position in rejected:
+        for follower in ("update", "forward"):
+            number += 1
+            slot = number % 4
+            job = UpdateJob(bench, 0x100000 * number, rows, offsets, list(range(offsets[-1])) + [0] * 8,
+                            last_row=100)
+            outcome, tokens, _ = await bench.run(slot, job)
+            assert outcome == dict(status=STATUS_REJECTED, reason=reason, position=position, bags=0), outcome
+            assert not tokens and bench.records[-1] == (reason, position), bench.records[-1]
+            records = len(bench.records)
+            if follower == "update":
+                empty = UpdateJob(bench, 0x100000 * number + 0x80000, [], [0], [0] * 8, last_row=100)
+            else:
+                empty = ForwardJob(bench, 0x100000 * number + 0x80000, [0], [0])
+            outcome, tokens, _ = await bench.run(slot, empty)
+            await ClockCycles(dut.i_clk, 20)
+            assert outcome == dict(status=STATUS_OK, reason=ERR_NONE, position=0, bags=0), \
+                f"{follower} job without bags after {reason}: {outcome}"
+            assert not tokens, f"{follower} job without bags gave tokens {show(tokens)}"
+            assert len(bench.records) == records, f"records after the empty job: {bench.records[records:]}"
