@@ -96,6 +96,7 @@ Benches
      - SECDED at several widths with every single and double flip, both RAM
        wrappers with macro tiling, FIFOs, the skid buffer, both arbiters,
        find-first and popcount, error injection through a protected RAM
+       with bit numbers in the word, past it and beyond the RAM's bit field
    * - fp
      - ``tb_fp``: eight copies of each FP32 datapath module
      - softfloatpy and exact integer arithmetic (``fp_model.py``)
@@ -155,8 +156,9 @@ Benches
      - the tokens of each bag and the outcome worked out in the test from
        the job's lists (``test_csr.py``)
      - UPDATE jobs: gradient and row bags, the row-list checks of the first
-       pass, early ends on an entry boundary, and the rate of entries of one
-       contribution (see `nh_csr bench`_)
+       pass, early ends on an entry boundary, the rate of entries of one
+       contribution, and error injection into the read buffer (see
+       `nh_csr bench`_)
    * - cache
      - ``nh_cache_tb``: ``nh_cache`` and ``nh_mshr`` wired together
      - a memory that keeps a version of every sector (``cache_env.py``), a
@@ -2045,10 +2047,12 @@ Unit test cases
      - X1, X4, X6 to X9, T3, E8, E9
    * - red
      - modes_and_dims, slot_patterns, one_row_bags, ecc_injection,
-       acc_error_behind_row_causes, throughput, reset_midstream
+       ecc_injection_past_word, acc_error_behind_row_causes, throughput,
+       reset_midstream
      - index-order pooling with eight bags open, has-data on skipped rows,
-       accumulator single and double errors with their events, ACC_ECC
-       ranked behind the row causes of its bag, at least 0.85 beats per cycle
+       accumulator single and double errors with their events, no flip for
+       a BIT past the accumulator word, ACC_ECC ranked behind the row causes
+       of its bag, at least 0.85 beats per cycle
      - X7, X9, E2, E4
    * - fin
      - formats_and_pools, mean_cases, random_jobs, throughput,
@@ -2065,7 +2069,8 @@ Unit test cases
        prefetch_counters, counter_wrap, status_pf_busy, ways_write_pulse,
        commit_pulse, table_bad_marks, update_fields, bad_marks, end_at_limit,
        error_counters_wrap, overflow_counter_wraps, ecc_counters_wrap,
-       cache_counters_wrap, prefetch_counter_clear_at_top
+       cache_counters_wrap, prefetch_counter_clear_at_top,
+       ecc_inject_bit_past_word
      - each commit check on its own, a table ending exactly at 2^48, DISABLE,
        unwritten tables, a single error counted on every lookup until the
        next commit, a double error counted once and then TABLE_INVALID, no
@@ -2094,7 +2099,10 @@ Unit test cases
        meets the commit's write stays. The lookup flags a table whose last
        row ends at 2^48. VERSION reads 0x00010300, ELOG_HEAD1 shows ROW_BAG
        in bit 22, ROWS_BAD and TABLE_BAD count in ERR_COUNT, and RAM 9
-       counts in ECC_SINGLE and ECC_DOUBLE and is armed by ECC_INJECT
+       counts in ECC_SINGLE and ECC_DOUBLE and is armed by ECC_INJECT.
+       ECC_INJECT of RAMs 0 and 1 with a BIT whose low seven bits lie past
+       the word (2,047, 2,046 double, 127, 120) is taken by the next commit
+       or record and flips and counts nothing, while BIT 132 flips bit 4
      - E2, E5
    * - upd
      - the eight tests of `Update arithmetic bench`_
@@ -2536,10 +2544,14 @@ taken for 20,000 cycles or an expected beat has not come out after 50,000.
      - poisoned G, poisoned W, a no-row W (ABORTED) and both poisoned. No
        row is written, and the first cause is G's before W's
    * - unit_buffer_errors
-     - four single errors in G and W words (one past the word width, so
-       taken modulo it) corrected and counted, then a double error in a G
-       word and one in a W word: counted, one ACC_ECC record with BAG,
-       ROW_BAG and the job's queue, tag and table, and the row not written
+     - four single errors in G and W words (one in the last bit of the
+       word) corrected and counted, then a double error in a G word and one
+       in a W word: counted, one ACC_ECC record with BAG, ROW_BAG and the
+       job's queue, tag and table, and the row not written
+   * - unit_buffer_bit_past_word
+     - single and double injections with a BIT past the 1,152-bit word, in
+       G and W words. Nothing is flipped, counted or recorded, and the rows
+       match the model
    * - unit_buffer_errors_in_one_entry
      - double errors in two G words of one entry give two records, and
        double errors in the G and W words of one chunk give G's record
@@ -2595,6 +2607,16 @@ row r with ROW_BAG set. A forward job runs between UPDATEs.
      - 4,096 entries of one contribution over 256 gradient rows with
        control reads answered after 200 cycles, every token checked, and
        the cycles per entry logged
+   * - test_skip_check_after_rejected_update
+     - an UPDATE rejected with ROWS_BAD at 2, and one rejected with
+       OFFSET_ORDER at 4, each followed in its slot by an UPDATE with U = 0
+       or a forward job with B = 0. The second job completes OK with no
+       tokens and no record
+   * - test_ecc_inject_bit
+     - injections into the read buffer's 288-bit word, each followed by a
+       forward job. A BIT whose low nine bits address the word is corrected
+       and counted once, and one whose low bits lie past it (288, 300,
+       1,000, 2,046 double, 2,047) flips and counts nothing
 
 Requirements and test cases
 ---------------------------
