@@ -2371,11 +2371,11 @@ already presented on its address channel. An address already presented stays
 presented, unchanged, until accepted, and its MSHR or slot is not given to
 another transaction before that, whereas a transaction retired before its
 address was presented is never presented, nor is the data of such a write
-sent. A transaction is retired at an age of at
-least LIMIT and at most LIMIT + 8 + the number of transactions of that port
-that expired before it. A response that arrives while its transaction is
-younger than LIMIT is always used, and a response that arrives in the cycle
-its transaction would be retired wins.
+sent. A transaction is retired at an age of at least LIMIT and at most
+LIMIT + 8 + the number of transactions of that port that expired before it. A
+response that arrives while its transaction is younger than LIMIT is always
+used, and a response that arrives in the cycle its transaction would be
+retired wins.
 
 Row reads are timed so that their retirement can be seen at the read ports.
 The age of a row read starts again from zero in the first cycle its address is
@@ -2413,15 +2413,14 @@ of the handshake counts.
 
 Retirement advances the generation of the transaction's ID (8 bits), except
 for a control read retired before it was presented, which no response can
-name. A
-response whose ID does not name a transaction waiting for it is dropped and
-counted as LATE_RESPONSE, and the port keeps working. A late control read
-counts once, on its last beat. On the read ports a
-response names a read only on the port the read was issued on (see `Read ports
-and a blocked AR channel`_). MSHRs and transaction slots are allocated in
-rotation, so an ID is reused under the same generation only after 256
-retirements of it, at least 256 x LIMIT cycles. A memory system must not
-return a response later than that.
+name. A response whose ID does not name a transaction waiting for it is
+dropped and counted as LATE_RESPONSE, and the port keeps working. A late
+control read counts once, on its last beat. On the read ports a response names
+a read only on the port the read was issued on (see `Read ports and a blocked
+AR channel`_). MSHRs and transaction slots are allocated in rotation, so an ID
+is reused under the same generation only after 256 retirements of it, at least
+256 x LIMIT cycles. A memory system must not return a response later than
+that.
 
 For the read ports the bound is 255 x (LIMIT + 1) cycles after the AR
 handshake, with LIMIT the smaller of the two read-port limits while the
@@ -2511,10 +2510,11 @@ The words of RAMs 2, 5, 6, 7 and 9 are coded in 64-bit granules of 8 check
 bits each, and their check bits follow the data in granule order. The cache
 tag word holds one code per way, way w in bits 49w to 49w + 48 with its 42
 data bits first, so a DOUBLE at BIT 48 gives a single error in way 0 and
-another in way 1. BIT is first taken modulo the number in the last column of
-the table. A flipped bit that then lies past the word is dropped, so in RAMs
-0, 1, 3, 4 and 5 a BIT can flip nothing, and a DOUBLE at BIT 116 of RAM 0
-flips bit 116 alone. A BIT below 28 is a data bit in every RAM.
+another in way 1. Only the low bits of BIT that address the stored word are
+used, so BIT is taken modulo the number in the last column of the table. A
+flipped bit that then lies past the word is dropped, so in every RAM some
+values of BIT flip nothing, and a DOUBLE at BIT 116 of RAM 0 flips bit 116
+alone. A BIT below 28 is a data bit in every RAM.
 
 .. list-table::
    :header-rows: 1
@@ -2539,7 +2539,7 @@ flips bit 116 alone. A BIT below 28 is a data bit in every RAM.
      - offset, base, index and weight buffer
      - 256
      - 32
-     - 288
+     - 512
    * - 3
      - cache tags, eight ways a word
      - 8 x 42
@@ -2559,22 +2559,22 @@ flips bit 116 alone. A BIT below 28 is a data bit in every RAM.
      - gather buffer
      - 512
      - 64
-     - 576
+     - 1,024
    * - 7
      - accumulator
      - 1,024
      - 128
-     - 1,152
+     - 2,048
    * - 8
      - row metadata
      - 70
      - 8
-     - 78
+     - 128
    * - 9
      - update buffer
      - 1,024
      - 128
-     - 1,152
+     - 2,048
 
 Pause, abort and queue reset
 ----------------------------
