@@ -1312,10 +1312,11 @@ counters once STATUS.PF_BUSY reads 0, against the counters at the start of
 the test. In every test looked up + skipped + dropped rows must add up to the
 COUNTs of the commands, and where each row is a sector that was never read
 before, the looked-up rows of a dropped command must lie between its hint
-reads and its hint reads plus PF_DROPPED. A command that runs alone with
-more rows than the 192 MSHRs above the reserve has lookups dropped at the
-bank, as the specification allows, so a command whose every row must be
-read has at most 100 rows. A drop by a register write is
+reads and its hint reads plus PF_DROPPED. A command that runs alone waits
+for MSHRs instead of having its lookups dropped at the bank, which
+``test_prefetch_slow_memory`` checks with 2,048 sectors. The older tests keep
+their commands of at most 100 rows whose every row must be read. A drop by a
+register write is
 checked at the read ports: no read of the dropped command may be accepted on
 AR more than 16 cycles after the write's response. Of those, 8 are the
 cycles in which a lookup already in a bank may still allocate (Prefetch
