@@ -100,6 +100,7 @@ module nh_qmgr_cpl
   logic        [     WR_SLOTS-1:0][ JOB_TAG_W-1:0] ws_tag_r;
   logic        [     WR_SLOTS-1:0][   TABLE_W-1:0] ws_table_r;
   logic                                            expired;
+  logic                                            retire_enable;
   logic                                            retire_valid;
   logic        [    WR_SLOT_W-1:0]                 retire_slot;
 
@@ -126,6 +127,9 @@ module nh_qmgr_cpl
 
   // Response stage
   logic                                            bready_r;
+  logic                                            b_take;
+  logic                                            b_take_retiring;
+  logic                                            b_gap;
   logic                                            b_valid_r;
   logic        [    CTRL_ID_W-1:0]                 b_id_r;
   logic        [              1:0]                 b_resp_r;
@@ -285,7 +289,7 @@ module nh_qmgr_cpl
       .i_alloc_idx      (issue_ws),
       .i_done_valid     (b_done),
       .i_done_idx       (b_slot),
-      .i_retire_enable  (!b_valid_r),
+      .i_retire_enable  (retire_enable),
       .i_retire_keep_gen(1'b0),
       .o_expired        (expired),
       .o_retire_valid   (retire_valid),
@@ -294,19 +298,31 @@ module nh_qmgr_cpl
       .o_gen            (ws_gen)
   );
 
-  // B responses are registered, then matched by slot and generation
+  // A retirement waits while the slot's own B is in the B register or a B
+  // with its slot number is being taken, so a response that comes in the cycle
+  // of retirement wins and a slot never ends twice.
+  assign b_take = i_m_ctrl_bvalid && bready_r;
+  assign b_take_retiring = b_take && i_m_ctrl_bid[CTRL_TXN_W-1:0] == CTRL_TXN_W'(retire_slot);
+  assign retire_enable = !(b_done && b_slot == retire_slot) && !b_take_retiring;
+
+  // B responses are registered, then matched by slot and generation. Ready
+  // stays high through retirements, except for one cycle after a B with the
+  // number of the slot due to retire was taken. The retirement then goes ahead
+  // unless that B ends the slot, so stale responses can't hold it off.
+  assign b_gap = expired && b_take_retiring;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bready_r  <= 1'b0;
       b_valid_r <= 1'b0;
     end else begin
-      bready_r  <= !expired && !i_late_hold;
-      b_valid_r <= i_m_ctrl_bvalid && bready_r;
+      bready_r  <= !b_gap && !i_late_hold;
+      b_valid_r <= b_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_m_ctrl_bvalid && bready_r) begin
+    if (b_take) begin
       b_id_r   <= i_m_ctrl_bid;
       b_resp_r <= i_m_ctrl_bresp;
     end
@@ -511,6 +527,16 @@ module nh_qmgr_cpl
   a_pointers_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) (issue_r - head_r) <= (tail_r - head_r))
   else $error("nh_qmgr_cpl: issue pointer outside the order queue");
+
+  a_gap_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      !o_m_ctrl_bready && !i_late_hold |=> o_m_ctrl_bready)
+  else $error("nh_qmgr_cpl: B held off two cycles for a retirement");
+
+  a_retire_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen)
+      retire_valid |-> !b_take_retiring && !(b_done && b_slot == retire_slot))
+  else $error("nh_qmgr_cpl: write slot %0d retired beside its own response", retire_slot);
 
   a_written_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen) b_done |-> !written_r[b_slot])

@@ -20,8 +20,9 @@ module nh_qmgr_wdog
     input logic             i_done_valid,
     input logic [IDX_W-1:0] i_done_idx,
 
-    // Retirement, allowed only while no response is being handled. A
-    // transaction that never reached its channel keeps its generation.
+    // Retirement, held off by the user while a response for the oldest
+    // expired slot is being handled. A transaction that never reached its
+    // channel keeps its generation.
     input  logic             i_retire_enable,
     input  logic             i_retire_keep_gen,
     output logic             o_expired,
