@@ -896,6 +896,34 @@ module nh_fv_qmgr
     end
   end
 
+  // Completion-write responses. Outside a late hold BREADY is low for one
+  // cycle at most, and a B first offered before its write expired is used: the
+  // write is not retired while that B waits or is taken, unless a late hold
+  // kept it waiting.
+  logic                  b_short_r;
+  logic [CTRL_TXN_W-1:0] b_txn;
+  logic                  b_live;
+  logic                  b_young;
+  logic                  b_young_r;
+  logic                  b_young_retired;
+
+  assign b_txn = bid[CTRL_TXN_W-1:0];
+  assign b_live = int'(b_txn) < WR_SLOTS && u_cpl.ws_busy[WR_SLOT_W'(b_txn)]
+      && u_cpl.ws_gen[WR_SLOT_W'(b_txn)] == bid[CTRL_TXN_W+:CTRL_GEN_W];
+  assign b_young = bvalid && b_live
+      && (bvalid_r ? b_young_r : !u_cpl.u_wdog.expired_r[WR_SLOT_W'(b_txn)]);
+  assign b_young_retired = b_young && u_cpl.retire_valid && u_cpl.retire_slot == WR_SLOT_W'(b_txn);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_short_r <= 1'b0;
+      b_young_r <= 1'b0;
+    end else begin
+      b_short_r <= !bready && !i_late_hold;
+      b_young_r <= b_young && !b_fire && !i_late_hold;
+    end
+  end
+
 `ifdef FORMAL
   logic       first_r = 1'b1;
   logic [3:0] wdog_r;
@@ -935,6 +963,10 @@ module nh_fv_qmgr
       if (awvalid) begin
         a_aw_id_free : assert (!aw_id_held);
       end
+      if (b_short_r) begin
+        a_bready_gap : assert (bready);
+      end
+      a_b_young_used : assert (!b_young_retired);
       if (job_record) begin
         a_record_order :
         assert (record_next_r != order_tail_r
@@ -983,6 +1015,8 @@ module nh_fv_qmgr
     c_queued_dropped : cover (i_rst_n && u_dut.ar_wait_drop && !arready);
     c_retire_full : cover (i_rst_n && job_retire && slot_busy_r == '1);
     c_cpl_late : cover (i_rst_n && cpl_late && awvalid);
+    c_retire_beside_b : cover (i_rst_n && u_cpl.retire_valid && u_cpl.b_valid_r);
+    c_bready_gap : cover (i_rst_n && u_cpl.b_gap);
     if (RESPONSE) begin
       c_record_old : cover (i_rst_n && job_record && int'(age_r[record_next_r[ORDER_IDX_W-1:0]]) >= 8);
     end
@@ -1024,6 +1058,14 @@ module nh_fv_qmgr
   a_aw_id_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) awvalid |-> !aw_id_held)
   else $error("nh_fv_qmgr: AW ID %h sent while the memory holds a write with it", awid);
+
+  a_bready_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !bready && !i_late_hold |=> bready)
+  else $error("nh_fv_qmgr: BREADY low two cycles outside a late hold");
+
+  a_b_young_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !b_young_retired)
+  else $error("nh_fv_qmgr: write %h retired beside a B offered before it expired", bid);
 
   a_record_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

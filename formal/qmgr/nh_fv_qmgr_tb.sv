@@ -42,6 +42,7 @@ module nh_fv_qmgr_tb;
   int                    records = 0;
   int                    retired = 0;
   int                    cpl_lates = 0;
+  int                    b_gaps = 0;
   int                    busy_chance = 50;
   int                    timeouts = 0;
   int                    answered = 0;
@@ -233,22 +234,25 @@ module nh_fv_qmgr_tb;
       if (u_fv.cpl_late) begin
         cpl_lates <= cpl_lates + 1;
       end
+      if (u_fv.u_cpl.b_gap) begin
+        b_gaps <= b_gaps + 1;
+      end
     end
   end
 
   final begin
     if (answered == 0 || timeouts == 0 || list_answered == 0 || list_timeouts == 0
         || fetch_ends == 0 || lates == 0 || records == 0 || retired == 0 || cpl_lates == 0
-        || bound_records == 0) begin
+        || b_gaps == 0 || bound_records == 0) begin
       $error(
-          "nh_fv_qmgr_tb: %0d reads answered, %0d timed out, %0d list reads answered, %0d timed out, %0d fetches ended, %0d late, %0d records, %0d retired, %0d late B, %0d bounded records",
+          "nh_fv_qmgr_tb: %0d reads answered, %0d timed out, %0d list reads answered, %0d timed out, %0d fetches ended, %0d late, %0d records, %0d retired, %0d late B, %0d BREADY gaps, %0d bounded records",
           answered, timeouts, list_answered, list_timeouts, fetch_ends, lates, records, retired,
-          cpl_lates, bound_records);
+          cpl_lates, b_gaps, bound_records);
     end else begin
       $display(
-          "nh_fv_qmgr_tb: finished %0d cycles, %0d reads answered, %0d timed out, %0d list reads answered, %0d timed out, %0d fetches, %0d late answers, %0d records, %0d jobs retired, %0d late B, %0d bounded records (oldest at age %0d of %0d)",
+          "nh_fv_qmgr_tb: finished %0d cycles, %0d reads answered, %0d timed out, %0d list reads answered, %0d timed out, %0d fetches, %0d late answers, %0d records, %0d jobs retired, %0d late B, %0d BREADY gaps, %0d bounded records (oldest at age %0d of %0d)",
           CYCLES, answered, timeouts, list_answered, list_timeouts, fetch_ends, lates, records,
-          retired, cpl_lates, bound_records, bound_oldest, u_bound.RECORD_BOUND);
+          retired, cpl_lates, b_gaps, bound_records, bound_oldest, u_bound.RECORD_BOUND);
     end
   end
 
