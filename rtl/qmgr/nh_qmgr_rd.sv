@@ -347,11 +347,13 @@ module nh_qmgr_rd
   );
 
   // A retirement waits while the slot's last beat is in the R register, or a
-  // beat with its slot number is being taken, so a beat that comes in the
-  // cycle of retirement wins and a slot never ends twice.
+  // beat of the slot's own generation is being taken, so a beat that comes in
+  // the cycle of retirement wins and a slot never ends twice. A stale beat
+  // with the slot's number does not hold it off.
   assign r_take = i_m_ctrl_rvalid && rready_r;
   assign retire_enable = !(r_done && r_slot == retire_slot)
-      && !(r_take && i_m_ctrl_rid[SLOT_W-1:0] == retire_slot);
+      && !(r_take && i_m_ctrl_rid[SLOT_W-1:0] == retire_slot
+      && i_m_ctrl_rid[CTRL_TXN_W+:CTRL_GEN_W] == slot_gen[retire_slot]);
 
   // Timeouts owed to their readers, sent in a cycle with no routed beat
   nh_find_first #(
