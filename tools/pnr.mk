@@ -7,7 +7,7 @@
 .PHONY: pnr pnr-unit pnr-report
 
 # Small units first, then the large ones
-PNR_UNITS ?= nh_pf nh_agen nh_qmgr nh_rob nh_regs nh_csr nh_out nh_deq nh_fin nh_red nh_mshr nh_cache
+PNR_UNITS ?= nh_pf nh_agen nh_qmgr nh_rob nh_regs nh_csr nh_out nh_deq nh_fin nh_red nh_upd nh_mshr nh_cache
 PNR_CORES ?= 4
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
 PNR_SDC := $(abspath $(SYNTH_SDC))
