@@ -38,6 +38,11 @@ package nh_cache_pkg;
   localparam int AR_BLOCK_CYCLES = 32;
   localparam int AR_WAIT_W = $clog2(AR_BLOCK_CYCLES + 1);
 
+  // Reads waiting for a port's AR before allocation holds off. A port takes
+  // at most one read a cycle, so without a bound the working port of a
+  // blocked pair collects two reads a cycle and ages them out.
+  localparam int AR_QUEUE_READS = 16;
+
   // Ops in a bank's lookup pipeline
   typedef enum logic [2:0] {
     OP_LOOKUP,

@@ -219,7 +219,6 @@ module nh_mshr
       .o_idx  (cand_idx)
   );
 
-  assign o_alloc_ok  = cand_valid;
   assign o_alloc_idx = cand_idx;
 
   // Port choice: fewer reads outstanding, ties to port 0, and two allocations
@@ -261,6 +260,19 @@ module nh_mshr
       .o_ahead_on_ar         (ahead_on_ar),
       .o_ahead_port          (ahead_port)
   );
+
+  // AR queue room. Candidates are offered only while every port that can
+  // get the next reads has fewer than AR_QUEUE_READS waiting for AR, so that
+  // no read ages out in a queue that its AR drains at one read a cycle. A
+  // refetch put on AR ahead is allocated in the next cycle whatever the room.
+  logic [PORTS-1:0] ar_room_r;
+  logic             ar_room;
+
+  assign ar_room = steer ? ar_room_r[ar_blocked[0]] : &ar_room_r;
+
+  for (genvar bank = 0; bank < CACHE_BANKS; bank++) begin : g_alloc_ok
+    assign o_alloc_ok[bank] = cand_valid[bank] && (ar_room || ahead_on_ar[bank]);
+  end
 
   // ---------------------------------------------------------------------------
   // Merges: accepted while the MSHR still waits for, or holds, its data and
@@ -323,6 +335,7 @@ module nh_mshr
     logic [       MSHR_W-1:0] lower_idx;
     logic [    NUM_MSHRS-1:0] busy_vec;
     logic [OUTSTANDING_W-1:0] busy_count;
+    logic [OUTSTANDING_W-1:0] issue_count;
 
     always_comb begin
       for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
@@ -386,6 +399,22 @@ module nh_mshr
         outstanding_r[port] <= '0;
       end else begin
         outstanding_r[port] <= busy_count;
+      end
+    end
+
+    // Reads waiting for AR, one cycle old
+    nh_popcount #(
+        .N(NUM_MSHRS)
+    ) u_issue_count (
+        .i_vec  (issue_vec),
+        .o_count(issue_count)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ar_room_r[port] <= 1'b1;
+      end else begin
+        ar_room_r[port] <= int'(issue_count) < AR_QUEUE_READS;
       end
     end
 
