@@ -2448,7 +2448,14 @@ Read ports and a blocked AR channel
 A row read is given a read port when its MSHR is allocated and stays on that
 port until it is answered or retired. Normally it goes to the port with fewer
 row reads outstanding (MSHRs not free, counted one cycle late), ties to port
-0, and two reads allocated in one cycle take one port each.
+0, and two reads allocated in one cycle take one port each. No row read is
+allocated while a port that can be given it has 16 or more reads waiting for
+its AR (the presented read not counted, counted one cycle late), and lookups
+that need one wait in the cache. With exactly one port marked blocked (below)
+only the other port counts, otherwise both do. Because the count is a cycle
+old and a lookup takes its MSHR a cycle after it is offered, a few more than
+16 can wait. A port whose AR takes a read in every cycle has at most two
+waiting behind the presented one.
 
 An R beat answers a read only on the port the read was issued on. A beat on
 the other port with the ID and generation of a waiting read is a late

@@ -135,14 +135,27 @@ async def settle(env, table, jobs):
     return wanted
 
 
+def offered_late(env, limit, exempt):
+    """Sectors of reads whose beat memory first put on R after A + LIMIT + 1, outside exempt.
+
+    The memory model picks among due answers at random, so under a long queue
+    of them it can offer a beat too late. Such a read is retired whatever the
+    engine does, and its sector fails.
+    """
+    return {read.address // SECTOR for read in env.hbm.log if read.address // SECTOR not in exempt
+            and hasattr(read, "offered") and row_read_retired(limit, read.accepted, read.accepted, read.offered)}
+
+
 def taken_too_late(env, limit, exempt):
     """A problem if a read of a sector not in exempt had its beat taken after A + LIMIT + 1, else None.
 
-    Memory answers those reads well inside the limit, so such a read was
-    retired only because R was not taken in time. The message counts how
+    Reads that memory first put on R after A + LIMIT + 1 are not counted
+    (offered_late). Memory offered every other beat in time, so such a read
+    was retired only because R was not taken in time. The message counts how
     many of them memory had already put on R in time.
     """
-    missed = [read for read in env.hbm.log if read.address // SECTOR not in exempt
+    late = offered_late(env, limit, exempt)
+    missed = [read for read in env.hbm.log if read.address // SECTOR not in exempt | late
               and row_read_retired(limit, read.accepted, read.accepted, read.answered)]
     if not missed:
         return None
@@ -263,6 +276,7 @@ async def test_read_ports_one_ar_blocked(dut):
     read_sectors = {read.address // SECTOR for read in hbm.log}
     failed = wanted - read_sectors
     exempt = set()
+    held_late = 0
     if held is not None:
         presented, address = held
         taken = next((read for read in hbm.log if read.port == stalled and read.address == address
@@ -272,7 +286,7 @@ async def test_read_ports_one_ar_blocked(dut):
         exempt.add(address // SECTOR)
         if row_read_retired(limit, presented, taken.accepted - 1, taken.answered - 1):
             failed.add(address // SECTOR)
-            env.expected_late = (1, 1)
+            held_late = 1
     dut._log.info(f"port {stalled} AR held from cycle {hold_start} for {cycles} cycles, first address on it "
                   f"{'none' if held is None else f'{held[1]:#x} from cycle {held[0]}'}; reads taken: "
                   f"port 0 {sum(read.port == 0 for read in hbm.log)}, port 1 {sum(read.port == 1 for read in hbm.log)}"
@@ -289,7 +303,11 @@ async def test_read_ports_one_ar_blocked(dut):
             dut._log.error(problem)
         env.fail(problems[0])
 
-    env.model.row_faults = {sector: Reason.ROW_TIMEOUT for sector in failed}
+    late = offered_late(env, limit, exempt | failed)
+    late_reads = sum(read.address // SECTOR in late for read in hbm.log)
+    dut._log.info(f"{late_reads} more reads were first put on R by memory after A + LIMIT + 1")
+    env.expected_late = (held_late + late_reads, held_late + late_reads)
+    env.model.row_faults = {sector: Reason.ROW_TIMEOUT for sector in failed | late}
     for job in [job for jobs in env.scoreboard.jobs.values() for job in jobs if not job.checked]:
         job.results = [env.expect_result(job.queue, job.desc)]
     await finish(env, log)
