@@ -624,9 +624,11 @@ Row errors and timeouts
        before it is marked may fail, so at most 66. A row fails exactly when
        a sector of it was never taken by an AR, or was the address held on
        AR for more than LIMIT cycles, and that address gives one late
-       response. A read whose beat the memory model first put on R after
-       A + LIMIT + 1 (it picks among due answers at random) also fails and
-       gives a late response. Every other read must be used and everything
+       response. A read whose beat the memory model first put on R later
+       than two cycles before A + LIMIT + 1 (it picks among due answers at
+       random), and that was then retired, also fails and gives a late
+       response, since the specification lets a beat wait that long for
+       RREADY. Every other read must be used and everything
        else must match the model.
      - E7, I3
      -

@@ -135,15 +135,23 @@ async def settle(env, table, jobs):
     return wanted
 
 
+# A beat can wait this many cycles for RREADY behind the answers ahead of it
+# (specification, Watchdogs and late responses: the replays ahead plus two)
+EDGE_CYCLES = 2
+
+
 def offered_late(env, limit, exempt):
-    """Sectors of reads whose beat memory first put on R after A + LIMIT + 1, outside exempt.
+    """Sectors of reads whose beat memory first put on R too late to be used, outside exempt.
 
     The memory model picks among due answers at random, so under a long queue
-    of them it can offer a beat too late. Such a read is retired whatever the
-    engine does, and its sector fails.
+    of them it can offer a beat after A + LIMIT + 1, or so close to it that
+    the wait for RREADY that the specification allows takes it past. Such a
+    read can be retired whatever the engine does, and its sector fails.
     """
     return {read.address // SECTOR for read in env.hbm.log if read.address // SECTOR not in exempt
-            and hasattr(read, "offered") and row_read_retired(limit, read.accepted, read.accepted, read.offered)}
+            and hasattr(read, "offered")
+            and row_read_retired(limit, read.accepted, read.accepted, read.offered + EDGE_CYCLES)
+            and row_read_retired(limit, read.accepted, read.accepted, read.answered)}
 
 
 def taken_too_late(env, limit, exempt):
