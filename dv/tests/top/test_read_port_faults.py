@@ -313,7 +313,7 @@ async def test_read_ports_one_ar_blocked(dut):
 
     late = offered_late(env, limit, exempt | failed)
     late_reads = sum(read.address // SECTOR in late for read in hbm.log)
-    dut._log.info(f"{late_reads} more reads were first put on R by memory after A + LIMIT + 1")
+    dut._log.info(f"{late_reads} more reads were put on R by memory too late to be used")
     env.expected_late = (held_late + late_reads, held_late + late_reads)
     env.model.row_faults = {sector: Reason.ROW_TIMEOUT for sector in failed | late}
     for job in [job for jobs in env.scoreboard.jobs.values() for job in jobs if not job.checked]:
