@@ -1407,9 +1407,13 @@ decided once, on the set as the lookups before it left it:
   cases: MSHRs freed in the two cycles before its decision are not counted
   yet, a hint decided in the other bank in the same cycle counts as an
   allocation whatever its outcome, and an MSHR that the bank holds for a
-  refetch counts as taken. A demand miss decided in the same cycle as a
-  hint counts as after it, since demand may take the reserve. A hint never
-  bypasses, never goes round again and never waits for an MSHR.
+  refetch counts as taken. A hint is also dropped, whatever the count, while
+  MSHR allocation is held because a read port has too many reads waiting
+  for its AR (`Read ports and a blocked AR channel`_), which needs a port
+  whose AR takes reads more slowly than they are given to it. A demand miss
+  decided in the same cycle as a hint counts as after it, since demand may
+  take the reserve. A hint never bypasses, never goes round again and never
+  waits for an MSHR.
 * A tag word with a double error is handled as for a demand lookup (recorded,
   the way written back invalid) and the lookup then follows the miss rule.
   A hint reads no data word, so it never finds a data-word error. An LRU word
