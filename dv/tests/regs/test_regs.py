@@ -462,15 +462,7 @@ async def update_fields(dut):
               dict(reason=ERR_ROWS_BAD, queue=5, job_tag=0x55, index=9, table_id=40),
               dict(reason=ERR_TABLE_BAD, queue=1, job_tag=0xBEEF, table_id=63)]
     for event in events:
-        dut.i_err_event.value = ERR_EVENT.pack(**event) << (ERR_EVENT.width * SRC_UPD)
-        dut.i_err_valid.value = 1 << SRC_UPD
-        while True:
-            await RisingEdge(dut.i_clk)
-            taken = dut.o_err_ready.value.to_unsigned() >> SRC_UPD & 1
-            await FallingEdge(dut.i_clk)
-            if taken:
-                break
-        dut.i_err_valid.value = 0
+        await push_event(bench, event, SRC_UPD)
     for _ in range(8):
         await FallingEdge(dut.i_clk)
     for event in events:
@@ -493,8 +485,7 @@ async def update_fields(dut):
         await FallingEdge(dut.i_clk)
     dut.i_ecc_count.value = 0
     await FallingEdge(dut.i_clk)
-    single, _ = await bench.read(REG_ECC_COUNT + 8 * RAM_UPD)
-    double, _ = await bench.read(REG_ECC_COUNT + 8 * RAM_UPD + 4)
+    single, double = await ecc_counts(bench, RAM_UPD)
     assert (single, double) == (singles, doubles), f"ECC counts of RAM 9 {single}, {double}"
     for ram in range(NUM_RAMS - 1):
         assert (await bench.read(REG_ECC_COUNT + 8 * ram))[0] == 0, f"RAM {ram} counted RAM 9's words"
@@ -518,19 +509,18 @@ RAM_DESC, RAM_ERRLOG = 0, 1
 SRC_QMGR = 0
 
 
-async def push_event(bench, event):
+async def push_event(bench, event, source=SRC_QMGR):
+    """Hand one error event to the log on the given source and wait for its handshake."""
     dut = bench.dut
-    dut.i_err_event.value = ERR_EVENT.pack(**event) << (ERR_EVENT.width * SRC_QMGR)
-    dut.i_err_valid.value = 1 << SRC_QMGR
+    dut.i_err_event.value = ERR_EVENT.pack(**event) << (ERR_EVENT.width * source)
+    dut.i_err_valid.value = 1 << source
     while True:
         await RisingEdge(dut.i_clk)
-        taken = dut.o_err_ready.value.to_unsigned() >> SRC_QMGR & 1
+        taken = dut.o_err_ready.value.to_unsigned() >> source & 1
         await FallingEdge(dut.i_clk)
         if taken:
             break
     dut.i_err_valid.value = 0
-    for _ in range(8):
-        await FallingEdge(dut.i_clk)
 
 
 async def ecc_counts(bench, ram):
@@ -568,6 +558,8 @@ async def ecc_inject_bit_past_word(dut):
         # Error log RAM: one record, read and popped
         assert await bench.write(REG_ECC_INJECT, 1 << 31 | bit << 16 | double << 8 | RAM_ERRLOG) == RESP_OKAY
         await push_event(bench, dict(reason=ERR_ROWS_BAD, queue=2, job_tag=bit, index=5, table_id=table))
+        for _ in range(8):
+            await FallingEdge(dut.i_clk)
         value, _ = await bench.read(REG_ECC_INJECT)
         assert value >> 31 == 0, f"RAM 1, BIT {bit}: ECC_INJECT still armed ({value:#x})"
         head1, _ = await bench.read(REG_ELOG_HEAD1)
