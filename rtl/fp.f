@@ -1,6 +1,7 @@
 rtl/fp/nh_fp_pkg.sv
 rtl/fp/nh_fp_lzc.sv
 rtl/fp/nh_fp32_round.sv
+rtl/fp/nh_carry_select_add.sv
 rtl/fp/nh_fp32_add_stage.sv
 rtl/fp/nh_fp32_fma.sv
 rtl/fp/nh_fp32_dequant.sv

@@ -17,6 +17,7 @@ rtl/common/nh_skid.sv
 rtl/fp/nh_fp_pkg.sv
 rtl/fp/nh_fp_lzc.sv
 rtl/fp/nh_fp32_round.sv
+rtl/fp/nh_carry_select_add.sv
 rtl/fp/nh_fp32_add_stage.sv
 rtl/fp/nh_fp32_max.sv
 rtl/fp/nh_fp32_fma.sv

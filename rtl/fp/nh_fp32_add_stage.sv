@@ -3,6 +3,10 @@
 // the window, registers them, and forms the sum and both differences in one
 // stage. The borrow of the forward difference picks one of them in the next
 // stage, and nh_fp32_round normalizes and rounds in the two after that.
+//
+// A ripple adder across the product's bits only just fits the cycle, so each
+// of the three adders is cut into carry-select blocks at the middle and the
+// top of the product.
 module nh_fp32_add_stage
   import nh_fp_pkg::*;
 #(
@@ -78,24 +82,64 @@ module nh_fp32_add_stage
   end
 
   // Add, and subtract both ways
+  localparam int LOW_W = PROD_LSB + PROD_W / 2;
+  localparam int MID_W = PROD_W - PROD_W / 2;
+
   logic       [WINDOW_W-1:0] product_placed;
   logic       [WINDOW_W-1:0] sum;
-  logic       [  WINDOW_W:0] prod_minus_addend;
+  logic                      sum_carry;
+  logic       [WINDOW_W-1:0] prod_minus_addend;
+  logic                      prod_no_borrow;
   logic       [WINDOW_W-1:0] addend_minus_prod;
+  logic                      addend_no_borrow;
   logic                      subtract;
   add_stage_t                add_nxt;
 
+  assign product_placed = WINDOW_W'(align_r.product) << PROD_LSB;
+
+  nh_carry_select_add #(
+      .WIDTH(WINDOW_W),
+      .LOW_W(LOW_W),
+      .MID_W(MID_W)
+  ) u_sum (
+      .i_a    (product_placed),
+      .i_b    (align_r.addend),
+      .i_carry(1'b0),
+      .o_sum  (sum),
+      .o_carry(sum_carry)
+  );
+
+  nh_carry_select_add #(
+      .WIDTH(WINDOW_W),
+      .LOW_W(LOW_W),
+      .MID_W(MID_W)
+  ) u_prod_minus_addend (
+      .i_a    (product_placed),
+      .i_b    (~align_r.addend),
+      .i_carry(1'b1),
+      .o_sum  (prod_minus_addend),
+      .o_carry(prod_no_borrow)
+  );
+
+  nh_carry_select_add #(
+      .WIDTH(WINDOW_W),
+      .LOW_W(LOW_W),
+      .MID_W(MID_W)
+  ) u_addend_minus_prod (
+      .i_a    (align_r.addend),
+      .i_b    (~product_placed),
+      .i_carry(1'b1),
+      .o_sum  (addend_minus_prod),
+      .o_carry(addend_no_borrow)
+  );
+
   always_comb begin
-    product_placed = WINDOW_W'(align_r.product) << PROD_LSB;
     subtract = align_r.prod_sign ^ align_r.addend_sign;
-    sum = product_placed + align_r.addend;
-    prod_minus_addend = {1'b0, product_placed} - {1'b0, align_r.addend};
-    addend_minus_prod = align_r.addend - product_placed;
 
     // The borrow picks the difference in the next stage, off this one's adders
-    add_nxt.forward = subtract ? prod_minus_addend[WINDOW_W-1:0] : sum;
+    add_nxt.forward = subtract ? prod_minus_addend : sum;
     add_nxt.backward = addend_minus_prod;
-    add_nxt.use_backward = subtract && prod_minus_addend[WINDOW_W];
+    add_nxt.use_backward = subtract && !prod_no_borrow;
     add_nxt.prod_sign = align_r.prod_sign;
     add_nxt.addend_sign = align_r.addend_sign;
     add_nxt.exponent = align_r.exponent;
@@ -141,8 +185,12 @@ module nh_fp32_add_stage
   // The sum never carries out of the window
   a_sum_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (align_valid_r && !align_r.special && !(align_r.prod_sign ^ align_r.addend_sign))
-    |-> ({1'b0, product_placed} + {1'b0, align_r.addend}) < (WINDOW_W + 1)'(1) << WINDOW_W);
+    (align_valid_r && !align_r.special && !subtract) |-> !sum_carry);
+
+  // At least one of the differences never borrows
+  a_borrow_one_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    align_valid_r |-> (prod_no_borrow || addend_no_borrow));
 `endif
 
 endmodule
