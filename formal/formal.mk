@@ -13,7 +13,7 @@
 # pfk, the k-induction of the pf harness, is left out because it does not
 # close yet (formal README, Prefetch unit); make formal-prove
 # FORMAL_PROOFS=pfk runs it.
-FORMAL_PROOFS ?= mshr rob qmgr secded csr stream open csrjob disp check elog out ring slots decode victim lru fifo rr_arb wrr_arb find_first2 pf
+FORMAL_PROOFS ?= mshr rob qmgr secded csr stream open csrjob disp check elog out ring slots decode victim lru fifo rr_arb wrr_arb find_first2 csadd pf
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 4
 FORMAL_SIM_TIMEOUT ?= 600
