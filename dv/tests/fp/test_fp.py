@@ -210,6 +210,205 @@ async def fma_max_mode(dut):
     await check_fma(dut, vectors, "fma max mode", maximum=True)
 
 
+# Long carry and borrow chains
+#
+# The addend is built from the bits of the exact product that it lines up
+# with. A copy of them cancels them in a subtraction and their complement
+# fills them with ones in an addition, so a step of an ulp or two starts a
+# carry or a borrow that runs across the whole overlap and on into the runs
+# of ones or zeros of the product beyond it.
+
+# Significand pairs whose exact product has long runs of ones or zeros, or is
+# exact, a tie or a power of two
+CHAIN_PAIRS = [
+    (0xFFFFFF, 0xFFFFFF),  # 0xFFFFFE000001
+    (0xFFFFFF, 0xFFFFFE),
+    (0xFFFFFF, 0x800001),  # 2^47 + 2^23 - 1, just below a tie
+    (0xFFFFFF, 0x800000),
+    (0xFFF000, 0xFFF000),
+    (0xC00000, 0x800001),  # a tie
+    (0x800001, 0x800001),
+    (0x800000, 0x800000),
+]
+
+
+def chain_variants(steps):
+    """Addend patterns at one alignment: (pattern, ulp step, opposite sign), None for a random step of one."""
+    variants = [(pattern, step, flip) for pattern in ("copy", "complement") for step in steps for flip in (0, 1)]
+    return variants + [(pattern, step, flip) for pattern in ("ones", "one") for step in (0, None) for flip in (0, 1)]
+
+
+CHAIN_VARIANTS = chain_variants((-2, -1, 0, 1, 2))
+SUBNORMAL_VARIANTS = chain_variants((-1, 0, 1))
+CHAIN_CANDIDATES = 6
+
+
+def fp32(sign, exponent, significand):
+    return sign << 31 | exponent << 23 | significand & 0x7FFFFF
+
+
+def split(bits):
+    """Sign, integer significand and exponent of the LSB of a finite FP32 value."""
+    exponent = (bits >> 23) & 0xFF
+    return bits >> 31, bits & 0x7FFFFF | (exponent != 0) << 23, max(exponent, 1) - 150
+
+
+def fma_product(a, b):
+    """Sign, exact significand, LSB exponent and exponent field of a*b for normal a and b."""
+    sign_a, significand_a, lsb_a = split(a)
+    sign_b, significand_b, lsb_b = split(b)
+    return sign_a ^ sign_b, significand_a * significand_b, lsb_a + lsb_b, ((a >> 23) & 0xFF) + ((b >> 23) & 0xFF) - 127
+
+
+def chain_addend(rng, product, product_sign, shift, exponent, variant):
+    """An addend with the given exponent field whose LSB lines up with bit shift of the product."""
+    pattern, step, flip = variant
+    lined_up = (product >> shift if shift >= 0 else product << -shift) & 0xFFFFFF
+    significand = {"copy": lined_up, "complement": ~lined_up, "ones": 0xFFFFFF, "one": 0}[pattern]
+    step = rng.choice((-1, 1)) if step is None else step
+    magnitude = min(max(fp32(0, exponent, significand) + step, 0), 0x7F7FFFFF)
+    return (product_sign ^ flip) << 31 | magnitude
+
+
+def near_negation(rounded, step):
+    """The rounded product with its sign flipped and its magnitude moved by step ulps."""
+    return ~rounded & 0x80000000 | max((rounded & 0x7FFFFFFF) + step, 0)
+
+
+def chain_pair(rng):
+    pick = rng.random()
+    if pick < 0.4:
+        pair = rng.choice(CHAIN_PAIRS)
+    elif pick < 0.6:
+        # Just below or just above 2^47
+        first = rng.randrange(0x800001, 0x1000000)
+        pair = (first, (1 << 47) // first if pick < 0.5 else -(-(1 << 47) // first))
+    elif pick < 0.8:
+        # Ones at the top
+        pair = (0x1000000 - rng.randint(1, 64), 0x1000000 - rng.randint(1, 64))
+    elif pick < 0.9:
+        # Runs of ones and zeros that end at a chosen bit
+        step = 1 << rng.randrange(23)
+        pair = (0xFFFFFF, 0x800000 + step if rng.random() < 0.5 else 0x1000000 - step)
+    else:
+        pair = (0xFFFFFF, rng.randrange(0x800000, 0x1000000))
+    return pair if rng.random() < 0.5 else pair[::-1]
+
+
+def propagate_run(product_sign, product, product_lsb, addend):
+    """Longest run of product bits that pass a carry or a borrow on when the addend is summed in."""
+    sign, significand, lsb = split(addend)
+    width = product.bit_length()
+    shift = lsb - product_lsb
+    lined_up = (significand << shift if shift >= 0 else significand >> -shift) & ((1 << width) - 1)
+    passing = product ^ lined_up if sign == product_sign else ~(product ^ lined_up) & ((1 << width) - 1)
+    run = 0
+    while passing:
+        passing &= passing << 1
+        run += 1
+    return run
+
+
+class ChainStimulus:
+    """Vectors with the exponent differences and operations they reach, and their propagate runs."""
+
+    def __init__(self, product_of):
+        self.product_of = product_of
+        self.vectors = []
+        self.reached = set()
+        self.chains = []
+
+    def run(self, operands, addend):
+        sign, product, lsb, _ = self.product_of(*operands)
+        return propagate_run(sign, product, lsb, addend)
+
+    def add(self, operands, addend):
+        sign, _, _, exponent = self.product_of(*operands)
+        exponent_addend = (addend >> 23) & 0xFF
+        operation = "add" if addend >> 31 == sign else "sub"
+        self.reached.add((max(exponent_addend, 1) - exponent, operation, exponent_addend == 0))
+        self.chains.append(self.run(operands, addend))
+        self.vectors.append((*operands, addend))
+
+    def add_longest(self, candidates):
+        """Of several (operands, addend) candidates, keep the one with the longest run."""
+        self.add(*max(candidates, key=lambda candidate: self.run(*candidate)))
+
+    def require(self, differences, name, subnormal=False):
+        missing = [(d, op) for d in differences for op in ("add", "sub") if (d, op, subnormal) not in self.reached]
+        assert not missing, f"{name}: exponent differences not reached: {missing[:8]}"
+
+    def log(self, dut, name, results):
+        chains = sorted(self.chains)
+        dut._log.info(
+            "%s: %d vectors, %d exact zeros, longest propagate run %d bits at the median and %d at most, "
+            "24 bits or more in %d vectors",
+            name, len(self.vectors), sum(result & 0x7FFFFFFF == 0 for result in results),
+            chains[len(chains) // 2], chains[-1], sum(run >= 24 for run in chains),
+        )
+
+
+@cocotb.test()
+async def fma_carry_chains(dut):
+    """c lined up with the exact product so that carries and borrows run far, at every exponent difference."""
+    await start(dut)
+    rng = random.Random(SEED + 9)
+    stimulus = ChainStimulus(fma_product)
+
+    def operands(pair, product_exponent):
+        exponent_a = rng.randint(max(1, product_exponent - 127), min(254, product_exponent + 126))
+        a = fp32(rng.getrandbits(1), exponent_a, pair[0])
+        b = fp32(rng.getrandbits(1), product_exponent + 127 - exponent_a, pair[1])
+        return a, b
+
+    def lined_up(product_exponent, difference, exponent_c, variant):
+        candidates = []
+        for _ in range(CHAIN_CANDIDATES):
+            a, b = operands(chain_pair(rng), product_exponent)
+            sign, product, _, _ = fma_product(a, b)
+            candidates.append(((a, b), chain_addend(rng, product, sign, difference + 23, exponent_c, variant)))
+        return candidates
+
+    # d = max(ec, 1) - (ea + eb - 127). The bits of c and of the exact
+    # product overlap for d from -46 to +24, and a few steps past either end
+    # the lower one reaches only the sticky bit. With c normal, every d from
+    # -60 to +40 is taken, then a few far values, and with c subnormal every
+    # d from -50 to +30. Each d gets every variant with both signs of c, and
+    # each vector keeps the best of six products.
+    normal_sweep = range(-60, 41)
+    for difference in [*normal_sweep, -150, -100, -80, 50, 64, 100, 150]:
+        for variant in CHAIN_VARIANTS:
+            product_exponent = rng.randint(max(40, 1 - difference), min(214, 254 - difference))
+            stimulus.add_longest(lined_up(product_exponent, difference, product_exponent + difference, variant))
+    subnormal_sweep = range(-50, 31)
+    for difference in subnormal_sweep:
+        for variant in SUBNORMAL_VARIANTS:
+            stimulus.add_longest(lined_up(1 - difference, difference, 0, variant))
+    stimulus.require(normal_sweep, "fma carry chains")
+    stimulus.require(subnormal_sweep, "fma carry chains, subnormal c", subnormal=True)
+
+    # c within four ulps of -(a*b) rounded: exact cancellation, borrows from
+    # the top of the product, and results near the subnormal range
+    for index in range(48):
+        if index % 3 == 0:
+            pair = (rng.randrange(0x800, 0x1000) << 12, rng.randrange(0x800, 0x1000) << 12)
+        else:
+            pair = chain_pair(rng)
+        a, b = operands(pair, rng.randint(-10, 3) if index % 4 == 0 else rng.randint(40, 214))
+        rounded = model.fma(a, b, 0x80000000)
+        for step in range(-4, 5):
+            stimulus.add((a, b), near_negation(rounded, step))
+
+    # Random significands with the leading bit of c inside the product or next to it
+    for index in range(8 * 51):
+        product_exponent = rng.randint(60, 200)
+        a, b = operands((rng.randrange(0x800000, 0x1000000), rng.randrange(0x800000, 0x1000000)), product_exponent)
+        stimulus.add((a, b), fp32(rng.getrandbits(1), product_exponent - 48 + index % 51, rng.getrandbits(23)))
+
+    stimulus.log(dut, "fma carry chains", [model.fma(*vector) for vector in stimulus.vectors])
+    await check_fma(dut, stimulus.vectors, "fma carry chains")
+
+
 async def check_dequant(dut, vectors, name):
     inputs = batches(vectors)
     expected = [([model.dequant(s, q, c) for s, q, c in zip(*(field[i] for field in inputs))],) for i in range(len(inputs[0]))]
@@ -245,6 +444,92 @@ async def dequant_random(dut):
             bias = random32(rng)
         vectors.append((scale, q, bias))
     await check_dequant(dut, vectors, "dequant random")
+
+
+DEQUANT_SCALES = [0xFFFFFF, 0xFFFFFE, 0xFFFF00, 0x800000, 0x800001, 0xC00000]
+DEQUANT_CODES = [255, 128, 1, 254, 129, 127, 3, 2, 85, 170, 192, 63]
+
+
+def chain_scale(rng):
+    pick = rng.random()
+    if pick < 0.4:
+        return 0xFFFFFF
+    if pick < 0.6:
+        return rng.choice(DEQUANT_SCALES)
+    if pick < 0.8:
+        return 0x1000000 - rng.randint(1, 256)
+    return rng.randrange(0x800000, 0x1000000)
+
+
+def chain_code(rng, largest=255):
+    code = rng.choice(DEQUANT_CODES) if rng.random() < 0.75 else rng.randint(1, 255)
+    return code if code <= largest else rng.randint(1, largest)
+
+
+def dequant_product(scale, q):
+    """Sign, exact significand, LSB exponent and exponent field of scale*q for a normal scale."""
+    sign, significand, lsb = split(scale)
+    return sign, significand * q, lsb, ((scale >> 23) & 0xFF) + q.bit_length() - 1
+
+
+@cocotb.test()
+async def dequant_carry_chains(dut):
+    """The bias lined up with scale*q so that carries and borrows run far, at every exponent difference."""
+    await start(dut)
+    rng = random.Random(SEED + 10)
+    stimulus = ChainStimulus(dequant_product)
+
+    def operands(code, product_exponent, significand=None):
+        significand = chain_scale(rng) if significand is None else significand
+        return fp32(rng.getrandbits(1), product_exponent - code.bit_length() + 1, significand), code
+
+    def lined_up(product_exponent, difference, exponent_bias, variant, largest_code=255):
+        candidates = []
+        for _ in range(CHAIN_CANDIDATES):
+            code = chain_code(rng, largest_code)
+            scale, q = operands(code, product_exponent)
+            sign, product, _, _ = dequant_product(scale, q)
+            shift = difference + code.bit_length() - 1
+            candidates.append(((scale, q), chain_addend(rng, product, sign, shift, exponent_bias, variant)))
+        return candidates
+
+    # d = max(eb, 1) - (es + m), with m the position of the leading one of q.
+    # The bits of the bias and of scale*q overlap for d from -23 - m to +24.
+    # With the bias normal, every d from -44 to +36 is taken, then a few far
+    # values, and with the bias subnormal every d from -40 to 0, where q is
+    # kept below 2^(1 - d) so that the scale stays normal. Each d gets every
+    # variant with both signs of the bias, and each vector keeps the best of
+    # six draws of scale and q.
+    normal_sweep = range(-44, 37)
+    for difference in [*normal_sweep, -100, -60, 50, 100]:
+        for variant in CHAIN_VARIANTS:
+            product_exponent = rng.randint(max(40, 1 - difference), min(214, 254 - difference))
+            stimulus.add_longest(lined_up(product_exponent, difference, product_exponent + difference, variant))
+    subnormal_sweep = range(-40, 1)
+    for difference in subnormal_sweep:
+        for variant in SUBNORMAL_VARIANTS:
+            stimulus.add_longest(lined_up(1 - difference, difference, 0, variant, min(255, (2 << -difference) - 1)))
+    stimulus.require(normal_sweep, "dequant carry chains")
+    stimulus.require(subnormal_sweep, "dequant carry chains, subnormal bias", subnormal=True)
+
+    # Bias within four ulps of -(scale*q) rounded
+    for index in range(48):
+        code = (255, 128, 1, rng.randint(1, 255))[index % 4]
+        scale, q = operands(code, rng.randint(40, 214), (DEQUANT_SCALES + [chain_scale(rng)] * 2)[index % 8])
+        rounded = model.dequant(scale, q, 0x80000000)
+        for step in range(-4, 5):
+            stimulus.add((scale, q), near_negation(rounded, step))
+
+    # Random scales and codes with the leading bit of the bias inside the product
+    for _ in range(512):
+        code = rng.randint(1, 255)
+        product_exponent = rng.randint(60, 200)
+        scale, q = operands(code, product_exponent, rng.randrange(0x800000, 0x1000000))
+        difference = rng.randint(-22 - code.bit_length(), 1)
+        stimulus.add((scale, q), fp32(rng.getrandbits(1), product_exponent + difference, rng.getrandbits(23)))
+
+    stimulus.log(dut, "dequant carry chains", [model.dequant(*vector) for vector in stimulus.vectors])
+    await check_dequant(dut, stimulus.vectors, "dequant carry chains")
 
 
 @cocotb.test()
