@@ -2038,11 +2038,15 @@ Unit test cases
        against their models, one armed flip through a protected RAM
      - E2
    * - fp
-     - fma_edges, fma_random, fma_max_mode, dequant_edges, dequant_random,
+     - fma_edges, fma_random, fma_max_mode, fma_carry_chains,
+       dequant_edges, dequant_random, dequant_carry_chains,
        recip_every_count, mean_every_count, mean_cases, model_rounding,
        max_cases, widen_every_value, narrow_cases
      - the FP32 datapath bit for bit, the reciprocal for every n from 1 to
-       65,535, every FP16 and BF16 value widened
+       65,535, every FP16 and BF16 value widened, and carries and borrows
+       across the whole exact sum of the FMA and the dequantizer, with a
+       normal and a subnormal addend swept over every exponent difference
+       around the product
      - X6, X7, X8, X9, T3
    * - model
      - test_job.py, test_mean.py, test_numerics.py, test_offsets.py,
@@ -2661,12 +2665,12 @@ Items are numbered in the order of their section of the requirements.
        test_random, test_last_row_at_top (2^32 rows), test_fp8_table_commit
    * - X6
      - dequantization with one rounding
-     - fp dequant_edges and dequant_random, model test_int8_single_rounding,
-       test_pool_modes_and_formats
+     - fp dequant_edges, dequant_random and dequant_carry_chains, model
+       test_int8_single_rounding, test_pool_modes_and_formats
    * - X7
      - FP32 accumulation in CSR order, round to nearest even
-     - red modes_and_dims and slot_patterns, fp fma_random, every top test
-       with random read latency
+     - red modes_and_dims and slot_patterns, fp fma_random and
+       fma_carry_chains, every top test with random read latency
    * - X8
      - mean from the bit-exact reciprocal, empty bag gives zeros
      - fp recip_every_count and mean_every_count, fin mean_cases,
