@@ -25,7 +25,14 @@ KNOWN_ISSUES ?= dv/known_issues.txt
 # cache 5, and top 27: its build and then its longest test, the ring count
 # wrap, which alone took 17. With the whole update unit in it, the upd bench
 # took 9 minutes on three jobs alone, most of it the coverage build.
-BENCH_TIMEOUT ?= 600 cache=900 upd=1500 top=2700
+# These limits hold on 8 cores. With fewer cores the same CPU work takes
+# longer, so each limit, and that of a mutant, is multiplied by 8 / cores,
+# rounded up. On two cores the top bench took longer than 2,700 s.
+CORES := $(shell nproc)
+LIMIT_SCALE := $(shell cores=$(CORES); echo $$(( cores >= 8 ? 1 : (cores + 7) / cores )))
+scaled_limit = $(shell echo $$(( $(1) * $(LIMIT_SCALE) )))
+BENCH_TIMEOUT ?= $(call scaled_limit,600) cache=$(call scaled_limit,900) upd=$(call scaled_limit,1500) \
+  top=$(call scaled_limit,2700)
 TEST_JOBS ?= $(shell nproc)
 RUN_TESTS = $(PYTHON) dv/run_tests.py --benches $(BENCH_DIR) --known $(KNOWN_ISSUES) \
   $(foreach limit,$(BENCH_TIMEOUT),--timeout $(limit)) --jobs $(TEST_JOBS)

@@ -21,7 +21,7 @@ MUTANT_OPT_BENCHES ?= top
 # A mutant that hangs a bench runs until each test's cycle watchdog ends it,
 # which took over 700 s for one red mutant on a loaded machine, so the
 # wall-clock limit is set well above that
-MUTANT_TIMEOUT ?= 2400
+MUTANT_TIMEOUT ?= $(call scaled_limit,2400)
 
 .PHONY: mutants
 
